@@ -1,0 +1,1 @@
+"""Bit-accurate and floating-point reference models of Holyhead-BDM."""
