@@ -1,0 +1,30 @@
+BUILD_DIR ?= build
+PYTHON ?= python3
+HUB_F := rtl/hhb_hub.f
+SOFT_F := rtl/hhb_soft.f
+VERILATOR_LINT := verilator --lint-only -Wall --top-module hhb_top -Irtl
+
+.PHONY: all lint elab test tables check-tables fer clean
+
+all: lint elab test
+
+lint:
+	$(VERILATOR_LINT) -GBUILD=1 -f $(HUB_F)
+	$(VERILATOR_LINT) -GBUILD=0 -f $(SOFT_F)
+	slang --top hhb_top -GBUILD=1 -f $(HUB_F)
+	slang --top hhb_top -GBUILD=0 -f $(SOFT_F)
+
+elab:
+	mkdir -p $(BUILD_DIR)/elab
+	yosys -q -c syn/elab.tcl -- 1 $(HUB_F) > $(BUILD_DIR)/elab/hub.log
+	yosys -q -c syn/elab.tcl -- 0 $(SOFT_F) > $(BUILD_DIR)/elab/soft.log
+	@echo "elab: hub and soft builds clean"
+
+test:
+	$(PYTHON) dv/tests/run.py --build-dir $(BUILD_DIR)/test
+
+fer:
+	$(PYTHON) dv/tests/fer.py --build-dir $(BUILD_DIR)/fer
+
+clean:
+	rm -rf $(BUILD_DIR)

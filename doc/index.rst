@@ -1,0 +1,19 @@
+Holyhead-BDM
+============
+
+.. toctree::
+   :maxdepth: 2
+
+   overview
+   interface
+   control
+   frontend
+   timing
+   acquisition
+   tracking
+   deinterleaver
+   decoder
+   output
+   model
+   verification
+   design_review
