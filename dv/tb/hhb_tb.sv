@@ -1,0 +1,427 @@
+`timescale 1ns / 1ps
+
+module hhb_tb;
+
+  parameter integer BUILD = 1;
+
+  localparam real CLK_HALF = 6.25;
+  localparam integer RESET_CYCLES = 16;
+  localparam integer STREAMS = 16;
+  localparam integer MON_IN = 0;
+  localparam integer MON_CTL_JOB = 1;
+  localparam integer MON_RSMP = 2;
+  localparam integer MON_RSMP_JOB = 3;
+  localparam integer MON_MF = 4;
+  localparam integer MON_TIM_JOB = 5;
+  localparam integer MON_UW = 6;
+  localparam integer MON_SYM = 7;
+  localparam integer MON_ACQ_JOB = 8;
+  localparam integer MON_LLR = 9;
+  localparam integer MON_TRK_JOB = 10;
+  localparam integer MON_CW = 11;
+  localparam integer MON_DIL_JOB = 12;
+  localparam integer MON_DEC = 13;
+  localparam integer MON_DEC_JOB = 14;
+  localparam integer MON_OUT = 15;
+
+  reg                      clk;
+  reg                      rst_n;
+  integer                  cycle;
+  integer                  timeout;
+  integer                  drain;
+  integer                  total_errors;
+  integer                  i;
+  string                   test_name;
+
+  wire                     s_apb_psel;
+  wire                     s_apb_penable;
+  wire                     s_apb_pwrite;
+  wire    [          11:0] s_apb_paddr;
+  wire    [          31:0] s_apb_pwdata;
+  wire    [           3:0] s_apb_pstrb;
+  wire    [           2:0] s_apb_pprot;
+  wire                     s_apb_pready;
+  wire    [          31:0] s_apb_prdata;
+  wire                     s_apb_pslverr;
+  wire    [          31:0] s_axis_tdata;
+  wire                     s_axis_tvalid;
+  wire                     sync;
+  wire    [          31:0] m_axis_tdata;
+  wire                     m_axis_tvalid;
+  wire                     m_axis_tready;
+  wire                     m_axis_tlast;
+  wire    [          16:0] m_axis_tuser;
+  wire                     irq;
+
+  wire                     apb_go;
+  wire                     apb_done;
+  integer                  apb_errors;
+  wire                     src_done;
+  integer                  src_errors;
+  wire    [          47:0] samples_sent;
+  wire    [   STREAMS-1:0] mon_done;
+  wire    [32*STREAMS-1:0] mon_errors;
+  wire    [32*STREAMS-1:0] mon_beats;
+  reg                      check_end;
+
+  // clock and reset
+  initial begin
+    clk = 1'b0;
+    forever #(CLK_HALF) clk = ~clk;
+  end
+
+  initial begin
+    rst_n = 1'b0;
+    repeat (RESET_CYCLES) @(posedge clk);
+    rst_n <= 1'b1;
+  end
+
+  hhb_top #(
+      .BUILD(BUILD)
+  ) u_dut (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .s_apb_psel   (s_apb_psel),
+      .s_apb_penable(s_apb_penable),
+      .s_apb_pwrite (s_apb_pwrite),
+      .s_apb_paddr  (s_apb_paddr),
+      .s_apb_pwdata (s_apb_pwdata),
+      .s_apb_pstrb  (s_apb_pstrb),
+      .s_apb_pprot  (s_apb_pprot),
+      .s_apb_pready (s_apb_pready),
+      .s_apb_prdata (s_apb_prdata),
+      .s_apb_pslverr(s_apb_pslverr),
+      .s_axis_tdata (s_axis_tdata),
+      .s_axis_tvalid(s_axis_tvalid),
+      .sync         (sync),
+      .m_axis_tdata (m_axis_tdata),
+      .m_axis_tvalid(m_axis_tvalid),
+      .m_axis_tready(m_axis_tready),
+      .m_axis_tlast (m_axis_tlast),
+      .m_axis_tuser (m_axis_tuser),
+      .irq          (irq)
+  );
+
+  hhb_tb_apb u_apb (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .samples_sent(samples_sent),
+      .psel        (s_apb_psel),
+      .penable     (s_apb_penable),
+      .pwrite      (s_apb_pwrite),
+      .paddr       (s_apb_paddr),
+      .pwdata      (s_apb_pwdata),
+      .pstrb       (s_apb_pstrb),
+      .pprot       (s_apb_pprot),
+      .pready      (s_apb_pready),
+      .prdata      (s_apb_prdata),
+      .pslverr     (s_apb_pslverr),
+      .go          (apb_go),
+      .done        (apb_done),
+      .errors      (apb_errors)
+  );
+
+  hhb_tb_src u_src (
+      .clk         (clk),
+      .go          (apb_go),
+      .tdata       (s_axis_tdata),
+      .tvalid      (s_axis_tvalid),
+      .sync        (sync),
+      .samples_sent(samples_sent),
+      .done        (src_done),
+      .errors      (src_errors)
+  );
+
+  hhb_tb_sink u_sink (
+      .clk   (clk),
+      .rst_n (rst_n),
+      .tready(m_axis_tready)
+  );
+
+  // boundary monitors
+  hhb_tb_mon #(
+      .W   (35),
+      .NAME("in")
+  ) u_mon_in (
+      .clk   (clk),
+      .valid (u_dut.in_tvalid | u_dut.in_sob | u_dut.in_eob),
+      .ready (1'b1),
+      .kind  (3'd0),
+      .data  ({u_dut.in_eob, u_dut.in_sob, u_dut.in_tvalid, u_dut.in_tdata}),
+      .done  (mon_done[MON_IN]),
+      .errors(mon_errors[32*MON_IN+:32]),
+      .beats (mon_beats[32*MON_IN+:32]),
+      .check_end(check_end)
+  );
+
+  hhb_tb_mon #(
+      .W   (640),
+      .NAME("ctl_job")
+  ) u_mon_ctl_job (
+      .clk   (clk),
+      .valid (u_dut.ctl_job_valid),
+      .ready (u_dut.ctl_job_ready),
+      .kind  (3'd0),
+      .data  (u_dut.ctl_job_data),
+      .done  (mon_done[MON_CTL_JOB]),
+      .errors(mon_errors[32*MON_CTL_JOB+:32]),
+      .beats (mon_beats[32*MON_CTL_JOB+:32]),
+      .check_end(check_end)
+  );
+
+  hhb_tb_mon #(
+      .W   (32),
+      .NAME("rsmp")
+  ) u_mon_rsmp (
+      .clk   (clk),
+      .valid (u_dut.rsmp_tvalid),
+      .ready (1'b1),
+      .kind  (u_dut.rsmp_tkind),
+      .data  (u_dut.rsmp_tdata),
+      .done  (mon_done[MON_RSMP]),
+      .errors(mon_errors[32*MON_RSMP+:32]),
+      .beats (mon_beats[32*MON_RSMP+:32]),
+      .check_end(check_end)
+  );
+
+  hhb_tb_mon #(
+      .W   (640),
+      .NAME("rsmp_job")
+  ) u_mon_rsmp_job (
+      .clk   (clk),
+      .valid (u_dut.rsmp_job_valid),
+      .ready (u_dut.rsmp_job_ready),
+      .kind  (3'd0),
+      .data  (u_dut.rsmp_job_data),
+      .done  (mon_done[MON_RSMP_JOB]),
+      .errors(mon_errors[32*MON_RSMP_JOB+:32]),
+      .beats (mon_beats[32*MON_RSMP_JOB+:32]),
+      .check_end(check_end)
+  );
+
+  hhb_tb_mon #(
+      .W   (32),
+      .NAME("mf")
+  ) u_mon_mf (
+      .clk   (clk),
+      .valid (u_dut.mf_tvalid),
+      .ready (u_dut.mf_tready),
+      .kind  (u_dut.mf_tkind),
+      .data  (u_dut.mf_tdata),
+      .done  (mon_done[MON_MF]),
+      .errors(mon_errors[32*MON_MF+:32]),
+      .beats (mon_beats[32*MON_MF+:32]),
+      .check_end(check_end)
+  );
+
+  hhb_tb_mon #(
+      .W   (640),
+      .NAME("tim_job")
+  ) u_mon_tim_job (
+      .clk   (clk),
+      .valid (u_dut.tim_job_valid),
+      .ready (u_dut.tim_job_ready),
+      .kind  (3'd0),
+      .data  (u_dut.tim_job_data),
+      .done  (mon_done[MON_TIM_JOB]),
+      .errors(mon_errors[32*MON_TIM_JOB+:32]),
+      .beats (mon_beats[32*MON_TIM_JOB+:32]),
+      .check_end(check_end)
+  );
+
+  hhb_tb_mon #(
+      .W   (33),
+      .NAME("uw")
+  ) u_mon_uw (
+      .clk   (clk),
+      .valid (u_dut.uw_valid),
+      .ready (u_dut.uw_ready),
+      .kind  (3'd0),
+      .data  ({u_dut.uw_found, u_dut.uw_pos, u_dut.uw_frac}),
+      .done  (mon_done[MON_UW]),
+      .errors(mon_errors[32*MON_UW+:32]),
+      .beats (mon_beats[32*MON_UW+:32]),
+      .check_end(check_end)
+  );
+
+  hhb_tb_mon #(
+      .W   (32),
+      .NAME("sym")
+  ) u_mon_sym (
+      .clk   (clk),
+      .valid (u_dut.sym_tvalid),
+      .ready (u_dut.sym_tready),
+      .kind  (u_dut.sym_tkind),
+      .data  (u_dut.sym_tdata),
+      .done  (mon_done[MON_SYM]),
+      .errors(mon_errors[32*MON_SYM+:32]),
+      .beats (mon_beats[32*MON_SYM+:32]),
+      .check_end(check_end)
+  );
+
+  hhb_tb_mon #(
+      .W   (640),
+      .NAME("acq_job")
+  ) u_mon_acq_job (
+      .clk   (clk),
+      .valid (u_dut.acq_job_valid),
+      .ready (u_dut.acq_job_ready),
+      .kind  (3'd0),
+      .data  (u_dut.acq_job_data),
+      .done  (mon_done[MON_ACQ_JOB]),
+      .errors(mon_errors[32*MON_ACQ_JOB+:32]),
+      .beats (mon_beats[32*MON_ACQ_JOB+:32]),
+      .check_end(check_end)
+  );
+
+  hhb_tb_mon #(
+      .W   (24),
+      .NAME("llr")
+  ) u_mon_llr (
+      .clk   (clk),
+      .valid (u_dut.llr_tvalid),
+      .ready (u_dut.llr_tready),
+      .kind  (u_dut.llr_tkind),
+      .data  (u_dut.llr_tdata),
+      .done  (mon_done[MON_LLR]),
+      .errors(mon_errors[32*MON_LLR+:32]),
+      .beats (mon_beats[32*MON_LLR+:32]),
+      .check_end(check_end)
+  );
+
+  hhb_tb_mon #(
+      .W   (640),
+      .NAME("trk_job")
+  ) u_mon_trk_job (
+      .clk   (clk),
+      .valid (u_dut.trk_job_valid),
+      .ready (u_dut.trk_job_ready),
+      .kind  (3'd0),
+      .data  (u_dut.trk_job_data),
+      .done  (mon_done[MON_TRK_JOB]),
+      .errors(mon_errors[32*MON_TRK_JOB+:32]),
+      .beats (mon_beats[32*MON_TRK_JOB+:32]),
+      .check_end(check_end)
+  );
+
+  hhb_tb_mon #(
+      .W   (768),
+      .NAME("cw")
+  ) u_mon_cw (
+      .clk   (clk),
+      .valid (u_dut.cw_tvalid),
+      .ready (u_dut.cw_tready),
+      .kind  (u_dut.cw_tkind),
+      .data  (u_dut.cw_tdata),
+      .done  (mon_done[MON_CW]),
+      .errors(mon_errors[32*MON_CW+:32]),
+      .beats (mon_beats[32*MON_CW+:32]),
+      .check_end(check_end)
+  );
+
+  hhb_tb_mon #(
+      .W   (640),
+      .NAME("dil_job")
+  ) u_mon_dil_job (
+      .clk   (clk),
+      .valid (u_dut.dil_job_valid),
+      .ready (u_dut.dil_job_ready),
+      .kind  (3'd0),
+      .data  (u_dut.dil_job_data),
+      .done  (mon_done[MON_DIL_JOB]),
+      .errors(mon_errors[32*MON_DIL_JOB+:32]),
+      .beats (mon_beats[32*MON_DIL_JOB+:32]),
+      .check_end(check_end)
+  );
+
+  hhb_tb_mon #(
+      .W   (50),
+      .NAME("out")
+  ) u_mon_out (
+      .clk   (clk),
+      .valid (m_axis_tvalid),
+      .ready (m_axis_tready),
+      .kind  (3'd0),
+      .data  ({m_axis_tuser, m_axis_tlast, m_axis_tdata}),
+      .done  (mon_done[MON_OUT]),
+      .errors(mon_errors[32*MON_OUT+:32]),
+      .beats (mon_beats[32*MON_OUT+:32]),
+      .check_end(check_end)
+  );
+
+  generate
+    if (BUILD == 1) begin : g_hub
+      hhb_tb_mon #(
+          .W   (128),
+          .NAME("dec")
+      ) u_mon_dec (
+          .clk   (clk),
+          .valid (u_dut.dec_tvalid),
+          .ready (u_dut.dec_tready),
+          .kind  (u_dut.dec_tkind),
+          .data  (u_dut.dec_tdata),
+          .done  (mon_done[MON_DEC]),
+          .errors(mon_errors[32*MON_DEC+:32]),
+          .beats (mon_beats[32*MON_DEC+:32]),
+          .check_end(check_end)
+      );
+
+      hhb_tb_mon #(
+          .W   (640),
+          .NAME("dec_job")
+      ) u_mon_dec_job (
+          .clk   (clk),
+          .valid (u_dut.dec_job_valid),
+          .ready (u_dut.dec_job_ready),
+          .kind  (3'd0),
+          .data  (u_dut.dec_job_data),
+          .done  (mon_done[MON_DEC_JOB]),
+          .errors(mon_errors[32*MON_DEC_JOB+:32]),
+          .beats (mon_beats[32*MON_DEC_JOB+:32]),
+          .check_end(check_end)
+      );
+
+    end else begin : g_soft
+      assign mon_done[MON_DEC] = 1'b1;
+      assign mon_errors[32*MON_DEC+:32] = 32'd0;
+      assign mon_beats[32*MON_DEC+:32] = 32'd0;
+      assign mon_done[MON_DEC_JOB] = 1'b1;
+      assign mon_errors[32*MON_DEC_JOB+:32] = 32'd0;
+      assign mon_beats[32*MON_DEC_JOB+:32] = 32'd0;
+    end
+  endgenerate
+
+  // finish on completion or time-out
+  initial begin
+    if (!$value$plusargs("test=%s", test_name)) test_name = "hhb_tb";
+    if (!$value$plusargs("timeout=%d", timeout)) timeout = 2000000;
+    if (!$value$plusargs("drain=%d", drain)) drain = 2000;
+    cycle = 0;
+    check_end = 1'b0;
+    @(posedge clk);
+    while (!(apb_done && src_done && &mon_done) && cycle < timeout) begin
+      @(posedge clk);
+      cycle = cycle + 1;
+    end
+    total_errors = 0;
+    if (cycle >= timeout) begin
+      $display("ERROR watchdog: no completion after %0d cycles", timeout);
+      total_errors = total_errors + 1;
+    end else begin
+      repeat (drain) @(posedge clk);
+    end
+    check_end = 1'b1;
+    @(posedge clk);
+    for (i = 0; i < STREAMS; i = i + 1) begin
+      total_errors = total_errors + mon_errors[32*i+:32];
+    end
+    total_errors = total_errors + apb_errors + src_errors;
+    if (total_errors == 0) begin
+      $display("PASS %s", test_name);
+    end else begin
+      $display("FAIL %s: %0d errors", test_name, total_errors);
+    end
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,142 @@
+`timescale 1ns / 1ps
+
+module hhb_tb_apb (
+    input  wire           clk,
+    input  wire           rst_n,
+    input  wire    [47:0] samples_sent,
+    output reg            psel,
+    output reg            penable,
+    output reg            pwrite,
+    output reg     [11:0] paddr,
+    output reg     [31:0] pwdata,
+    output reg     [ 3:0] pstrb,
+    output reg     [ 2:0] pprot,
+    input  wire           pready,
+    input  wire    [31:0] prdata,
+    input  wire           pslverr,
+    output reg            go,
+    output reg            done,
+    output integer        errors
+);
+
+  localparam integer OP_WRITE = 0;
+  localparam integer OP_READ = 1;
+  localparam integer OP_IDLE = 2;
+  localparam integer OP_POLL = 3;
+  localparam integer OP_AT_SAMPLE = 4;
+  localparam integer OP_GO = 5;
+  localparam integer POLL_LIMIT = 100000;
+
+  string         dir;
+  integer        fd;
+  integer        count;
+  integer        line;
+  integer        polls;
+  reg     [31:0] op;
+  reg     [31:0] addr;
+  reg     [31:0] value;
+  reg     [31:0] mask;
+  reg     [31:0] err;
+  reg     [31:0] read_data;
+  reg            read_err;
+
+  task automatic access (input reg write, input reg [11:0] address, input reg [31:0] wdata);
+    begin
+      psel    <= 1'b1;
+      penable <= 1'b0;
+      pwrite  <= write;
+      paddr   <= address;
+      pwdata  <= write ? wdata : 32'd0;
+      pstrb   <= write ? 4'hf : 4'h0;
+      @(posedge clk);
+      penable <= 1'b1;
+      @(posedge clk);
+      while (pready !== 1'b1) @(posedge clk);
+      read_data = prdata;
+      read_err  = pslverr;
+      psel    <= 1'b0;
+      penable <= 1'b0;
+      pwrite  <= 1'b0;
+    end
+  endtask
+
+  task automatic check_err;
+    begin
+      if (read_err !== err[0]) begin
+        $display("ERROR apb: command %0d at 0x%h, pslverr %b, expected %b", line, addr[11:0],
+                 read_err, err[0]);
+        errors = errors + 1;
+      end
+    end
+  endtask
+
+  initial begin
+    psel    = 1'b0;
+    penable = 1'b0;
+    pwrite  = 1'b0;
+    paddr   = 12'd0;
+    pwdata  = 32'd0;
+    pstrb   = 4'h0;
+    pprot   = 3'd0;
+    go      = 1'b0;
+    done    = 1'b0;
+    errors  = 0;
+    line    = 0;
+    if (!$value$plusargs("vec=%s", dir)) dir = ".";
+    fd = $fopen({dir, "/apb.txt"}, "r");
+    if (fd == 0) begin
+      $display("ERROR apb: cannot open %s/apb.txt", dir);
+      errors = 1;
+      go     = 1'b1;
+      done   = 1'b1;
+    end else begin
+      @(posedge clk);
+      while (rst_n !== 1'b1) @(posedge clk);
+      count = $fscanf(fd, "%h %h %h %h %h\n", op, addr, value, mask, err);
+      while (count == 5) begin
+        line = line + 1;
+        case (op)
+          OP_WRITE: begin
+            access (1'b1, addr[11:0], value);
+            check_err();
+          end
+          OP_READ: begin
+            access (1'b0, addr[11:0], 32'd0);
+            check_err();
+            if ((read_data & mask) !== (value & mask)) begin
+              $display("ERROR apb: command %0d read 0x%h, expected %h observed %h mask %h", line,
+                       addr[11:0], value, read_data, mask);
+              errors = errors + 1;
+            end
+          end
+          OP_IDLE: repeat (addr) @(posedge clk);
+          OP_POLL: begin
+            polls = 0;
+            access (1'b0, addr[11:0], 32'd0);
+            while ((read_data & mask) !== (value & mask) && polls < POLL_LIMIT) begin
+              access (1'b0, addr[11:0], 32'd0);
+              polls = polls + 1;
+            end
+            if (polls == POLL_LIMIT) begin
+              $display("ERROR apb: command %0d poll of 0x%h timed out at %h", line, addr[11:0],
+                       read_data);
+              errors = errors + 1;
+            end
+          end
+          OP_AT_SAMPLE: begin
+            while (samples_sent < {16'd0, addr}) @(posedge clk);
+          end
+          OP_GO:   go <= 1'b1;
+          default: begin
+            $display("ERROR apb: command %0d has unknown op %0d", line, op);
+            errors = errors + 1;
+          end
+        endcase
+        count = $fscanf(fd, "%h %h %h %h %h\n", op, addr, value, mask, err);
+      end
+      go   <= 1'b1;
+      done <= 1'b1;
+    end
+  end
+
+endmodule

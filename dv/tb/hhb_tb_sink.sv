@@ -1,0 +1,43 @@
+`timescale 1ns / 1ps
+
+module hhb_tb_sink (
+    input  wire clk,
+    input  wire rst_n,
+    output reg  tready
+);
+
+  integer ready_pct;
+  integer stall_every;
+  integer stall_len;
+  integer seed;
+  integer cycle;
+  integer stall_left;
+  integer draw;
+
+  initial begin
+    if (!$value$plusargs("ready_pct=%d", ready_pct)) ready_pct = 100;
+    if (!$value$plusargs("stall_every=%d", stall_every)) stall_every = 0;
+    if (!$value$plusargs("stall_len=%d", stall_len)) stall_len = 0;
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    draw       = $urandom(seed);
+    cycle      = 0;
+    stall_left = 0;
+    tready     = 1'b0;
+  end
+
+  // random ready with occasional long stalls
+  always @(posedge clk) begin
+    cycle = cycle + 1;
+    if (stall_every > 0 && cycle % stall_every == 0) stall_left = stall_len;
+    draw = $urandom % 100;
+    if (rst_n !== 1'b1) begin
+      tready <= 1'b0;
+    end else if (stall_left > 0) begin
+      stall_left = stall_left - 1;
+      tready <= 1'b0;
+    end else begin
+      tready <= (draw < ready_pct);
+    end
+  end
+
+endmodule
