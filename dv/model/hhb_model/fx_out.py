@@ -1,0 +1,100 @@
+"""Output unit: m_axis words of every burst, data then the status record."""
+
+from . import codes
+
+KIND_DATA, KIND_SOB, KIND_EOB, KIND_SOR, KIND_CWE = range(5)
+BUILD_HUB, BUILD_SOFT = 1, 0
+LLR_W = 6
+LLR_MASK = (1 << LLR_W) - 1
+LLRS_PER_WORD = 5
+CW_BEATS = codes.COLS
+STATUS_USER = 1 << 16
+
+
+def status_words(job, codewords_sent, abort=False):
+    """The six status words of one burst."""
+    u16 = lambda v: v & 0xFFFF
+    return [
+        job["tag"] | job["late"] << 16 | job["no_uw"] << 17 | job["trunc"] << 18
+        | job["ovf"] << 19 | int(abort) << 20 | (codewords_sent & 0xFF) << 24,
+        u16(job["uw_metric"]) | u16(job["uw_pos"]) << 16,
+        u16(job["freq_coarse"]) | u16(job["freq_track"]) << 16,
+        u16(job["tim_rate"]) | u16(job["uw_frac"]) << 16,
+        u16(job["snr"]) | u16(job["amp"]) << 16,
+        (job["cw_fail"] & 0xFF) | job["iter_max"] << 8 | u16(job["iter_total"]) << 16,
+    ]
+
+
+def _bursts(stream):
+    """Split a stream into the data beats of each burst, in order."""
+    bursts = []
+    current = None
+    for kind, data in stream:
+        if kind == KIND_SOB:
+            current = []
+        elif kind == KIND_EOB:
+            bursts.append((data & 0xFFFF, current))
+            current = None
+        elif current is None:
+            raise ValueError("beat outside a burst")
+        else:
+            current.append((kind, data))
+    return bursts
+
+
+def _hub_words(beats, z):
+    """Information bits of every codeword, 32 per word, and the codeword count."""
+    words = []
+    bits = []
+    count = 0
+    for kind, data in beats:
+        if kind == KIND_CWE:
+            for start in range(0, len(bits), 32):
+                words.append(sum(bit << i for i, bit in enumerate(bits[start:start + 32])))
+            bits = []
+            count += 1
+        else:
+            bits.extend((data >> lane) & 1 for lane in range(z))
+    return words, count
+
+
+def _soft_words(beats, z):
+    """LLRs of every codeword, five per word, zero padded per codeword."""
+    words = []
+    count = 0
+    for first in range(0, len(beats), CW_BEATS):
+        llrs = []
+        for _kind, data in beats[first:first + CW_BEATS]:
+            llrs.extend((data >> (LLR_W * lane)) & LLR_MASK for lane in range(z))
+        for start in range(0, len(llrs), LLRS_PER_WORD):
+            group = llrs[start:start + LLRS_PER_WORD]
+            words.append(sum(value << (LLR_W * i) for i, value in enumerate(group)))
+        count += 1
+    return words, count
+
+
+def run(jobs, stream_in, build=BUILD_HUB):
+    """Return the m_axis beats as (tdata, tlast, tuser) tuples."""
+    bursts = _bursts(stream_in)
+    if len(bursts) != len(jobs):
+        raise ValueError("%d bursts for %d jobs" % (len(bursts), len(jobs)))
+    beats = []
+    for job, (tag, data) in zip(jobs, bursts):
+        if tag != job["tag"]:
+            raise ValueError("burst tag %d against job tag %d" % (tag, job["tag"]))
+        z = codes.Z_OF_ZSEL[job["zsel"]]
+        if build == BUILD_HUB:
+            words, sent = _hub_words(data, z)
+        else:
+            words, sent = _soft_words(data, z)
+        for word in words:
+            beats.append((word, 0, job["tag"]))
+        status = status_words(job, sent)
+        for index, word in enumerate(status):
+            beats.append((word, int(index == len(status) - 1), STATUS_USER | job["tag"]))
+    return beats
+
+
+def monitor_beats(beats):
+    """The m_axis beats in the testbench monitor format {tuser, tlast, tdata}."""
+    return [(KIND_DATA, user << 33 | last << 32 | data) for data, last, user in beats]
