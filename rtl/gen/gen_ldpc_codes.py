@@ -1,0 +1,256 @@
+#!/usr/bin/env python3
+"""Base matrices of the Holyhead-BDM QC-LDPC codes.
+
+Running the script searches the base matrices from a fixed seed, checks them
+and writes rtl/gen/hhb_ldpc_codes.txt and rtl/hhb_ldpc_rom.v. A model imports
+base_matrix(), lifted_shift() and parity_check_matrix(), which read the
+committed table rather than repeating the search.
+"""
+
+import os
+import random
+import sys
+
+import numpy as np
+
+SEED = 20240611
+COLS = 24
+Z_BASE = 128
+Z_VALUES = (32, 64, 128)
+MAX_EDGES = 88
+MAX_DEGREE = 24
+NO_EDGE = -1
+
+# rate code to (rows, information column degrees)
+RATES = {
+    0: (12, [8, 8, 6, 6, 5, 5, 5, 5, 4, 4, 4, 3]),
+    1: (8, [6, 6, 5, 5, 5, 5, 4, 4, 4, 4, 4, 4, 4, 4, 4, 3]),
+    2: (6, [6, 6] + [4] * 14 + [3, 3]),
+    3: (4, [4] * 19 + [3]),
+}
+RATE_NAMES = {0: "1/2", 1: "2/3", 2: "3/4", 3: "5/6"}
+
+# first parity column: shift at rows 0 and J - 1, zero at the middle row
+PARITY_SHIFT = 1
+
+HERE = os.path.dirname(os.path.abspath(__file__))
+TABLE_PATH = os.path.join(HERE, "hhb_ldpc_codes.txt")
+ROM_PATH = os.path.join(os.path.dirname(HERE), "hhb_ldpc_rom.v")
+
+
+def lifted_shift(shift, z):
+    """Shift of a base entry at lifting size z."""
+    return int(shift) % int(z)
+
+
+def parity_part(rows):
+    part = np.full((rows, rows), NO_EDGE, dtype=int)
+    part[0, 0] = PARITY_SHIFT
+    part[rows // 2, 0] = 0
+    part[rows - 1, 0] = PARITY_SHIFT
+    for col in range(1, rows):
+        part[col - 1, col] = 0
+        part[col, col] = 0
+    return part
+
+
+def four_cycle_free(base, z):
+    rows = base.shape[0]
+    for r1 in range(rows):
+        for r2 in range(r1 + 1, rows):
+            seen = set()
+            for col in range(COLS):
+                if base[r1, col] >= 0 and base[r2, col] >= 0:
+                    diff = (lifted_shift(base[r1, col], z) - lifted_shift(base[r2, col], z)) % z
+                    if diff in seen:
+                        return False
+                    seen.add(diff)
+    return True
+
+
+def choose_rows(rng, rows, degrees):
+    weight = [0] * rows
+    pattern = []
+    for degree in degrees:
+        order = sorted(range(rows), key=lambda r: (weight[r], rng.random()))
+        chosen = sorted(order[:degree])
+        for r in chosen:
+            weight[r] += 1
+        pattern.append(chosen)
+    return pattern
+
+
+def search(rate):
+    rows, degrees = RATES[rate]
+    info_cols = COLS - rows
+    assert len(degrees) == info_cols
+    rng = random.Random(SEED + rate)
+    for _attempt in range(200):
+        base = np.full((rows, COLS), NO_EDGE, dtype=int)
+        base[:, info_cols:] = parity_part(rows)
+        pattern = choose_rows(rng, rows, degrees)
+        ok = True
+        for col, chosen in enumerate(pattern):
+            placed = False
+            for _try in range(20000):
+                for r in chosen:
+                    base[r, col] = rng.randrange(Z_BASE)
+                if four_cycle_free(base, min(Z_VALUES)):
+                    placed = True
+                    break
+            if not placed:
+                ok = False
+                break
+        if ok:
+            return base
+    raise RuntimeError("no base matrix found for rate code %d" % rate)
+
+
+def lifted_matrix(base, z):
+    """Parity-check matrix as a list of row bit masks (Python integers)."""
+    rows = []
+    for r in range(base.shape[0]):
+        for lane in range(z):
+            mask = 0
+            for col in range(COLS):
+                if base[r, col] >= 0:
+                    mask |= 1 << (col * z + (lane + lifted_shift(base[r, col], z)) % z)
+            rows.append(mask)
+    return rows
+
+
+def gf2_rank(row_masks):
+    rank = 0
+    pivots = {}
+    for mask in row_masks:
+        while mask:
+            top = mask.bit_length() - 1
+            if top in pivots:
+                mask ^= pivots[top]
+            else:
+                pivots[top] = mask
+                rank += 1
+                break
+    return rank
+
+
+def parity_check_matrix(rate, z):
+    """Dense H over GF(2) as a uint8 array of J z rows and 24 z columns."""
+    base = base_matrix(rate)
+    h = np.zeros((base.shape[0] * z, COLS * z), dtype=np.uint8)
+    for r in range(base.shape[0]):
+        for col in range(COLS):
+            if base[r, col] >= 0:
+                shift = lifted_shift(base[r, col], z)
+                for lane in range(z):
+                    h[r * z + lane, col * z + (lane + shift) % z] = 1
+    return h
+
+
+def check(base):
+    rows = base.shape[0]
+    edges = int(np.sum(base >= 0))
+    assert edges <= MAX_EDGES, "too many edges"
+    assert max(np.sum(base >= 0, axis=1)) <= MAX_DEGREE
+    assert np.array_equal(base[:, COLS - rows:], parity_part(rows))
+    for z in Z_VALUES:
+        assert four_cycle_free(base, z), "4-cycle at Z = %d" % z
+        assert gf2_rank(lifted_matrix(base, z)) == rows * z, "rank deficient at Z = %d" % z
+
+
+def write_table(bases):
+    lines = ["# generated by rtl/gen/gen_ldpc_codes.py, do not edit",
+             "# rate code, row, then 24 shifts at Z = 128 (-1 for no edge)"]
+    for rate in sorted(bases):
+        for r, row in enumerate(bases[rate]):
+            lines.append("%d %2d  " % (rate, r) + " ".join("%3d" % v for v in row))
+    with open(TABLE_PATH, "w") as handle:
+        handle.write("\n".join(lines) + "\n")
+
+
+def read_table(path=TABLE_PATH):
+    rows = {rate: [] for rate in RATES}
+    with open(path) as handle:
+        for line in handle:
+            if line.startswith("#") or not line.strip():
+                continue
+            values = [int(v) for v in line.split()]
+            rows[values[0]].append(values[2:])
+    return {rate: np.array(rows[rate], dtype=int) for rate in RATES}
+
+
+def base_matrix(rate):
+    """Base matrix of a rate code (0 to 3), shifts at Z = 128, -1 for no edge."""
+    return read_table()[rate]
+
+
+def layer_edges(rate):
+    """Edges of every layer in processing order as (column, shift at Z = 128)."""
+    base = base_matrix(rate)
+    return [[(col, int(base[r, col])) for col in range(COLS) if base[r, col] >= 0]
+            for r in range(base.shape[0])]
+
+
+def write_rom(bases):
+    out = []
+    out.append("// generated by rtl/gen/gen_ldpc_codes.py, do not edit")
+    out.append("")
+    out.append("module hhb_ldpc_rom (")
+    out.append("    input  wire [1:0] rate,")
+    out.append("    input  wire [3:0] layer,")
+    out.append("    input  wire [4:0] edge_index,")
+    out.append("    output reg  [4:0] column,")
+    out.append("    output reg  [6:0] shift,")
+    out.append("    output reg  [4:0] degree")
+    out.append(");")
+    out.append("")
+    out.append("  always @(*) begin")
+    out.append("    column = 5'd0;")
+    out.append("    shift  = 7'd0;")
+    out.append("    case ({rate, layer, edge_index})")
+    for rate in sorted(bases):
+        base = bases[rate]
+        for r in range(base.shape[0]):
+            cols = [c for c in range(COLS) if base[r, c] >= 0]
+            for e, col in enumerate(cols):
+                out.append("      {2'd%d, 4'd%d, 5'd%d}: begin" % (rate, r, e))
+                out.append("        column = 5'd%d;" % col)
+                out.append("        shift  = 7'd%d;" % base[r, col])
+                out.append("      end")
+    out.append("      default: begin")
+    out.append("        column = 5'd0;")
+    out.append("        shift  = 7'd0;")
+    out.append("      end")
+    out.append("    endcase")
+    out.append("  end")
+    out.append("")
+    out.append("  always @(*) begin")
+    out.append("    case ({rate, layer})")
+    for rate in sorted(bases):
+        base = bases[rate]
+        for r in range(base.shape[0]):
+            out.append("      {2'd%d, 4'd%d}: degree = 5'd%d;" % (rate, r, int(np.sum(base[r] >= 0))))
+    out.append("      default: degree = 5'd0;")
+    out.append("    endcase")
+    out.append("  end")
+    out.append("")
+    out.append("endmodule")
+    with open(ROM_PATH, "w") as handle:
+        handle.write("\n".join(out) + "\n")
+
+
+def main():
+    bases = {rate: search(rate) for rate in RATES}
+    for rate in sorted(bases):
+        check(bases[rate])
+        print("rate %s: %d rows, %d edges, row degrees %s" % (
+            RATE_NAMES[rate], bases[rate].shape[0], int(np.sum(bases[rate] >= 0)),
+            [int(v) for v in np.sum(bases[rate] >= 0, axis=1)]))
+    write_table(bases)
+    write_rom(bases)
+    assert all(np.array_equal(read_table()[rate], bases[rate]) for rate in RATES)
+    return 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
