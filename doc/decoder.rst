@@ -1,0 +1,427 @@
+Decoder
+=======
+
+``hhb_ldpc`` decodes the project's quasi-cyclic LDPC codes with a layered
+offset min-sum algorithm. It takes whole codewords of 6-bit channel LLRs from
+``hhb_dil`` and sends the hard decisions of the information bits, followed by
+one result beat per codeword, to ``hhb_out``. Codewords and bursts leave in the
+order in which they arrived. The decoder exists in the hub build only.
+
+Codes
+-----
+
+Every code is defined by a base matrix of J rows and 24 columns, lifted by Z =
+32, 64 or 128 (``ZSEL`` 0, 1 or 2). A codeword has N = 24 Z bits, of which the
+first K = (24 - J) Z are information bits. Codeword bit c Z + l is lane l of
+column c.
+
+.. list-table::
+   :header-rows: 1
+
+   * - ``RATE``
+     - Rate
+     - J
+     - Information columns
+     - Edges
+     - Row degrees
+   * - 0
+     - 1/2
+     - 12
+     - 12
+     - 88
+     - 7 or 8
+   * - 1
+     - 2/3
+     - 8
+     - 16
+     - 88
+     - 10 to 12
+   * - 2
+     - 3/4
+     - 6
+     - 18
+     - 87
+     - 14 or 15
+   * - 3
+     - 5/6
+     - 4
+     - 20
+     - 88
+     - 21 to 23
+
+A base entry s (0 to 127) places a Z x Z circulant at row block r and column
+block c. Check l of row block r (0 <= l < Z) contains bit (l + s mod Z) of
+column block c. The entries are defined for Z = 128, and a smaller Z uses s mod
+Z. A collision of shift differences modulo 64 or 128 is also one modulo 32, so
+the search keeps the differences of every pair of rows distinct modulo 32, and
+no lifted graph has a 4-cycle.
+
+The last J columns are the parity part. The first parity column has entry 1 in
+rows 0 and J - 1 and entry 0 in row J / 2, and parity column J' (1 <= J' < J)
+has entry 0 in rows J' - 1 and J'. The circulants of the first parity column
+sum to the identity, so an encoder obtains the first parity block from the sum
+of all rows and the others by back-substitution. H has full rank J Z at every
+rate and Z.
+
+``rtl/gen/gen_ldpc_codes.py`` searches the matrices from a fixed seed, checks
+the edge limit, the parity structure, the absence of 4-cycles and the rank at
+every Z, and writes ``rtl/gen/hhb_ldpc_codes.txt`` and the ROM
+``rtl/hhb_ldpc_rom.v``. A model imports ``base_matrix(rate)``,
+``layer_edges(rate)``, ``lifted_shift(s, z)`` and
+``parity_check_matrix(rate, z)`` from it, which read the committed table. The
+tables below give the entries, with a dash where there is no edge.
+
+.. csv-table:: Rate 1/2, RATE = 0, J = 12, 88 edges
+   :header: "Row", "0", "1", "2", "3", "4", "5", "6", "7", "8", "9", "10", "11", "12", "13", "14", "15", "16", "17", "18", "19", "20", "21", "22", "23"
+
+   0, 34, 72, -, -, 123, -, -, 45, -, -, 51, 88, 1, 0, -, -, -, -, -, -, -, -, -, -
+   1, -, 51, 38, -, -, 2, -, 69, 114, -, -, -, -, 0, 0, -, -, -, -, -, -, -, -, -
+   2, 80, -, -, 89, 118, -, -, 76, -, 24, -, -, -, -, 0, 0, -, -, -, -, -, -, -, -
+   3, 88, 0, -, -, 91, -, -, 23, -, -, 118, -, -, -, -, 0, 0, -, -, -, -, -, -, -
+   4, -, 114, 73, 40, -, 30, -, -, -, 118, -, -, -, -, -, -, 0, 0, -, -, -, -, -, -
+   5, -, 72, 26, 68, -, -, 1, -, -, -, 78, -, -, -, -, -, -, 0, 0, -, -, -, -, -
+   6, 60, 47, -, -, 82, -, 107, -, -, 1, -, -, 0, -, -, -, -, -, 0, 0, -, -, -, -
+   7, 116, 46, -, -, 79, -, 2, -, 86, -, -, -, -, -, -, -, -, -, -, 0, 0, -, -, -
+   8, 109, -, 83, 2, -, -, 77, -, -, 89, -, 81, -, -, -, -, -, -, -, -, 0, 0, -, -
+   9, -, 65, 127, 123, -, 18, -, -, 125, -, -, 39, -, -, -, -, -, -, -, -, -, 0, 0, -
+   10, 5, -, -, 81, -, 0, -, 42, -, -, 87, -, -, -, -, -, -, -, -, -, -, -, 0, 0
+   11, 15, -, 94, -, -, 43, 103, -, 19, -, -, -, 1, -, -, -, -, -, -, -, -, -, -, 0
+
+.. csv-table:: Rate 2/3, RATE = 1, J = 8, 88 edges
+   :header: "Row", "0", "1", "2", "3", "4", "5", "6", "7", "8", "9", "10", "11", "12", "13", "14", "15", "16", "17", "18", "19", "20", "21", "22", "23"
+
+   0, -, 76, 100, 53, 81, -, 38, -, 19, -, -, 73, 110, -, 108, -, 1, 0, -, -, -, -, -, -
+   1, 2, 5, -, 105, -, 106, -, 61, -, 15, -, 47, -, 120, 2, -, -, 0, 0, -, -, -, -, -
+   2, 58, 1, -, 0, 29, -, 84, -, 103, -, -, 86, 87, -, -, 78, -, -, 0, 0, -, -, -, -
+   3, -, 112, 75, -, 87, 11, 102, -, -, 83, 68, -, -, 19, 1, -, -, -, -, 0, 0, -, -, -
+   4, 0, 63, 61, -, -, 32, -, 5, -, 126, -, 33, -, 112, -, 112, 0, -, -, -, 0, 0, -, -
+   5, 29, -, 64, 6, 115, -, -, 67, -, 56, 46, -, 18, -, 108, -, -, -, -, -, -, 0, 0, -
+   6, 24, -, 10, -, 39, 82, -, 11, 8, -, 102, -, -, 92, -, 81, -, -, -, -, -, -, 0, 0
+   7, 29, 17, -, 1, -, 19, 97, -, 97, -, 90, -, 52, -, -, -, 1, -, -, -, -, -, -, 0
+
+.. csv-table:: Rate 3/4, RATE = 2, J = 6, 87 edges
+   :header: "Row", "0", "1", "2", "3", "4", "5", "6", "7", "8", "9", "10", "11", "12", "13", "14", "15", "16", "17", "18", "19", "20", "21", "22", "23"
+
+   0, 122, 127, 75, -, 63, 54, 41, -, 85, 108, -, 79, -, 112, 108, -, 34, 120, 1, 0, -, -, -, -
+   1, 6, 65, -, 126, 20, 73, -, 80, 83, -, 65, 102, -, 13, 92, 74, -, 60, -, 0, 0, -, -, -
+   2, 22, 50, 80, -, 88, 93, 10, -, -, 100, 27, -, 10, 112, 91, 85, -, -, -, -, 0, 0, -, -
+   3, 96, 117, -, 93, 42, -, 100, 34, -, 77, 106, 115, 119, -, 81, -, -, 7, 0, -, -, 0, 0, -
+   4, 92, 8, 66, 119, -, 121, -, 26, 112, 95, -, 73, 107, -, -, 95, 104, -, -, -, -, -, 0, 0
+   5, 95, 110, 123, 121, -, -, 114, 98, 2, -, 22, -, 39, 100, -, 54, 27, -, 1, -, -, -, -, 0
+
+.. csv-table:: Rate 5/6, RATE = 3, J = 4, 88 edges
+   :header: "Row", "0", "1", "2", "3", "4", "5", "6", "7", "8", "9", "10", "11", "12", "13", "14", "15", "16", "17", "18", "19", "20", "21", "22", "23"
+
+   0, 115, 88, 43, 21, 1, 17, 78, 36, 95, 98, 3, 127, 94, 43, 125, 98, 0, 20, 48, 122, 1, 0, -, -
+   1, 32, 48, 127, 3, 109, 60, 81, 38, 36, 83, 94, 125, 39, 17, 92, 20, 39, 46, 32, 105, -, 0, 0, -
+   2, 56, 76, 98, 101, 94, 12, 25, 77, 65, 37, 85, 38, 52, 117, 112, 94, 58, 92, 127, 39, 0, -, 0, 0
+   3, 11, 119, 122, 86, 90, 51, 43, 54, 22, 79, 125, 115, 113, 111, 4, 0, 73, 23, 101, -, 1, -, -, 0
+
+Ports
+-----
+
+The port list is that of the instance in ``rtl/hhb_top.v``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Width
+     - Description
+   * - ``clk``
+     - in
+     - 1
+     - 80 MHz clock
+   * - ``rst_n``, ``soft_rst``
+     - in
+     - 1 each
+     - synchronous resets, either one returns the unit to idle
+   * - ``s_cw_tvalid``, ``s_cw_tready``
+     - in, out
+     - 1 each
+     - codeword stream handshake
+   * - ``s_cw_tdata``
+     - in
+     - 768
+     - LLR of lane l in [6l+5:6l], markers carry the tag in [15:0]
+   * - ``s_cw_tkind``
+     - in
+     - 3
+     - beat kind
+   * - ``s_job_valid``, ``s_job_ready``, ``s_job_data``
+     - in, out, in
+     - 1, 1, 640
+     - job from ``hhb_dil``
+   * - ``m_job_valid``, ``m_job_ready``, ``m_job_data``
+     - out, in, out
+     - 1, 1, 640
+     - job to ``hhb_out``
+   * - ``m_dec_tvalid``, ``m_dec_tready``
+     - out, in
+     - 1 each
+     - decoded stream handshake
+   * - ``m_dec_tdata``
+     - out
+     - 128
+     - hard decisions, result or tag
+   * - ``m_dec_tkind``
+     - out
+     - 3
+     - beat kind
+   * - ``busy``
+     - out
+     - 1
+     - a job, a beat or a codeword is held
+
+Streams and jobs
+----------------
+
+A burst arrives as an SOB, then 24 DATA beats for each codeword, then an EOB.
+Beat c of a codeword holds the LLRs of column c in lanes 0 to Z - 1, and lanes
+Z to 127 are ignored. An LLR is taken as its 6-bit two's complement value. The
+input must hold whole codewords, and the bound checker flags an EOB that
+arrives within a codeword.
+
+The SOB is accepted together with the head of the job queue. The unit keeps
+``RATE``, ``ZSEL``, ``MAX_ITER`` and ``OFFSET`` of that job for every codeword
+of the burst. A ``MAX_ITER`` of 0 is taken as 1 and one above 32 as 32.
+
+For every burst the unit sends, in this order:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Beat
+     - Kind
+     - ``m_dec_tdata``
+   * - start
+     - SOB
+     - [15:0] tag of the input SOB, other bits zero
+   * - information column c of a codeword, for c = 0 to 23 - J
+     - DATA
+     - bit l (l < Z) is 1 when the final posterior of bit c Z + l is negative, bits Z to 127 zero
+   * - after the information columns of a codeword
+     - CWE
+     - [5:0] iterations used, [8] 1 when every parity check holds on the bits sent, other bits zero
+   * - end
+     - EOB
+     - [15:0] tag of the input EOB, other bits zero
+
+An empty burst therefore produces SOB and EOB only. The job is passed on after
+the EOB has left, with all fields unchanged except the four below, which the
+unit overwrites.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Field
+     - Bits
+     - Value
+   * - ``CW_FAIL``
+     - [546:539]
+     - codewords of the burst whose CWE bit 8 is 0, saturated at 255
+   * - ``ITER_MAX``
+     - [552:547]
+     - largest iteration count of the burst, 0 for an empty burst
+   * - ``ITER_TOTAL``
+     - [568:553]
+     - sum of the iteration counts, saturated at 65535
+   * - ``CW_DONE``
+     - [576:569]
+     - codewords decoded, saturated at 255
+
+Decoding algorithm
+------------------
+
+Each codeword is decoded on its own. The arithmetic below is the whole
+definition, and a sequential decoder that follows it reproduces the unit's
+output bit for bit. Nothing depends on which lane group or slot decodes the
+codeword, on other codewords or on stalls.
+
+Values and saturation
+~~~~~~~~~~~~~~~~~~~~~
+
+Posteriors P and the intermediate values q are 8-bit two's complement
+numbers limited to -127..127. The function sat(x) returns -127 for x < -127,
+127 for x > 127 and x otherwise. Magnitudes are 7-bit unsigned numbers (0 to
+127). The offset o is ``OFFSET`` (0 to 15).
+
+Initialization
+~~~~~~~~~~~~~~
+
+P[c][l] is set to the channel LLR of bit c Z + l. Every check message is zero
+before the first iteration.
+
+Layer update
+~~~~~~~~~~~~
+
+An iteration processes the layers (the rows of the base matrix) in order 0 to
+J - 1. The edges of a layer are numbered e = 0, 1, ... in ascending column
+order. Edge e has column c_e and shift s_e = (base entry) mod Z. For every
+check lane l from 0 to Z - 1 of the layer, with v_e = (l + s_e) mod Z:
+
+1. Read p_e = P[c_e][v_e] for every edge. The hard decision read is
+   h_e = 1 when p_e < 0.
+2. q_e = sat(p_e - r_e), where r_e is the message of edge e stored for this
+   layer and lane by the previous iteration (zero in the first iteration).
+3. a_e = abs(q_e) and t_e = 1 when q_e < 0.
+4. min1 is the smallest a_e, and idx is the smallest e with a_e = min1. min2 is
+   the smallest a_e over the edges other than idx, so min2 = min1 when the
+   minimum occurs twice.
+5. S is the exclusive OR of all t_e. m1 = max(min1 - o, 0) and
+   m2 = max(min2 - o, 0).
+6. The new message of edge e has magnitude m2 for e = idx and m1 otherwise,
+   and is negative when S XOR t_e is 1.
+7. P[c_e][v_e] = sat(q_e + new message of edge e), written for every edge.
+   The new hard decision is 1 when the written value is negative.
+8. The layer's parity for lane l is the exclusive OR of the h_e.
+
+Because no column appears twice in a layer, the order of the writes within a
+layer does not matter. Layer i + 1 reads the posteriors that layer i wrote.
+
+The stored message record of a layer and lane holds m1, m2, idx, S and every
+t_e. The message of edge e is rebuilt from it as in step 6.
+
+Stopping and results
+~~~~~~~~~~~~~~~~~~~~
+
+Iterations are counted from 1. After iteration t the codeword stops when both
+hold:
+
+- every layer's parity was 0 on every lane in iteration t, and
+- no written hard decision of iteration t differs from the h_e read for the
+  same edge and lane.
+
+It then reports t iterations and a result bit of 1. These two conditions
+imply that the hard decisions satisfy every check. Otherwise, if t equals the
+limit, it stops with t iterations, and its result bit is 1 exactly when every
+check of H holds on the final hard decisions (the unit finds this with one
+more pass over the layers that reads and does not write). Otherwise the next
+iteration follows.
+
+The bits sent are the signs of the final posteriors of columns 0 to 23 - J.
+
+Architecture
+------------
+
+Lane groups and slots
+~~~~~~~~~~~~~~~~~~~~~
+
+The 128 lanes form four lane groups of 32. Each group has its own sequencer,
+posterior memories, check-message memories, a buffer of q values and a
+processing lane array of 32 lanes, and it has two slots, each of which holds
+one codeword. A codeword at Z = 32 occupies one slot of one group, one at
+Z = 64 the same slot of groups 0 and 1 or of groups 2 and 3, and one at Z = 128
+the same slot of all four groups. Lane l of the codeword is lane l mod 32 of
+group base + l / 32. The groups of one codeword hold identical sequencer state
+and run in lock step. A group whose slot holds no codeword takes part in no
+decision and is never waited on.
+
+A codeword is loaded into the first free allocation in the order slot 0 of
+groups 0, 1, 2, 3, then slot 1 of groups 0, 1, 2, 3 (pairs 0-1 and 2-3 at Z =
+64). Loading writes one column per accepted beat, so it takes 24 cycles and
+runs while the other slots decode. When no allocation is free, the first DATA
+beat of the codeword waits.
+
+Windows
+~~~~~~~
+
+All groups step through common windows. In even windows slot 0 of every group
+runs the minimum search of its current layer and slot 1 runs the update of the
+layer it has just searched, and odd windows swap the roles. A slot alone still
+alternates, so it searches in one window and updates in the next. A window
+lasts the largest degree among the layers being processed in it, plus 7 cycles
+of pipeline. The window ends only after every posterior write of its updates,
+so the next layer of the same slot always reads updated columns. This removes
+the read-after-write hazard between consecutive layers that share columns,
+whether one or both slots decode, at a cost of 7 cycles per window.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Stage
+     - Minimum search
+     - Update
+   * - issue
+     - edge counter, ROM lookup of column and shift
+     - edge counter, ROM lookup, q buffer read
+   * - 1
+     - posterior read
+     - new message, sat(q + message), new hard decision
+   * - 2
+     - rotator, shifts 1 to 8
+     - inverse rotator, shifts 1 to 8
+   * - 3
+     - rotator, shifts 16 to 64
+     - inverse rotator, shifts 16 to 64
+   * - 4
+     - old message rebuilt, q = sat(p - r)
+     - posterior write
+   * - 5
+     - minimum, sign and parity accumulation, q buffer write
+     -
+
+The segmented rotator moves lane v_e to check lane l within each codeword's
+lanes, so a Z = 64 codeword rotates over 64 lanes of two groups while the other
+groups rotate within their own 32 lanes. The inverse rotator returns the
+updated values to their columns. The check-message memories are RAM wrappers
+of 44 bits per lane (m1, m2, idx, S and 24 signs), with one word per layer. The
+posterior memories are flop banks of 24 columns, split in two halves of 16
+lanes.
+
+Cycle budget
+~~~~~~~~~~~~
+
+An iteration is 2 J windows, so with E edges it costs at most 2 E + 14 J
+cycles when both slots run the same code, and the same when a slot decodes
+alone. At rate 5/6 (layer degrees 22, 22, 23 and 21) an iteration takes at most
+8 x 30 = 240 cycles, 16 iterations 3,840 cycles, and a failing codeword at the
+limit 4,080 cycles with its final check pass. Loading, the wait for the first
+window of the right parity (at most 60 cycles) and retirement add less than
+150 cycles.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Z
+     - Codeword arrival at 20 Msym/s 16APSK
+     - Slots in parallel
+     - Time per slot available
+     - Time per slot needed
+   * - 32
+     - 768 cycles
+     - 8
+     - 6,144 cycles
+     - 4,230 cycles
+   * - 64
+     - 1,536 cycles
+     - 4
+     - 6,144 cycles
+     - 4,230 cycles
+   * - 128
+     - 3,072 cycles
+     - 2
+     - 6,144 cycles
+     - 4,230 cycles
+
+Groups decode codewords independently of burst boundaries, so the budget
+holds for one-codeword bursts as well.
+
+Completion bound
+~~~~~~~~~~~~~~~~
+
+A codeword that uses I iterations is finished, counted from the cycle after
+its last beat was accepted, within (2 J (I + 1) + 2) x 30 cycles. It then waits
+only for the codewords loaded before it to leave. The bound checker asserts
+this bound and that codewords retire in load order, none lost and none
+duplicated.
+
+Resets
+------
+
+``rst_n`` and ``soft_rst`` have the same effect. Every slot becomes free, the
+job queues and the retirement queue are emptied and the output beat is
+dropped. The contents of the memories are not cleared, because a slot is
+always loaded in full before it is read and the first iteration does not read
+check messages.
