@@ -1,0 +1,436 @@
+Control
+=======
+
+``hhb_ctl`` holds the APB4 registers, the descriptor queue, the 48-bit sample
+counter, the burst issue logic and the loop gain calculator. It registers the
+input samples, marks the first and last sample of every burst and hands each
+burst's job to ``hhb_rsmp``. The register map and the descriptor format are
+those of `Interface`, and this chapter adds the timing and arithmetic that are
+not visible there.
+
+Ports
+-----
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Width
+     - Description
+   * - ``clk``, ``rst_n``
+     - in
+     - 1 each
+     - clock and synchronous active-low reset
+   * - ``s_apb_*``
+     - in/out
+     -
+     - APB4 slave of `Interface`
+   * - ``s_axis_tdata``, ``s_axis_tvalid``
+     - in
+     - 32, 1
+     - input samples, no backpressure
+   * - ``sync``
+     - in
+     - 1
+     - sample counter load strobe
+   * - ``m_smp_tvalid``, ``m_smp_tdata``
+     - out
+     - 1, 32
+     - registered input samples
+   * - ``m_smp_sob``
+     - out
+     - 1
+     - first sample of a burst
+   * - ``m_smp_eob``
+     - out
+     - 1
+     - end of the active burst
+   * - ``m_job_valid``, ``m_job_ready``, ``m_job_data``
+     - out, in, out
+     - 1, 1, 640
+     - job of the burst that starts or is popped late
+   * - ``soft_rst``
+     - out
+     - 1
+     - soft reset to every other unit
+   * - ``unit_busy``
+     - in
+     - 7
+     - busy of rsmp, tim, acq, trk, dil, ldpc and out, from bit 0
+   * - ``ovf_sample``
+     - in
+     - 1
+     - one pulse per input sample dropped at the burst buffer
+   * - ``status_valid``, ``status_flags``, ``status_cw_fail``
+     - in
+     - 1, 4, 8
+     - one pulse per status record sent, flags {OVF, TRUNC, NO_UW, LATE} with LATE in bit 0, failed codewords of the burst
+   * - ``irq``
+     - out
+     - 1
+     - level interrupt
+
+APB slave
+---------
+
+Every access takes two cycles with no wait state. PREADY follows ``rst_n``, so
+it is low while ``rst_n`` is low and high otherwise, including during the soft
+reset. Read data is taken from the registers in the setup cycle and held in
+the access cycle. Every write, push, clear and COUNT_HI latch takes effect at
+the end of the access cycle, so the registers show it from the next cycle on.
+
+PSTRB selects the bytes written to the read-write registers (``CTRL``,
+``EVENTS``, ``IRQ_ENABLE``, ``SYNC_LO``, ``SYNC_HI``, ``DESC0`` to ``DESC9``
+and the loop, level, threshold, ring and decoder registers). A byte whose strobe
+is low is neither written nor cleared. A write to ``PUSH`` or to a counter
+acts whatever the strobes are.
+
+PSLVERR is asserted in the access cycle for these cases only:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Event set
+   * - address not in the register map
+     - ``APB_ERR``
+   * - write to ``PUSH`` while 16 descriptors are pending or the soft reset is active
+     - ``PUSH_FULL``
+   * - write to ``PUSH`` with an illegal staged descriptor
+     - ``DESC_ILLEGAL``
+
+A push that is both refused for room and illegal sets both events. The legality
+rules are those of `Interface` (section Descriptor).
+
+Register values
+---------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Register
+     - Reset value
+     - Meaning of the reset value
+   * - ``ID``
+     - 0x48420101 (hub), 0x48420100 (soft)
+     -
+   * - ``TIM_LOOP``
+     - 0x2D3F028F
+     - damping 11583 / 2^14, BnTs 655 / 2^16
+   * - ``PLL_LOOP``
+     - 0x2D3F028F
+     - damping 11583 / 2^14, BnTs 655 / 2^16
+   * - ``AGC_LOOP``
+     - 0x00000148
+     - BnTs 328 / 2^16
+   * - ``AGC_LEVEL``
+     - 0x01000400
+     - target 1024, floor 256
+   * - ``UW_THRESHOLD``
+     - 0x00008000
+     - 0.5
+   * - ``APSK_RING``
+     - 0x00005B33
+     - 23347 / 2^13
+   * - ``DECODER``
+     - 0x00000110
+     - limit 16, offset 1
+
+Every other register resets to zero. The gain registers hold the gains
+computed from the reset values once the first calculation after ``rst_n`` has
+ended. ``TIM_K1``, ``TIM_K2``, ``AGC_K``, ``PLL_K1`` and ``PLL_K2`` carry their
+16-bit gain in [15:0].
+
+``CTRL.SOFT_RESET`` reads 1 exactly while ``soft_rst`` is high. ``STATUS`` is
+formed from registered state and is at most one cycle old. ``IDLE`` is set when
+the queue is empty, no burst is active, no job is offered and every bit of
+``unit_busy`` is low.
+
+Events, interrupt and counters
+------------------------------
+
+``EVENTS`` bits are set by the sources below and cleared only by writing 1 to
+them. When a source sets a bit in the cycle that a write clears it, the bit
+stays set. ``irq`` is the registered OR of ``EVENTS & IRQ_ENABLE`` and follows
+a change of either register one cycle later.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bit
+     - Set by
+     - Counter
+   * - ``PUSH_FULL``, ``DESC_ILLEGAL``, ``APB_ERR``
+     - the APB cases above
+     -
+   * - ``OVF``
+     - ``ovf_sample``
+     - ``CNT_OVF`` plus 1 per pulse
+   * - ``LATE``
+     - ``status_valid`` with ``status_flags[0]``
+     - ``CNT_LATE`` plus 1
+   * - ``NO_UW``
+     - ``status_valid`` with ``status_flags[1]``
+     - ``CNT_NO_UW`` plus 1
+   * - ``TRUNC``
+     - ``status_valid`` with ``status_flags[2]``
+     -
+   * - ``CW_FAIL``
+     - ``status_valid`` with ``status_cw_fail`` non-zero
+     - ``CNT_CW_FAIL`` plus ``status_cw_fail``
+   * - ``STATUS_SENT``
+     - ``status_valid``
+     - ``CNT_BURSTS`` plus 1
+
+``status_flags[3]`` (OVF of the burst) sets no event, because ``ovf_sample``
+has already set ``OVF``. Counters saturate at 2^32 - 1. A write to a counter
+clears it, and an event counted in the same cycle is lost.
+
+Sample counter
+--------------
+
+The counter is 48 bits wide and advances once per valid input sample. Each
+valid sample is given a count, and the counter register holds the count of the
+last valid sample. A valid sample is given the counter plus 1 (mod 2^48),
+unless a ``sync`` pulse came in an earlier cycle and no valid sample has
+arrived since, in which case it is given ``SYNC_VALUE`` (the value of
+``SYNC_HI:SYNC_LO`` in the cycle the sample arrives). A sample in the same cycle
+as the ``sync`` pulse is not affected by it. The counter runs during the soft
+reset and is cleared by ``rst_n``.
+
+``COUNT_LO`` returns the counter [31:0] of the setup cycle, and the same read
+latches the counter [47:32] of that cycle into ``COUNT_HI``.
+
+Descriptor queue
+----------------
+
+The queue holds up to 16 descriptors in push order. A push stores the ten
+staging words as they are at the access cycle. A descriptor pushed in an access
+cycle is compared with every valid sample that arrives on ``s_axis`` in that
+cycle or later. A push in the cycle that the head is popped sees the level
+after the pop.
+
+Burst issue
+-----------
+
+Input samples pass through three registers and leave on ``m_smp_*`` three
+cycles after they arrive, in order and without gaps being closed (a sample
+leaves exactly three cycles after it arrived). Samples that arrive while
+``rst_n`` is low or ``soft_rst`` is high are dropped, and so are the samples
+inside the three registers when ``soft_rst`` rises. Dropped samples still
+advance the sample counter.
+
+The issue logic walks the valid samples in order. For each sample n with count
+c(n) it evaluates the head of the queue (if any) as d = (c(n) - START) mod
+2^48 and keeps this state across samples: whether a burst is active, the
+number r of samples that the active burst can still take, whether sample n - 1
+offered a job, and whether sample n - 1 belonged to a burst. These are the
+steps for sample n, as the reference model must run them:
+
+1. If sample n - 1 offered a job, sample n offers none. Go to step 4.
+2. Start. If d = 0, the head's job is offered with sample n. When it is taken,
+   the head is popped, an active burst (if any) ends before sample n, sample n
+   is the burst's first sample, the burst becomes active and r = ``LEN``.
+3. Late pop. Otherwise, if d lies in [1, 2^47), no burst is active and sample
+   n - 1 did not belong to a burst, the head's job is offered with ``LATE``
+   set. When it is taken, the head is popped as an empty burst. Sample n does
+   not belong to any burst.
+4. Length. If a burst is active, sample n belongs to it and r decreases by 1.
+   When r reaches 0, the burst ends after sample n and is no longer active.
+
+A head with d in [2^47, 2^48) waits. A start that is not taken leaves the head
+in the queue, and it is late from the next sample on. The reference model
+takes every offered job, which holds as long as ``hhb_rsmp`` keeps
+``s_job_ready`` high. Note that two descriptors whose starts are one sample
+apart cannot both start, because the sample after a start offers no job, so
+the second one is popped late.
+
+Markers and job port
+~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Signal
+     - Rule
+   * - ``m_smp_tvalid``
+     - high for every sample that is not dropped
+   * - ``m_smp_sob``
+     - high with the first sample of a burst, exactly in the cycle of its job transfer
+   * - ``m_smp_eob``
+     - high for one cycle when the active burst ends. The burst consists of the valid samples from its SOB up to the cycle before the EOB, so a sample in the EOB cycle never belongs to the ending burst
+   * - ``m_job_valid``
+     - high in the cycle of a sample that offers a job, low in every other cycle
+   * - ``m_job_data``
+     - the offered job, valid while ``m_job_valid`` is high
+
+A burst that ends by its length has its EOB in the cycle after its last sample
+leaves, whether or not that cycle carries a sample. A burst that is cut by the
+next start has its EOB in the cycle of the next burst's SOB. EOB and SOB can
+therefore be high together, in which case the EOB comes first. A late job is
+never offered in the cycle of an EOB, so ``hhb_rsmp`` always sees the end of
+the active burst before the job of a late burst. ``m_smp_sob`` is
+``m_job_ready`` gated, so ``s_job_ready`` of ``hhb_rsmp`` must not depend on
+``s_smp_sob`` or ``s_job_valid`` in the same cycle. ``m_job_valid`` is not held
+when the job is not taken, which differs from the other job ports. The soft
+reset ends the active burst without an EOB, and every unit downstream is reset
+with it. Each burst started gets exactly one SOB and, unless a soft reset
+comes first, exactly one EOB.
+
+Job fields
+~~~~~~~~~~
+
+The job carries the descriptor fields of the head, with the names of
+`Interface` (section Job handshake), and the settings below as they are in the
+cycle the job is offered. Every result field and the reserved bits are zero.
+``LATE`` is set for a late pop only.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Job field
+     - Source
+   * - timing loop K1, K2
+     - ``TIM_K1`` [15:0], ``TIM_K2`` [15:0]
+   * - AGC gain, target, floor
+     - ``AGC_K`` [15:0], ``AGC_LEVEL`` [15:0], ``AGC_LEVEL`` [31:16]
+   * - PLL K1, K2
+     - ``PLL_K1`` [15:0], ``PLL_K2`` [15:0]
+   * - UW threshold, ring ratio
+     - ``UW_THRESHOLD`` [15:0], ``APSK_RING`` [15:0]
+   * - iteration limit, offset
+     - ``DECODER`` [5:0], ``DECODER`` [11:8]
+
+Loop gain calculator
+--------------------
+
+The calculator starts in the cycle after the access cycle of any write to
+``TIM_LOOP``, ``PLL_LOOP``, ``AGC_LOOP`` or ``AGC_LEVEL``, and once after
+``rst_n``. A write while it runs starts it again from the beginning. It
+computes the three loops in parallel and updates the five gain registers
+together in its last cycle, at most 200 cycles after it started.
+``STATUS.GAIN_BUSY`` is high while it runs. A job offered meanwhile takes the
+previous gains.
+
+Both second-order loops are taken to follow the loop model below, with the
+error used D symbols late. The timing loop has D = 8 and the PLL has D = 2.
+Here kd is the detector gain, so the loop gains of the model are K1 Kd and
+K2 Kd.
+
+.. code-block:: text
+
+   e[k]     = theta_in[k] - est[k]
+   acc[k]   = acc[k-1] + K2 Kd e[k-D]
+   est[k+1] = est[k] + K1 Kd e[k-D] + acc[k]
+
+The noise bandwidth Bn Ts is the integral of |H(f)|^2 over f from 0 to 0.5
+cycles per symbol, where H is the closed-loop transfer from theta_in to est.
+With D = 0 the usual formulas give the programmed BnTs. With the delay, the
+bandwidth is 14 % to 85 % high for BnTs from 0.005 to 0.02 in the timing loop,
+so both gains are multiplied by a correction factor c that restores the
+programmed bandwidth.
+
+Fixed-point steps
+~~~~~~~~~~~~~~~~~
+
+Every operation is on non-negative integers. Every shift right is a floor and
+every division is floor(N / D). sat16(x) is min(x, 65535), and a division by 0
+gives 65535. For a second-order loop with BnTs b (``*_LOOP`` [15:0]), damping
+z (``*_LOOP`` [31:16]), detector gain kd and correction table T:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Step
+     - Value
+     - Meaning
+   * - 1
+     - zz = z z
+     - z^2, LSB 2^-28
+   * - 2
+     - dt = 4 zz + 2^28
+     - 4 z^2 + 1, LSB 2^-28
+   * - 3
+     - nt = z b
+     - z b, LSB 2^-30
+   * - 4
+     - theta = floor(nt 2^24 / dt)
+     - theta, LSB 2^-24, always below 2^24
+   * - 5
+     - t2 = (theta theta) >> 24
+     - theta^2, LSB 2^-24
+   * - 6
+     - zt = (z theta) >> 14
+     - z theta, LSB 2^-24
+   * - 7
+     - den = 2^24 + 2 zt + t2
+     - 1 + 2 z theta + theta^2, LSB 2^-24
+   * - 8
+     - c = T[min(b >> 7, 31)]
+     - correction, LSB 2^-15
+   * - 9
+     - dk = den kd
+     - LSB 2^-36
+   * - 10
+     - K1 = sat16(floor(zt c 2^15 / dk))
+     - LSB 2^-16
+   * - 11
+     - K2 = sat16(floor(t2 c 2^21 / dk))
+     - LSB 2^-22
+
+The AGC is a first-order loop, gain(k+1) = gain(k) + K Kd e(k), whose closed
+loop has Bn Ts = alpha / (2 (2 - alpha)) for alpha = K Kd. Its gain is therefore
+K = 4 BnTs / ((1 + 2 BnTs) Kd). With b = ``AGC_LOOP`` [15:0]:
+
+.. code-block:: text
+
+   AGC_K = sat16(floor(b 2^30 / ((2^16 + 2 b) kd_agc)))      LSB 2^-16
+
+Detector gains
+~~~~~~~~~~~~~~
+
+Each detector gain is a 16-bit unsigned value with LSB 2^-12. The timing and
+AGC detector gains scale with the AGC target t = ``AGC_LEVEL`` [15:0], and the
+PLL detector gain is fixed.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Loop
+     - kd
+     - Constant
+   * - timing
+     - sat16((t TIM_KD_SCALE) >> 16)
+     - TIM_KD_SCALE = 65536
+   * - AGC
+     - sat16((t AGC_KD_SCALE) >> 16)
+     - AGC_KD_SCALE = 131072
+   * - PLL
+     - PLL_KD
+     - PLL_KD = 4096
+
+Correction tables
+~~~~~~~~~~~~~~~~~
+
+Each table has 32 entries, unsigned with LSB 2^-15, indexed by BnTs >> 7 so
+that one entry covers 128 BnTs LSBs (about 0.002). ``rtl/gen/gen_gain_table.py``
+computes entry i at the bin centre BnTs = (128 i + 64) 2^-16 and damping 0.707
+as the factor on both zero-delay gains that makes the model above reach the
+programmed bandwidth, rounded to the nearest LSB. Its function
+``correction_table(delay)`` returns the table of a loop as a list of integers,
+and it writes ``rtl/hhb_ctl_gain_table.vh``. A bin in which no factor down to
+1/64 reaches the bandwidth gets 512 (1/64).
+
+The supported range is BnTs from 0.002 to 0.03 for the timing loop and from
+0.002 to 0.06 for the PLL and the AGC, with damping from 0.5 to 1.0. Outside it
+the arithmetic is the same, but the bandwidth is not held within 10 %.
+
+Soft reset
+----------
+
+A write of 1 to ``CTRL.SOFT_RESET`` raises ``soft_rst`` in the next cycle for
+64 cycles. A write of 1 while it is high starts the 64 cycles again. The soft
+reset empties the queue, ends the active burst without an EOB, withdraws any
+offered job and drops samples as described in `Burst issue`_. Registers,
+events, counters, the gain calculator and the sample counter keep running.

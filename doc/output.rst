@@ -1,0 +1,161 @@
+Output
+======
+
+``hhb_out`` turns each burst into 32-bit words on ``m_axis`` and closes it with
+the six-word status record of `Interface`. The hub build packs the decoded
+information bits from ``hhb_ldpc``, and the soft build packs the LLRs of each
+codeword from ``hhb_dil``. Bursts leave in the order of their SOB markers.
+
+Ports
+-----
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Width
+     - Description
+   * - ``clk``, ``rst_n``, ``soft_rst``
+     - in
+     - 1 each
+     - clock, reset and soft reset
+   * - ``s_dec_tvalid``, ``s_dec_tready``, ``s_dec_tdata``, ``s_dec_tkind``
+     - in, out, in, in
+     - 1, 1, 128, 3
+     - decoded stream (hub build)
+   * - ``s_cw_tvalid``, ``s_cw_tready``, ``s_cw_tdata``, ``s_cw_tkind``
+     - in, out, in, in
+     - 1, 1, 768, 3
+     - codeword stream (soft build)
+   * - ``s_job_valid``, ``s_job_ready``, ``s_job_data``
+     - in, out, in
+     - 1, 1, 640
+     - job of the burst, with every result field filled
+   * - ``m_axis_tdata``, ``m_axis_tvalid``, ``m_axis_tready``, ``m_axis_tlast``, ``m_axis_tuser``
+     - out, out, in, out, out
+     - 32, 1, 1, 1, 17
+     - output stream of `Interface`
+   * - ``status_valid``
+     - out
+     - 1
+     - pulse when the last word of a status record is accepted
+   * - ``status_flags``
+     - out
+     - 4
+     - {OVF, TRUNC, NO_UW, LATE} of that record, LATE in bit 0
+   * - ``status_cw_fail``
+     - out
+     - 8
+     - failed codewords of that record
+   * - ``busy``
+     - out
+     - 1
+     - a burst is open or a word is offered
+
+The input of the other build is tied off at the top level. Its ready is held
+high.
+
+Burst sequence
+--------------
+
+A burst opens with its SOB marker. The tag in the marker's ``tdata[15:0]`` is
+sent in ``m_axis_tuser[15:0]`` on every word of the burst and in status word 0.
+The marker's ``tdata[17:16]`` carries ``ZSEL`` of the burst, which sets how
+many bits or LLRs of each data beat are used. Data beats are then packed as
+below until the EOB marker. After the EOB, ``hhb_out`` takes the next job from
+``s_job_*`` (the job is passed on by the unit upstream when that EOB leaves it,
+so it may arrive in the same cycle or later) and sends the status record. A
+burst with no data beats between SOB and EOB sends its status only.
+
+Hub build
+~~~~~~~~~
+
+Every DATA beat on ``s_dec`` holds Z hard bits in ``tdata[Z-1:0]``. It gives
+Z / 32 words, word i being ``tdata[32 i + 31:32 i]`` for i from 0 upwards, so
+bit n of the codeword lands in bit n mod 32 of word n / 32 of that codeword.
+Bits above Z are ignored. A CWE beat sends nothing and counts one codeword
+sent.
+
+Soft build
+~~~~~~~~~~
+
+Every DATA beat on ``s_cw`` holds Z LLRs, lane l in ``tdata[6 l + 5:6 l]``.
+Lanes above Z are ignored. The LLRs of one codeword, 24 beats in order, are
+packed five per word, LLR 5 w + i of the codeword in bits [6 i + 5:6 i] of
+word w, and bits [31:30] are zero. The last word of a codeword is padded with
+zero LLRs, so a codeword of N = 24 Z LLRs gives ceil(N / 5) words (154, 308
+or 615). Every 24th DATA beat of a burst closes a codeword and counts one
+codeword sent. DATA beats left over at EOB (fewer than 24) are packed and
+padded the same way but are not counted.
+
+Status record
+-------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Word
+     - Bits
+     - Value
+   * - 0
+     - [15:0]
+     - tag of the SOB marker
+   * - 0
+     - [16], [17], [18], [19]
+     - job ``LATE``, ``NO_UW``, ``TRUNC``, ``OVF``
+   * - 0
+     - [20]
+     - ``ABORT``, 1 only for a record closed by the soft reset
+   * - 0
+     - [23:21]
+     - zero
+   * - 0
+     - [31:24]
+     - codewords sent in the burst, saturated at 255
+   * - 1
+     - [15:0], [31:16]
+     - job UW metric, UW position
+   * - 2
+     - [15:0], [31:16]
+     - job coarse frequency, tracked frequency
+   * - 3
+     - [15:0], [31:16]
+     - job timing rate offset, fractional timing
+   * - 4
+     - [15:0], [31:16]
+     - job SNR, amplitude
+   * - 5
+     - [7:0], [15:8], [31:16]
+     - job failed codewords, largest iteration count (6 bits, zero-extended), total iterations
+
+``m_axis_tuser[16]`` is high on the six status words and low on data words.
+``m_axis_tlast`` is high on word 5 only. ``status_valid`` pulses in the cycle
+word 5 is accepted, with ``status_flags`` = word 0 [19:16] and
+``status_cw_fail`` = word 5 [7:0].
+
+Flow control
+------------
+
+``m_axis`` is driven from registers through a two-entry skid buffer, so a word
+can be accepted in every cycle. Once ``m_axis_tvalid`` is high, TDATA, TUSER
+and TLAST hold until TREADY. The input stream is accepted at the rate the
+packer needs, one DATA beat for every Z / 32 words in the hub build. Markers
+and CWE beats take one cycle each. No value depends on the timing of
+``m_axis_tready`` or of the inputs.
+
+Resets
+------
+
+``rst_n`` clears every register and drops every word. ``soft_rst`` does not
+reset the unit. While it is high, the unit:
+
+- keeps any word already offered on ``m_axis`` until it is accepted,
+- closes a burst whose SOB it has taken but whose status it has not begun with
+  a status record in which ``ABORT`` is set, the tag and codewords sent are
+  those of the burst so far, and every job field is zero (the job is not
+  waited for),
+- finishes a status record it has already begun, unchanged,
+- accepts and drops every input beat and job offered while it is high.
+
+A burst whose SOB arrives after ``soft_rst`` has fallen is handled normally.
