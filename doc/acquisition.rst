@@ -1,0 +1,434 @@
+Acquisition
+===========
+
+``hhb_acq`` finds the unique word of a burst in the pass-1 stream of
+``hhb_tim``, reports its position and fractional timing so that ``hhb_tim`` can
+replay the burst, and estimates the carrier frequency, phase, amplitude and
+noise variance on the replayed unique-word symbols. It forwards the symbols
+that follow the unique word, unchanged, to ``hhb_trk`` together with the job
+that carries the estimates.
+
+The unit has an input side and an output side joined by a symbol FIFO and a
+queue of finished jobs. The input side handles one burst at a time (search,
+replay and estimation), while the output side can still be sending the
+previous burst.
+
+Ports
+-----
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Width
+     - Description
+   * - ``clk``
+     - in
+     - 1
+     - 80 MHz clock
+   * - ``rst_n``
+     - in
+     - 1
+     - synchronous reset, active low
+   * - ``soft_rst``
+     - in
+     - 1
+     - synchronous soft reset, active high, same effect as ``rst_n``
+   * - ``s_mf_tvalid``, ``s_mf_tready``
+     - in, out
+     - 1 each
+     - matched stream handshake
+   * - ``s_mf_tdata``
+     - in
+     - 32
+     - I [15:0], Q [31:16], tag on markers
+   * - ``s_mf_tkind``
+     - in
+     - 3
+     - DATA, SOB, EOB or SOR
+   * - ``s_job_valid``, ``s_job_ready``, ``s_job_data``
+     - in, out, in
+     - 1, 1, 640
+     - job from ``hhb_tim``
+   * - ``m_job_valid``, ``m_job_ready``, ``m_job_data``
+     - out, in, out
+     - 1, 1, 640
+     - job to ``hhb_trk``
+   * - ``m_uw_valid``, ``m_uw_ready``
+     - out, in
+     - 1 each
+     - search answer handshake
+   * - ``m_uw_found``
+     - out
+     - 1
+     - 1 when a unique word was found
+   * - ``m_uw_pos``
+     - out
+     - 16
+     - pass-1 sample index of the first unique-word symbol, integer part
+   * - ``m_uw_frac``
+     - out
+     - 16
+     - fractional part of that position, unsigned, LSB 2^-16 sample
+   * - ``m_sym_tvalid``, ``m_sym_tready``
+     - out, in
+     - 1 each
+     - symbol stream handshake
+   * - ``m_sym_tdata``
+     - out
+     - 32
+     - I [15:0], Q [31:16], tag on markers
+   * - ``m_sym_tkind``
+     - out
+     - 3
+     - DATA, SOB or EOB
+   * - ``busy``
+     - out
+     - 1
+     - a job, a beat or an answer is held
+
+Every handshake transfers when valid and ready are both high. A valid output
+stays high, with its data stable, until it is accepted.
+
+Job fields
+----------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Field
+     - Use
+   * - ``TAG``
+     - read, matched against the SOB and copied into the output markers
+   * - ``UW_LEN``, ``UW``, ``SEARCH``, ``UW_THR``
+     - read
+   * - ``NO_UW``
+     - written, see `Beats and job per burst`_
+   * - ``UW_METRIC``, ``UW_POS``, ``UW_FRAC``
+     - written by the search
+   * - ``FREQ_COARSE``, ``PHASE``, ``AMP``, ``INV_AMP``, ``SNR``
+     - written by the estimation, only when pass 2 takes place
+
+Every other field is passed on unchanged. Below, L = ``UW_LEN`` + 1 is the
+unique-word length in symbols, b_k is bit k of ``UW`` and W = ``SEARCH`` + 1 is
+the search window in symbols.
+
+Arithmetic conventions
+----------------------
+
+All quantities are integers. ``x >> s`` is an arithmetic shift right, which
+rounds towards minus infinity. Where a step rounds, it adds 2^(s-1) before the
+shift, and the text writes it out. Every intermediate width given below is wide
+enough that nothing wraps unless a saturation is stated. ``sat(x, lo, hi)``
+clamps x to the range [lo, hi]. A division written floor(a / b) has a, b >= 0
+and is carried out by a restoring shift-subtract divider that returns
+min(65535, floor(a / b)).
+
+The vectoring CORDIC used in both passes is defined as follows, with I steps and
+G = 2 guard bits. The table ``ATAN`` holds round(2^24 atan(2^-i) / (2 pi)) and is
+listed in `Constants`_.
+
+.. code-block:: text
+
+   cordic(x, y, I):
+       z = 0
+       if x < 0: x, y, z = -x, -y, 2^23
+       x = x << 2; y = y << 2
+       for i in 0 .. I-1:
+           if y >= 0: x, y, z = x + (y >> i), y - (x >> i), z + ATAN[i]
+           else:      x, y, z = x - (y >> i), y + (x >> i), z - ATAN[i]
+       magnitude = x >> 2
+       angle = z wrapped into the signed 24-bit range (turns, LSB 2^-24)
+
+The magnitude carries the CORDIC gain of about 1.6468. It is removed by
+``gainfix(m) = (m * 39797 + 2^15) >> 16``.
+
+Pass 1, correlator
+------------------
+
+The pass-1 samples z_n = I_n + j Q_n, n = 0, 1, ..., are the DATA beats after
+the SOB, two per symbol. Samples before n = 0 are zero.
+
+The differential product and the power of each sample are
+
+.. code-block:: text
+
+   dr = I_n I_{n-2} + Q_n Q_{n-2}
+   di = Q_n I_{n-2} - I_n Q_{n-2}
+   D_n = ((dr + 2^7) >> 8) + j ((di + 2^7) >> 8)        25-bit signed each
+   P_n = (I_n^2 + Q_n^2 + 2^7) >> 8                       24-bit unsigned
+
+The reference is real because c_k c*_{k-1} = (1 - 2 b_k)(1 - 2 b_{k-1}). With
+s_i = +1 when b_i = b_{i-1} and -1 otherwise, for i = 1 .. L-1, the correlation
+and the window energy at sample n are
+
+.. code-block:: text
+
+   C(n)  = sum_{i=1}^{L-1} s_i D_{n - 2(L-1-i)}                        32-bit signed
+   E2(n) = sum_{i=1}^{L-1} (P_{n - 2(L-1-i)} + P_{n - 2(L-i)})         32-bit unsigned
+
+so C(n) places the last unique-word symbol on sample n. The correlator is built
+in transposed form with 127 taps spaced two samples apart, and E2 is a moving
+sum over a delay line of the pair powers. With L = 1 there are no taps, C and E2
+are zero, and the burst is never found.
+
+The metric of sample n is
+
+.. code-block:: text
+
+   Mc(n) = gainfix(cordic(Re C(n), Im C(n), 16).magnitude)
+
+Sample n crosses the threshold when Mc(n) > 0 and
+Mc(n) 2^17 >= ``UW_THR`` E2(n). For a clean, correctly timed unique word
+2 Mc / E2 is 1, so ``UW_THR`` is that ratio with LSB 2^-16.
+
+Pass 1, search window and peak
+------------------------------
+
+The candidate position of the first unique-word symbol is p(n) = n - 2(L-1).
+Only samples with 0 <= p(n) <= 2 W + 32 can be a first crossing. The 32 extra
+samples (16 symbols) cover the delay of the resampler, the interpolator and the
+matched filter, so that every unique word that starts between 0 and W symbols
+after the start time is inside the window.
+
+After the first crossing at n_c, the peak n_p is the first sample with the
+largest Mc over n_c .. n_c + 4 (a confirmation span of 4 samples, two
+symbols). Crossings are not tested again in the span. The values used next are
+m0 = Mc(n_p), m- = Mc(n_p - 1) and m+ = Mc(n_p + 1), with Mc = 0 before n = 0.
+
+The search ends with one of three outcomes, each fixed by the sample sequence
+alone:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Outcome
+     - Condition
+     - Answer on ``m_uw``
+   * - found
+     - a crossing in the window, and sample n_c + 5 present
+     - found = 1, pos, frac
+   * - not found
+     - sample 2 W + 32 + 2(L-1) present and no crossing up to it
+     - found = 0, pos = 0, frac = 0
+   * - stream ended
+     - EOB before either condition
+     - none
+
+The answer is offered once per burst and stays offered until accepted.
+``hhb_tim`` must accept it even when it arrives after the pass-1 EOB.
+
+Fractional timing
+-----------------
+
+The parabola through the three magnitudes gives the offset of the true peak
+from n_p in samples. With num = m+ - m- and den = 2 m0 - m- - m+:
+
+.. code-block:: text
+
+   if num == 0:          q = 0
+   elif den <= |num|:    q = 32768
+   else:                 q = floor(|num| 2^15 / den)            0 .. 32768
+
+q is the parabola offset |delta| with LSB 2^-16 sample. The parabola is biased
+for the raised-cosine shape of the correlation, so q is corrected by the
+65-entry table ``BIAS`` with linear interpolation:
+
+.. code-block:: text
+
+   k = q >> 9;  f = q & 511;  k1 = min(k + 1, 64)
+   corr = BIAS[k] + (((BIAS[k1] - BIAS[k]) f) >> 9)
+
+``BIAS[k]`` is the true offset, LSB 2^-16 sample, at which the parabola of the
+mean correlation shape (the square of the raised-cosine pulse, roll-off 0.2,
+sampled at two samples per symbol) returns k / 128. The position is then
+
+.. code-block:: text
+
+   base = n_p - 2(L-1)
+   if num >= 0 or corr == 0:  pos = base,     frac = corr
+   else:                      pos = base - 1, frac = 65536 - corr
+
+Search results
+--------------
+
+.. code-block:: text
+
+   UW_METRIC = 65535                            if E2(n_p) == 0
+             = floor(m0 2^17 / E2(n_p))         otherwise
+
+``UW_METRIC`` is 2 |C| / E2 at the peak with LSB 2^-16, saturated. On a found
+burst ``UW_POS`` = pos and ``UW_FRAC`` = frac. Otherwise the three fields are
+written zero, except on an empty burst.
+
+Pass 2
+------
+
+After the SOR, pass-2 beats are counted from j = 0. Beats j < 8
+(```HHB_REPLAY_LEAD``) are dropped. Beats 8 .. 8 + L - 1 are the unique-word
+symbols u_k, k = j - 8. Every later DATA beat is a data symbol and enters the
+symbol FIFO unchanged. If the EOB arrives before all L unique-word symbols, the
+missing u_k are zero.
+
+Modulation is removed without a multiply, giving sqrt(2) u_k conj(c_k):
+
+.. code-block:: text
+
+   r_k = (1 - 2 b_k) ((I_k + Q_k) + j (Q_k - I_k))           18-bit signed each
+
+Frequency
+~~~~~~~~~
+
+The Luise-Reggiannini estimator uses N = min(8, L-1) lags. To keep every lag
+equally weighted without a normalization, each lag sums over the same symbols
+k = N .. L-1:
+
+.. code-block:: text
+
+   B_k = sum_{m=1}^{N} r_{k-m}                                21-bit signed each
+   gr = Re r_k Re B_k + Im r_k Im B_k
+   gi = Im r_k Re B_k - Re r_k Im B_k
+   S = sum_{k=N}^{L-1} ((gr + 2^7) >> 8) + j ((gi + 2^7) >> 8)   40-bit signed each
+   a = cordic(Re S, Im S, 20).angle                           turns, LSB 2^-24
+   FREQ_COARSE = sat((a FQ[N] + 2^30) >> 31, -32768, 32767)
+
+``FQ[N]`` = round(2^24 / (N + 1)). The range is +/-1/(N+1) cycles per symbol,
+1/9 with 8 lags. With L = 1, N is 0 and ``FREQ_COARSE`` is 0.
+
+Phase, amplitude and noise
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+One sweep over the unique-word buffer derotates r_k by the estimated
+frequency F = ``FREQ_COARSE``, using the sine function of `Constants`_:
+
+.. code-block:: text
+
+   for k in 0 .. L-1:
+       t = ((((k F) mod 2^16) + 32) >> 6) mod 1024
+       c = SIN((t + 256) mod 1024);  s = SIN(t)
+       vr = (Re r_k c + Im r_k s + 2^14) >> 15
+       vi = (Im r_k c - Re r_k s + 2^14) >> 15
+   Y  = sum_k vr + j vi                                       26-bit signed each
+   Pr = sum_k (Re r_k)^2 + (Im r_k)^2                         41-bit unsigned
+
+Pr is twice the unique-word energy. The correlation and the results follow:
+
+.. code-block:: text
+
+   (M, theta) = cordic(Re Y, Im Y, 20)
+   Ym = gainfix(M)                                            about sqrt(2) L A
+   P24 = (theta + 256 L F) mod 2^24
+   PHASE = ((P24 + 128) >> 8) mod 2^16                        two's complement
+   A8 = (Ym AS[L] + 2^15) >> 16                               A with LSB 2^-8
+   AMP = min(65535, (A8 + 128) >> 8)
+   INV_AMP = 65535                               if A8 == 0
+           = floor((2^33 + A8) / (2 A8))          otherwise
+   Ysq = Ym^2
+   V = L Pr - Ysq                                 2 L^2 sigma^2
+   SNR = 65535                                    if V <= 0
+       = floor(Ysq 2^8 / V)                       otherwise
+
+``AS[L]`` = round(2^24 / (sqrt(2) L)). ``PHASE`` is the carrier phase
+extrapolated to the first symbol after the unique word with LSB pi 2^-15, so
+``hhb_trk`` derotates the n-th data symbol by -(``PHASE`` + 2 pi F n 2^-16).
+``INV_AMP`` is round(2^24 / A). ``SNR`` is A^2 / sigma^2 with LSB 2^-8, where
+sigma^2 is the mean symbol power minus A^2. A negative or zero variance
+estimate gives 65535.
+
+Estimation starts when the last unique-word symbol, or an early EOB, has been
+taken, and ends within 300 clocks.
+
+Beats and job per burst
+-----------------------
+
+The output side passes the finished job on ``m_job`` first, then sends the SOB,
+the data symbols and the EOB on ``m_sym``. Markers carry the job tag in
+[15:0] with the other bits zero.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Input after SOB
+     - ``m_uw``
+     - ``m_sym``
+     - Job
+   * - EOB
+     - none
+     - SOB, EOB
+     - unchanged
+   * - pass 1, answer found, SOR, pass 2, EOB
+     - found
+     - SOB, data symbols, EOB
+     - search and estimation fields, ``NO_UW`` = 0
+   * - pass 1, answer found, EOB
+     - found
+     - SOB, EOB
+     - search fields, ``NO_UW`` = 1
+   * - pass 1, answer not found, EOB
+     - not found
+     - SOB, EOB
+     - search fields zero, ``NO_UW`` = 1
+   * - pass 1 ended by EOB before an outcome
+     - none
+     - SOB, EOB
+     - search fields zero, ``NO_UW`` = 1
+
+Pass-1 beats that arrive after the answer are taken and ignored. An SOR is only
+legal after a found answer.
+
+The job is passed on before the SOB leaves rather than with the EOB, because
+``hhb_trk`` needs the estimates for the first symbol. Passing it with the EOB
+would deadlock against a receiver that waits for the job at its SOB. For the
+same reason the input side waits at the SOB until the job from ``hhb_tim`` has
+arrived.
+
+Flow control
+------------
+
+The input side takes one beat per clock during pass 1. In pass 2, data symbols
+and the EOB wait for room in the symbol FIFO, which holds 512 entries (data
+symbols and one end entry per burst). The next SOB is taken only when the
+previous burst's estimation has ended and its job has entered the queue of
+finished jobs, which holds two jobs. Stalls on either side never change a
+value.
+
+Reset
+-----
+
+``rst_n`` low or ``soft_rst`` high clears every control register, the FIFO, the
+job queue and the pending answer. While either is asserted the unit asserts no
+valid and no ready. A burst in progress is dropped.
+
+Constants
+---------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Name
+     - Value
+   * - ``ATAN[0..19]``
+     - 2097152, 1238021, 654136, 332050, 166669, 83416, 41718, 20860, 10430,
+       5215, 2608, 1304, 652, 326, 163, 81, 41, 20, 10, 5
+   * - ``FQ[1..8]``
+     - 8388608, 5592405, 4194304, 3355443, 2796203, 2396745, 2097152, 1864135
+   * - CORDIC gain fix
+     - 39797 (round(2^16 / 1.646760))
+   * - confirmation span
+     - 4 samples
+   * - window extension
+     - 32 samples
+   * - symbol FIFO
+     - 512 entries
+
+``SIN(t)`` for t in 0 .. 1023 is built from the quarter-wave table
+``SINQ[i]`` = round(32767 sin(pi i / 512)), i = 0 .. 256. With h = t >> 8 and
+a = t & 255 it is ``SINQ[a]``, ``SINQ[256 - a]``, ``-SINQ[a]`` or
+``-SINQ[256 - a]`` for h = 0, 1, 2 or 3.
+
+The tables ``SINQ``, ``ATAN``, ``BIAS``, ``AS`` and ``FQ`` are written into
+``rtl/hhb_acq_tables.vh`` by ``rtl/gen/gen_acq_tables.py``, whose functions
+``sine_quarter()``, ``atan_table()``, ``bias_table()``, ``amp_scale_table()``
+(index L - 1) and ``freq_scale_table()`` (index N - 1) return the same values
+for the model.
