@@ -1,0 +1,381 @@
+Timing recovery
+===============
+
+``hhb_tim`` holds the burst buffer and the symbol timing recovery. Resampled
+samples from ``hhb_rsmp`` are written into the buffer as they arrive. A read
+engine takes each burst from the buffer twice. Pass 1 interpolates with the
+nominal ratio and forwards every matched-filter output at two samples per
+symbol for the unique-word search in ``hhb_acq``. When ``hhb_acq`` answers,
+pass 2 replays the burst from a few symbols ahead of the unique word with the
+interpolator phase preset on the reported timing, closes the Gardner timing
+loop and forwards one on-time matched-filter output per symbol. Both passes are
+functions of the buffered samples and the job only.
+
+The datapath is a Farrow interpolator, a 25-tap matched filter and, in pass 2,
+an AGC, a Gardner detector and a PI loop filter that sets the interpolator
+step. Every value below is an integer, and every stage is exact integer
+arithmetic followed by the stated rounding and saturation.
+
+Ports
+-----
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Width
+     - Description
+   * - ``clk``, ``rst_n``, ``soft_rst``
+     - in
+     - 1 each
+     - clock, active-low reset, active-high soft reset, either resets the unit
+   * - ``s_smp_tvalid``, ``s_smp_tdata``, ``s_smp_tkind``
+     - in
+     - 1, 32, 3
+     - resampled stream, I [15:0] and Q [31:16] in Q1.15, no backpressure
+   * - ``s_job_valid``, ``s_job_ready``, ``s_job_data``
+     - in, out, in
+     - 1, 1, 640
+     - jobs from ``hhb_rsmp``
+   * - ``m_job_valid``, ``m_job_ready``, ``m_job_data``
+     - out, in, out
+     - 1, 1, 640
+     - jobs to ``hhb_acq``
+   * - ``m_mf_tvalid``, ``m_mf_tready``, ``m_mf_tdata``, ``m_mf_tkind``
+     - out, in, out, out
+     - 1, 1, 32, 3
+     - matched stream, I [15:0] and Q [31:16] in Q1.15
+   * - ``s_uw_valid``, ``s_uw_ready``
+     - in, out
+     - 1 each
+     - unique-word answer handshake, one answer per non-empty burst
+   * - ``s_uw_found``, ``s_uw_pos``, ``s_uw_frac``
+     - in
+     - 1, 16, 16
+     - answer contents, see `Replay`_
+   * - ``ovf_sample``
+     - out
+     - 1
+     - one-cycle pulse for every data sample dropped at the buffer
+   * - ``busy``
+     - out
+     - 1
+     - high while the unit holds a job, a marker or a sample
+
+Notation
+--------
+
+``rnd(x, s)`` is ``(x + 2^(s-1)) >> s`` with an arithmetic shift, so halves
+round towards plus infinity. ``floor(x, s)`` is ``x >> s`` with an arithmetic
+shift. ``satN(x)`` clamps x to the N-bit two's complement range
+[-2^(N-1), 2^(N-1) - 1]. ``S`` is the job field ``STEP`` (rf in units of
+2^-22). I and Q are processed by identical, independent arithmetic unless a
+formula combines them.
+
+Burst buffer
+------------
+
+The buffer holds 1,024 samples in one two-port RAM of 32-bit words. Data beats
+are written in arrival order. Markers do not take RAM words. Each SOB and EOB is
+placed in a 16-entry marker FIFO together with its buffer position, so a marker
+is never dropped. A burst's length Lb is the number of its data samples that
+were written, and buffered sample n (n from 0 to Lb - 1) is the n-th written
+sample after its SOB.
+
+A data beat is written when fewer than 1,024 samples are held. Otherwise it is
+dropped, ``ovf_sample`` pulses for one cycle and the burst's OVF flag is set. A
+data beat outside a burst (after an EOB and before the next SOB) is ignored.
+Samples are held from their burst's SOB until they are freed, as follows.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Read engine state
+     - Samples of the current burst that are held
+   * - pass 1, or waiting for the answer
+     - every sample from the first one
+   * - pass 2
+     - every sample from the oldest one still in the interpolator window (sample m - 3 of the current interpolant, and at pass-2 start sample m - 3 of the first pass-2 interpolant)
+   * - answered with found = 0
+     - none, samples are freed as they arrive until the EOB
+   * - after the EOB has been issued
+     - none
+
+The marker FIFO holds the markers of eight bursts. Upstream units must not
+place more bursts than that in the buffer at once, and the bound checker flags
+a marker that finds the FIFO full.
+
+Interpolator
+------------
+
+An interpolant is requested at a position q in buffered samples, an integer
+with 24 fractional bits that can be negative. Its base is m = floor(q, 24) and
+its fractional interval is mu = (q mod 2^24) >> 8, unsigned 16 bits. The
+window is x[m - 3] to x[m + 4], and x[n] is zero for n < 0 and for n >= Lb.
+
+The Farrow structure is cubic in mu with eight-tap branch filters c[p][i]
+(p = 0 to 3, i = 0 to 7 for samples m - 3 + i), signed, LSB 2^-16. The branches
+are a minimax fit by iterated weighted least squares of the polynomial response
+to exp(j 2 pi f mu) over |f| <= 0.3 cycles per buffered sample (0.6 Rs at rf =
+1) and mu from 0 to 1. The worst interpolation error of the quantized
+coefficients over that band is -47.6 dB. ``rtl/gen/gen_tim_tables.py``
+generates the coefficients, and its function ``farrow_table()`` returns them as
+a 4 by 8 integer array.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Step
+     - Arithmetic
+     - Result
+   * - branch
+     - v_p = sat22(rnd(sum_i c[p][i] x[m - 3 + i], 14))
+     - LSB 2^-17
+   * - Horner 3
+     - a_2 = sat22(v_2 + rnd(v_3 mu, 16))
+     - LSB 2^-17
+   * - Horner 2
+     - a_1 = sat22(v_1 + rnd(a_2 mu, 16))
+     - LSB 2^-17
+   * - Horner 1
+     - a_0 = sat22(v_0 + rnd(a_1 mu, 16))
+     - LSB 2^-17
+   * - output
+     - z = sat16(rnd(a_0, 2))
+     - Q1.15
+
+Matched filter
+--------------
+
+The matched filter has 25 symmetric taps h[n] for n = -12 to 12 (plus and minus
+6 symbols), signed, LSB 2^-17. The taps are the unit-energy root-raised-cosine
+pulse with roll-off 0.2 sampled at half-symbol spacing and halved, refined by a
+ridge least-squares fit (weight 0.1 on the distance from those taps) that
+drives the combined response with an untruncated transmit pulse towards a
+Nyquist pulse. Its truncation ISI is -64.7 dB, its loss against the ideal
+matched filter is below 0.001 dB, and its on-time gain is 0.999994. A noiseless
+input of unit-amplitude symbols (each symbol a_k shaped by the unit-energy
+pulse in symbol time, so that the input is sum a_k p(t - k)) therefore gives
+on-time outputs equal to a_k. The function ``mf_table()`` returns the 25 taps.
+
+The output for interpolant j is
+
+  y_j = sat16(rnd(sum_{n=-12..12} h[n] z_{j+n}, 17))
+
+in Q1.15. y_j depends on interpolants j - 12 to j + 12 of the same pass, so
+every pass produces 12 interpolants beyond its last forwarded output. The
+matched stream carries y_j unscaled, I in [15:0] and Q in [31:16].
+
+Pass 1
+------
+
+Pass 1 requests interpolants j = -12, -11, ... at q_j = 4 S j, so interpolant 0
+falls exactly on the burst's first buffered sample and the ratio is exactly rf.
+It forwards y_k as a DATA beat for k = 0, 1, ... while floor(q_k, 24) < Lb,
+which is the pass-1 sample index k of the interface. The number of such outputs
+is K1 = ceil(2^22 Lb / S).
+
+Pass 1 ends when ``hhb_acq`` answers. Beats of pass 1 that have not been
+offered on ``m_mf`` by then are dropped, and a beat already offered is still
+transferred. If the burst's samples end first, pass 1 forwards all K1 outputs
+and then waits for the answer. The number of pass-1 beats in the stream can
+therefore be any prefix of the sequence that includes y_0.
+
+Replay
+------
+
+The answer gives the pass-1 index of the first unique-word symbol's on-time
+output as tau = pos + frac 2^-16 (``s_uw_pos`` unsigned integer part,
+``s_uw_frac`` unsigned fraction). Because pass-1 output k lies at buffered
+position k rf and both filters have zero delay by construction, the unique
+word's on-time position in buffered samples is
+
+  T = rnd((pos 2^16 + frac) S, 14)
+
+with 24 fractional bits. With found = 1, SOR is sent and pass 2 runs. With
+found = 0 the read engine frees the burst's samples and sends EOB when the
+burst's EOB marker has arrived.
+
+Pass 2 counts symbols s from 0 and requests the on-time interpolant of symbol s
+as j = 2s and its following midpoint as j = 2s + 1. With the replay lead
+L = ``HHB_REPLAY_LEAD`` (8), symbol L is the first unique-word symbol. The
+interpolants run from j = -14 with
+
+  q_{-14} = T - 4 S (2L + 14)
+
+  q_{j+1} = q_j + w(floor(j/2))
+
+so the positions are preset on the nominal grid, and the on-time interpolants of
+symbols 0 to L fall at pass-1 positions tau - 2L to tau until the loop's first
+correction takes effect. The step w(s) is defined in `Timing loop`_.
+
+Pass 2 forwards y_{2s} as a DATA beat for symbols s = 0 to L - 1 and then for
+every s >= L while floor(q_{2s}, 24) < Lb. The first symbol that fails this
+rule ends the burst, so the last symbol is the last one whose on-time base m
+lies inside the burst. The interpolants beyond it are still requested for the
+matched filter, and then EOB is sent.
+
+Timing loop
+-----------
+
+The loop runs in pass 2 only, on the matched-filter outputs y_j for j >= -2.
+Its state is cleared when SOR is sent.
+
+AGC
+~~~
+
+The AGC scales the detector input and never the forwarded stream. The gain g is
+unsigned 20 bits, LSB 2^-12, and the interpolants of symbol s (j = 2s and
+2s + 1) are scaled by g_s:
+
+  u_j = sat16(rnd(y_j g_{floor(j/2)}, 12))
+
+For every symbol s >= 0 the on-time output gives the scaled power, the error
+against the target and the hold decision.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Quantity
+     - Arithmetic
+     - Format
+   * - scaled power
+     - p_s = rnd(uI_{2s}^2 + uQ_{2s}^2, 14)
+     - unsigned, LSB 2^-16
+   * - error
+     - d_s = T_agc - p_s
+     - signed 19 bits, LSB 2^-16
+   * - hold
+     - h_s = ((yI_{2s}^2 + yQ_{2s}^2) >> 6) < F_agc
+     - unscaled power, LSB 2^-24
+   * - normalized error
+     - m_s = rnd(K_agc d_s, 14)
+     - signed 21 bits
+   * - gain change
+     - D_s = 0 if h_s, else rnd(g_s m_s, 16)
+     - signed, LSB 2^-12
+
+T_agc is the job's ``AGC_TARGET`` (unsigned, power LSB 2^-16, full scale of
+Q1.15 being power 1), F_agc is ``AGC_FLOOR`` (unsigned, power LSB 2^-24) and
+K_agc is ``AGC_K`` (unsigned). The gain starts at g = 32.0 (2^17) for symbols
+-1 to A and then follows
+
+  g_s = min(max(g_{s-1} + D_{s-1-A}, 2^8), 2^20 - 1)    for s > A
+
+with the AGC delay A = 8 symbols. Linearized at p = T, the AGC is a first-order
+loop on log g with loop gain 2 K_a, where K_a = K_agc 2^-30 T_agc. For a
+programmed AGC bandwidth BnTs the gain calculator therefore sets
+K_agc = round(2^30 K_a / T_agc) with K_a = 2 BnTs / (1 + 2 BnTs). The AGC delay
+changes its bandwidth by less than 2 % for BnTs up to 0.01.
+
+The recommended reset values are ``AGC_LEVEL`` = 0x0010_4000 (target power
+0.25, so the detector input has amplitude 0.5, and floor power 2^-20, which is
+36 dB below a full-scale 12-bit input) and ``AGC_LOOP`` = 0x0148 (BnTs 0.005).
+
+Gardner detector
+~~~~~~~~~~~~~~~~
+
+For every symbol s >= 0 the detector uses the on-time outputs of symbols s - 1
+and s and the midpoint between them:
+
+  e_s = rnd((uI_{2s-2} - uI_{2s}) uI_{2s-1} + (uQ_{2s-2} - uQ_{2s}) uQ_{2s-1}, 14)
+
+signed 20 bits, LSB 2^-16, never saturated. Its mean is Kd eps, where eps is the
+timing error in symbols, positive when the on-time interpolants lie before the
+symbol centres (sampling early). With the detector input at power P on time,
+and no noise,
+
+  Kd = kappa P,    kappa = 0.6093
+
+in real units of e (e times 2^-16). At AGC lock P equals the target, so
+Kd = 0.6093 T_agc 2^-16, which is 0.1523 at the recommended target. The function
+``gardner_slope()`` returns kappa.
+
+PI loop filter and NCO step
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+K1 is ``TIM_K1`` (unsigned, LSB 2^-16) and K2 is ``TIM_K2`` (unsigned, LSB
+2^-22). Both include 1/Kd, so the gain calculator sets K1 = round(2^16 K1n / Kd)
+and K2 = round(2^22 K2n / Kd) from the normalized second-order gains K1n and
+K2n. For every symbol s >= 0, with the integral I (signed, LSB 2^-38, starting
+at 0):
+
+  v_s = clamp(2^6 K1 e_s + I, 2^37)
+
+  I = clamp(I + K2 e_s, 1374389535)
+
+where clamp(x, b) limits x to [-b, b]. The integral bound is 0.5 % of the
+symbol rate. The bound on v is 0.5, which neither the proportional term nor the
+noise reaches at any supported BnTs (0.002 to 0.02), so only the integral term
+is ever limited. The correction takes effect D = ``HHB_TIM_LOOP_DELAY`` (8)
+symbols later:
+
+  w(s) = 4 S    for s < D
+
+  w(s) = 4 S + rnd(S rnd(v_{s-D}, 14), 22)    for s >= D
+
+with 24 fractional bits, which is rf (1 + v). The correction computed from
+symbol k's error therefore first moves the midpoint of symbol k + D and every
+interpolant after it. The delay is the same at every rate, and the gain
+calculator's delay correction uses exactly D.
+
+When pass 2 ends, the job's ``TIM_RATE`` field is written with
+sat16(rnd(I, 18)) (signed, LSB 2^-20), taken after the update of the last
+forwarded symbol. Bursts without pass 2 write zero.
+
+Flush and burst boundaries
+--------------------------
+
+Samples beyond the burst's last buffered sample and before its first one read
+as zero, and each pass requests interpolants 12 beyond its last forwarded
+output, so the last symbols see zeros across the filters' span. The next burst
+starts with the interpolator window, the matched-filter delay line and the loop
+state cleared. The read engine finishes one burst before it starts the next,
+so the outgoing burst's flush uses no state of the incoming one.
+
+Stream contents
+---------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Beats on ``m_mf`` for the burst
+   * - empty burst (SOB directly followed by EOB)
+     - SOB, EOB, no answer expected
+   * - unique word found
+     - SOB, a prefix of the pass-1 outputs, SOR, the pass-2 symbols, EOB
+   * - no unique word
+     - SOB, a prefix of the pass-1 outputs, EOB
+
+Markers carry the tag in ``tdata[15:0]`` with the other bits zero. SOR carries
+the tag as well.
+
+Jobs
+----
+
+The read engine takes the head job when it starts a burst at its SOB. It reads
+``TAG``, ``STEP``, ``TIM_K1``, ``TIM_K2``, ``AGC_K``, ``AGC_TARGET`` and
+``AGC_FLOOR``. It writes ``OVF`` (set when a sample of the burst was dropped,
+other bits of the field kept as OR) and ``TIM_RATE``, and offers the job on
+``m_job`` when the burst's EOB has been transferred on ``m_mf``. Every other
+field passes unchanged.
+
+Throughput
+----------
+
+Pass 1 requests up to one interpolant per clock and pass 2 reads up to one
+buffered sample per clock. In pass 2 the step of symbol s needs v_{s-D}, which
+needs interpolant 2(s - D) + 12, so the read engine waits for the loop when
+the loop's pipeline latency exceeds 2D - 12 interpolants. The waiting changes
+no value. ``m_mf`` backpressure stops the read engine through a 64-beat output
+FIFO, and the buffer keeps accepting input.
+
+Resets
+------
+
+``rst_n`` low or ``soft_rst`` high clears the marker FIFO, the job queues, the
+output FIFO, the read engine and all loop state in one cycle and frees the
+whole buffer. ``s_job_ready``, ``s_uw_ready`` and ``m_mf_tvalid`` are low while
+either reset is asserted, and input beats are ignored without ``ovf_sample``.

@@ -1,0 +1,185 @@
+#!/usr/bin/env python3
+"""Constant tables of hhb_tim: Farrow branch filters, matched filter, Gardner slope.
+
+Run from the repository root. It writes rtl/gen/hhb_tim_tables.vh.
+A bit-accurate model imports farrow_table(), mf_table() and gardner_slope().
+"""
+
+import os
+
+import numpy as np
+
+ROLL_OFF = 0.2
+FARROW_TAPS = 8
+FARROW_ORDER = 3
+FARROW_BAND = 0.3
+FARROW_COEF_W = 20
+FARROW_COEF_FRAC = 16
+MF_HALF = 12
+MF_COEF_W = 18
+MF_COEF_FRAC = 17
+MF_RIDGE = 0.1
+
+
+def rrc(t, alpha=ROLL_OFF):
+    # unit-energy root-raised-cosine pulse, t in symbols
+    t = np.atleast_1d(np.asarray(t, dtype=float))
+    out = np.empty_like(t)
+    for i, x in enumerate(t):
+        if abs(x) < 1e-12:
+            out[i] = 1.0 - alpha + 4.0 * alpha / np.pi
+        elif abs(abs(x) - 1.0 / (4.0 * alpha)) < 1e-9:
+            out[i] = alpha / np.sqrt(2.0) * (
+                (1.0 + 2.0 / np.pi) * np.sin(np.pi / (4.0 * alpha))
+                + (1.0 - 2.0 / np.pi) * np.cos(np.pi / (4.0 * alpha)))
+        else:
+            out[i] = (np.sin(np.pi * x * (1.0 - alpha))
+                      + 4.0 * alpha * x * np.cos(np.pi * x * (1.0 + alpha))) / (
+                          np.pi * x * (1.0 - (4.0 * alpha * x) ** 2))
+    return out
+
+
+def farrow_taps():
+    # sample offsets relative to floor(t), oldest first
+    return np.arange(-(FARROW_TAPS // 2 - 1), FARROW_TAPS // 2 + 1)
+
+
+def _farrow_design():
+    offsets = farrow_taps()
+    freqs = np.linspace(-FARROW_BAND, FARROW_BAND, 121)
+    mus = np.linspace(0.0, 1.0, 65)
+    rows = []
+    target = []
+    for f in freqs:
+        phasor = np.exp(2j * np.pi * f * offsets)
+        for mu in mus:
+            rows.append(np.concatenate([mu ** p * phasor for p in range(FARROW_ORDER + 1)]))
+            target.append(np.exp(2j * np.pi * f * mu))
+    a = np.array(rows)
+    b = np.array(target)
+    a_real = np.vstack([a.real, a.imag])
+    b_real = np.concatenate([b.real, b.imag])
+    weight = np.ones(len(b_real))
+    # iteratively reweighted least squares towards the minimax fit
+    for _ in range(30):
+        coef, *_ = np.linalg.lstsq(a_real * weight[:, None], b_real * weight, rcond=None)
+        err = np.abs(a @ coef - b)
+        err2 = np.concatenate([err, err])
+        weight = weight * np.sqrt(err2 / err2.max()) + 1e-9
+        weight /= weight.max()
+    return coef.reshape(FARROW_ORDER + 1, FARROW_TAPS)
+
+
+def farrow_table():
+    """Integer branch coefficients c[p][i], LSB 2^-16, p = power of mu, i = tap (oldest first)."""
+    return np.round(_farrow_design() * 2 ** FARROW_COEF_FRAC).astype(np.int64)
+
+
+def farrow_error_db(coef=None):
+    """Largest interpolation error over |f| < FARROW_BAND cycles per sample and mu in [0, 1)."""
+    if coef is None:
+        coef = farrow_table() / 2.0 ** FARROW_COEF_FRAC
+    offsets = farrow_taps()
+    worst = 0.0
+    for f in np.linspace(-FARROW_BAND, FARROW_BAND, 241):
+        phasor = np.exp(2j * np.pi * f * offsets)
+        branch = coef @ phasor
+        for mu in np.linspace(0.0, 1.0, 257, endpoint=False):
+            resp = sum(branch[p] * mu ** p for p in range(FARROW_ORDER + 1))
+            worst = max(worst, abs(resp - np.exp(2j * np.pi * f * mu)))
+    return 20.0 * np.log10(worst)
+
+
+def _mf_design():
+    taps = np.arange(-MF_HALF, MF_HALF + 1)
+    nominal = rrc(taps / 2.0) / 2.0
+    lags = np.arange(-40, 41)
+    resp = np.array([rrc(taps / 2.0 - k) for k in lags])
+    unit = (lags == 0).astype(float)
+    # ridge fit of the combined response to a Nyquist pulse, close to the matched taps
+    a = np.vstack([resp, np.sqrt(MF_RIDGE) * np.eye(len(taps))])
+    b = np.concatenate([unit, np.sqrt(MF_RIDGE) * nominal])
+    h, *_ = np.linalg.lstsq(a, b, rcond=None)
+    h /= (resp @ h)[lags == 0][0]
+    return h
+
+
+def mf_table():
+    """Integer matched-filter taps h[n] for n = -12..12, LSB 2^-17, symmetric."""
+    h = _mf_design()
+    h = 0.5 * (h + h[::-1])
+    return np.round(h * 2 ** MF_COEF_FRAC).astype(np.int64)
+
+
+def mf_isi_db(taps=None):
+    if taps is None:
+        taps = mf_table() / 2.0 ** MF_COEF_FRAC
+    offsets = np.arange(-MF_HALF, MF_HALF + 1)
+    lags = np.arange(-40, 41)
+    resp = np.array([np.sum(taps * rrc(offsets / 2.0 - k)) for k in lags])
+    peak = resp[lags == 0][0]
+    return 10.0 * np.log10((np.sum(resp ** 2) - peak ** 2) / peak ** 2), peak
+
+
+def gardner_slope():
+    """Mean detector output per symbol of early timing, per unit on-time power."""
+    taps = mf_table() / 2.0 ** MF_COEF_FRAC
+    offsets = np.arange(-MF_HALF, MF_HALF + 1)
+    lags = np.arange(-30, 31)
+
+    def pulse(t):
+        return np.array([np.sum(taps * rrc(offsets / 2.0 + x)) for x in np.atleast_1d(t)])
+
+    def mean_error(late):
+        return np.sum((pulse(late - 1 - lags) - pulse(late - lags)) * pulse(late - 0.5 - lags))
+
+    step = 1e-3
+    return -(mean_error(step) - mean_error(-step)) / (2 * step)
+
+
+def _hex(value, width):
+    return "%d'h%0*x" % (width, (width + 3) // 4, int(value) & ((1 << width) - 1))
+
+
+def write_tables(path):
+    farrow = farrow_table()
+    mf = mf_table()
+    lines = [
+        "// generated by rtl/gen/gen_tim_tables.py, do not edit",
+        "localparam integer FARROW_TAPS = %d;" % FARROW_TAPS,
+        "localparam integer FARROW_COEF_W = %d;" % FARROW_COEF_W,
+        "localparam integer MF_HALF = %d;" % MF_HALF,
+        "localparam integer MF_COEF_W = %d;" % MF_COEF_W,
+    ]
+    flat = []
+    for p in range(FARROW_ORDER + 1):
+        for i in range(FARROW_TAPS):
+            flat.append(_hex(farrow[p][i], FARROW_COEF_W))
+    # branch p, tap i at bits [(p * FARROW_TAPS + i) * FARROW_COEF_W +: FARROW_COEF_W]
+    lines.append("localparam [%d:0] FARROW_COEF = {" % (len(flat) * FARROW_COEF_W - 1))
+    lines.append(",\n".join("    " + x for x in reversed(flat)))
+    lines.append("};")
+    half = [_hex(mf[MF_HALF + i], MF_COEF_W) for i in range(MF_HALF + 1)]
+    # tap at distance i from the centre at bits [i * MF_COEF_W +: MF_COEF_W]
+    lines.append("localparam [%d:0] MF_COEF = {" % (len(half) * MF_COEF_W - 1))
+    lines.append(",\n".join("    " + x for x in reversed(half)))
+    lines.append("};")
+    with open(path, "w", encoding="ascii") as out:
+        out.write("\n".join(lines) + "\n")
+
+
+def main():
+    here = os.path.dirname(os.path.abspath(__file__))
+    write_tables(os.path.join(here, "hhb_tim_tables.vh"))
+    farrow = farrow_table()
+    print("farrow max |c| %.4f, error %.2f dB" % (np.abs(farrow).max() / 2.0 ** 16, farrow_error_db()))
+    print("farrow branches")
+    print(farrow)
+    isi, peak = mf_isi_db()
+    print("mf isi %.2f dB, peak %.7f" % (isi, peak))
+    print("mf taps", mf_table()[MF_HALF:])
+    print("gardner slope %.5f" % gardner_slope())
+
+
+if __name__ == "__main__":
+    main()
