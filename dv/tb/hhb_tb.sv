@@ -143,14 +143,16 @@ module hhb_tb;
       .W   (35),
       .NAME("in")
   ) u_mon_in (
-      .clk   (clk),
-      .valid (u_dut.in_tvalid | u_dut.in_sob | u_dut.in_eob),
-      .ready (1'b1),
-      .kind  (3'd0),
-      .data  ({u_dut.in_eob, u_dut.in_sob, u_dut.in_tvalid, u_dut.in_tdata}),
-      .done  (mon_done[MON_IN]),
+      .clk(clk),
+      .valid(u_dut.in_tvalid | u_dut.in_sob | u_dut.in_eob),
+      .ready(1'b1),
+      .kind(3'd0),
+      .data({
+        u_dut.in_eob, u_dut.in_sob, u_dut.in_tvalid, u_dut.in_tvalid ? u_dut.in_tdata : 32'd0
+      }),
+      .done(mon_done[MON_IN]),
       .errors(mon_errors[32*MON_IN+:32]),
-      .beats (mon_beats[32*MON_IN+:32]),
+      .beats(mon_beats[32*MON_IN+:32]),
       .check_end(check_end)
   );
 

@@ -69,7 +69,8 @@ def _soft_words(beats, z):
         for start in range(0, len(llrs), LLRS_PER_WORD):
             group = llrs[start:start + LLRS_PER_WORD]
             words.append(sum(value << (LLR_W * i) for i, value in enumerate(group)))
-        count += 1
+        # a partial codeword left at the end of the burst is sent but not counted
+        count += len(beats[first:first + CW_BEATS]) == CW_BEATS
     return words, count
 
 

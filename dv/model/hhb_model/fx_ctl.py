@@ -1,0 +1,215 @@
+"""Control unit: loop gains, descriptor queue and burst issue on the sample counter."""
+
+import functools
+import os
+import sys
+
+from .job import empty_job
+
+sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)),
+                                "..", "..", "..", "rtl", "gen"))
+import gen_gain_table  # noqa: E402
+
+KIND_DATA, KIND_SOB, KIND_EOB = range(3)
+COUNTER_MASK = (1 << 48) - 1
+HALF_RANGE = 1 << 47
+ISSUE_DELAY = 3
+QUEUE_DEPTH = 16
+U16_MAX = 65535
+
+# register offsets
+ADDR = {
+    "ID": 0x000, "CTRL": 0x004, "STATUS": 0x008, "EVENTS": 0x00C, "IRQ_ENABLE": 0x010,
+    "COUNT_LO": 0x014, "COUNT_HI": 0x018, "SYNC_LO": 0x01C, "SYNC_HI": 0x020,
+    "DESC0": 0x040, "PUSH": 0x07C, "TIM_LOOP": 0x080, "PLL_LOOP": 0x084, "AGC_LOOP": 0x088,
+    "AGC_LEVEL": 0x08C, "UW_THRESHOLD": 0x090, "APSK_RING": 0x094, "DECODER": 0x098,
+    "TIM_K1": 0x0A0, "TIM_K2": 0x0A4, "AGC_K": 0x0A8, "PLL_K1": 0x0AC, "PLL_K2": 0x0B0,
+    "CNT_BURSTS": 0x0C0, "CNT_LATE": 0x0C4, "CNT_NO_UW": 0x0C8, "CNT_CW_FAIL": 0x0CC,
+    "CNT_OVF": 0x0D0,
+}
+
+RESET = {
+    "TIM_LOOP": 0x2D3F028F, "PLL_LOOP": 0x2D3F028F, "AGC_LOOP": 0x00000148,
+    "AGC_LEVEL": 0x01000400, "UW_THRESHOLD": 0x00008000, "APSK_RING": 0x00005B33,
+    "DECODER": 0x00000110,
+}
+
+TIM_KD_SCALE = 65536
+AGC_KD_SCALE = 131072
+PLL_KD = 4096
+TABLE_ENTRIES = 32
+TABLE_SHIFT = 7
+
+STATUS_IDLE = 1 << 0
+STATUS_GAIN_BUSY = 1 << 17
+EVENT_BITS = {"PUSH_FULL": 0, "DESC_ILLEGAL": 1, "OVF": 2, "LATE": 3, "NO_UW": 4,
+              "TRUNC": 5, "CW_FAIL": 6, "STATUS_SENT": 7, "APB_ERR": 8}
+
+
+@functools.lru_cache(maxsize=None)
+def correction_table(delay):
+    return tuple(gen_gain_table.correction_table(delay))
+
+
+def _sat16(value):
+    return min(value, U16_MAX)
+
+
+def _div(numerator, denominator):
+    return U16_MAX if denominator == 0 else numerator // denominator
+
+
+def second_order_gains(loop, kd, table):
+    """K1 and K2 of a second-order loop from its *_LOOP register."""
+    b = loop & 0xFFFF
+    z = loop >> 16
+    zz = z * z
+    dt = 4 * zz + (1 << 28)
+    nt = z * b
+    theta = (nt << 24) // dt
+    t2 = (theta * theta) >> 24
+    zt = (z * theta) >> 14
+    den = (1 << 24) + 2 * zt + t2
+    c = table[min(b >> TABLE_SHIFT, TABLE_ENTRIES - 1)]
+    dk = den * kd
+    return _sat16(_div(zt * c << 15, dk)), _sat16(_div(t2 * c << 21, dk))
+
+
+def gains(regs):
+    target = regs["AGC_LEVEL"] & 0xFFFF
+    kd_tim = _sat16((target * TIM_KD_SCALE) >> 16)
+    kd_agc = _sat16((target * AGC_KD_SCALE) >> 16)
+    tim_k1, tim_k2 = second_order_gains(regs["TIM_LOOP"], kd_tim,
+                                        correction_table(gen_gain_table.TIM_LOOP_DELAY))
+    pll_k1, pll_k2 = second_order_gains(regs["PLL_LOOP"], PLL_KD,
+                                        correction_table(gen_gain_table.PLL_LOOP_DELAY))
+    b = regs["AGC_LOOP"] & 0xFFFF
+    agc_k = _sat16(_div(b << 30, ((1 << 16) + 2 * b) * kd_agc))
+    return {"tim_k1": tim_k1, "tim_k2": tim_k2, "agc_k": agc_k,
+            "pll_k1": pll_k1, "pll_k2": pll_k2}
+
+
+def registers(overrides=None):
+    regs = dict(RESET)
+    regs.update(overrides or {})
+    return regs
+
+
+def descriptor_words(desc):
+    """DESC0 to DESC9 of a descriptor given by field names."""
+    start = desc["start"] & COUNTER_MASK
+    words = [0] * 10
+    words[0] = start & 0xFFFFFFFF
+    words[1] = start >> 32 | desc["tag"] << 16
+    words[2] = (desc["cic_r"] | desc["hb"] << 5 | desc["mod"] << 8 | desc["rate"] << 10
+                | desc["zsel"] << 12 | desc["depth"] << 14 | desc["uw_len"] << 17
+                | desc["search"] << 24)
+    words[3] = desc["step"] | desc["ncw"] << 24
+    words[4] = desc["pilot_np"] | desc["pilot_lp"] << 12
+    words[5] = desc["len"]
+    for i in range(4):
+        words[6 + i] = (desc["uw"] >> (32 * i)) & 0xFFFFFFFF
+    return words
+
+
+def legal(desc):
+    return not (desc["cic_r"] == 0 or desc["cic_r"] > 16 or desc["hb"] == 3
+                or desc["cic_r"] << desc["hb"] < 2 or desc["mod"] == 3 or desc["zsel"] == 3
+                or desc["step"] < 1 << 22 or desc["step"] > 1 << 23 or desc["ncw"] == 0
+                or desc["len"] == 0 or (desc["pilot_lp"] and desc["pilot_np"] == 0))
+
+
+def make_job(desc, regs, late):
+    job = empty_job()
+    for name in ("tag", "cic_r", "hb", "step", "mod", "rate", "zsel", "depth", "uw_len",
+                 "search", "ncw", "pilot_np", "pilot_lp", "uw"):
+        job[name] = desc[name]
+    job.update(gains(regs))
+    job["agc_target"] = regs["AGC_LEVEL"] & 0xFFFF
+    job["agc_floor"] = regs["AGC_LEVEL"] >> 16
+    job["uw_thr"] = regs["UW_THRESHOLD"] & 0xFFFF
+    job["ring"] = regs["APSK_RING"] & 0xFFFF
+    job["max_iter"] = regs["DECODER"] & 0x3F
+    job["offset"] = (regs["DECODER"] >> 8) & 0xF
+    job["late"] = int(late)
+    return job
+
+
+def run(cycles, pushes, regs, sync_value=0):
+    """Issue bursts over the input cycles.
+
+    cycles is a list of (valid, sync, data) per clock from the first driven
+    cycle. pushes is a list of (first sample index that sees it, descriptor)
+    in push order. Returns the jobs in issue order, the stream of every burst
+    in issue order as SOB, DATA samples and EOB beats, the input-stream monitor
+    beats as (kind, {eob, sob, valid, data}) and the descriptors left queued.
+    """
+    queue = []
+    pending = sorted(enumerate(pushes), key=lambda item: (item[1][0], item[0]))
+    jobs = []
+    samples = []
+    events = {}
+    counter = 0
+    sync_seen = False
+    active = False
+    left = 0
+    prev_offered = False
+    prev_in_burst = False
+    sample = 0
+
+    def event(cycle):
+        return events.setdefault(cycle, {"valid": 0, "sob": 0, "eob": 0, "data": 0})
+
+    for cycle, (valid, sync, data) in enumerate(cycles):
+        if valid:
+            counter = sync_value if sync_seen else (counter + 1) & COUNTER_MASK
+            sync_seen = False
+            while pending and pending[0][1][0] <= sample:
+                queue.append(pending.pop(0)[1][1])
+            out = cycle + ISSUE_DELAY
+            beat = event(out)
+            beat["valid"] = 1
+            beat["data"] = data
+            head = queue[0] if queue else None
+            delta = (counter - head["start"]) & COUNTER_MASK if head else None
+            offered = False
+            if not prev_offered and head is not None:
+                if delta == 0:
+                    queue.pop(0)
+                    jobs.append(make_job(head, regs, False))
+                    samples.append([])
+                    offered = True
+                    if active:
+                        beat["eob"] = 1
+                    beat["sob"] = 1
+                    active = True
+                    left = head["len"]
+                elif 0 < delta < HALF_RANGE and not active and not prev_in_burst:
+                    queue.pop(0)
+                    jobs.append(make_job(head, regs, True))
+                    samples.append([])
+                    offered = True
+            in_burst = active
+            if active:
+                samples[-1].append(data)
+                left -= 1
+                if left == 0:
+                    event(out + 1)["eob"] = 1
+                    active = False
+            prev_offered = offered
+            prev_in_burst = in_burst
+            sample += 1
+        if sync:
+            sync_seen = True
+    if active:
+        raise ValueError("the sample file ends inside a burst")
+    stream = []
+    for job, burst in zip(jobs, samples):
+        stream.append((KIND_SOB, job["tag"]))
+        stream.extend((KIND_DATA, value) for value in burst)
+        stream.append((KIND_EOB, job["tag"]))
+    beats = []
+    for cycle in sorted(events):
+        e = events[cycle]
+        beats.append((KIND_DATA, e["eob"] << 34 | e["sob"] << 33 | e["valid"] << 32 | e["data"]))
+    return jobs, stream, beats, queue
