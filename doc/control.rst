@@ -313,10 +313,11 @@ together in its last cycle, at most 200 cycles after it started.
 ``STATUS.GAIN_BUSY`` is high while it runs. A job offered meanwhile takes the
 previous gains.
 
-Both second-order loops are taken to follow the loop model below, with the
-error used D symbols late. The timing loop has D = 8 and the PLL has D = 2.
-Here kd is the detector gain, so the loop gains of the model are K1 Kd and
-K2 Kd.
+Both second-order loops are taken to follow the loop model below, in which the
+error of symbol k first moves the estimate of symbol k + 1 + D. The timing loop
+has D = 8. The PLL applies a correction two symbols after its error
+(`Tracking`, section Loop filter and NCO), so it has D = 1. Kd is the detector
+gain, so the loop gains of the model are K1 Kd and K2 Kd.
 
 .. code-block:: text
 

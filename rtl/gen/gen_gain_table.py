@@ -10,8 +10,9 @@ import os
 import numpy as np
 from scipy import optimize, signal
 
+# The error of symbol k first moves the estimate of symbol k + 1 + delay.
 TIM_LOOP_DELAY = 8
-PLL_LOOP_DELAY = 2
+PLL_LOOP_DELAY = 1
 ENTRIES = 32
 INDEX_SHIFT = 7
 BNTS_LSB = 2.0**-16

@@ -1,0 +1,139 @@
+module hhb_ctl_gain_agc #(
+    parameter integer KD_SCALE = 131072
+) (
+    input  wire        clk,
+    input  wire        rst_n,
+    input  wire        start,
+    input  wire [15:0] bnts,
+    input  wire [15:0] target,
+    output wire        busy,
+    output wire [15:0] gain
+);
+
+  localparam integer GAIN_W = 16;
+  localparam integer A_W = 28;
+  localparam integer B_W = 24;
+  localparam integer N_W = 64;
+  localparam integer D_W = 48;
+  localparam integer COUNT_W = 5;
+  localparam [GAIN_W-1:0] GAIN_MAX = {GAIN_W{1'b1}};
+
+  localparam [1:0] ST_IDLE = 2'd0;
+  localparam [1:0] ST_KD = 2'd1;
+  localparam [1:0] ST_DEN = 2'd2;
+  localparam [1:0] ST_GAIN = 2'd3;
+
+  localparam [COUNT_W-1:0] STEPS_MUL16 = 5'd8;
+  localparam [COUNT_W-1:0] STEPS_DIV16 = 5'd16;
+  localparam [31:0] KD_SCALE_WORD = KD_SCALE;
+  localparam [A_W-1:0] KD_SCALE_A = KD_SCALE_WORD[A_W-1:0];
+
+  reg  [        1:0] state_reg;
+  reg                issued_reg;
+  reg  [ GAIN_W-1:0] kd_reg;
+  reg  [       33:0] den_reg;
+  reg  [ GAIN_W-1:0] gain_reg;
+
+  wire               op_done;
+  wire [    N_W-1:0] op_result;
+
+  // 1 + 2 BnTs, LSB 2^-16
+  wire [       17:0] one_plus = (18'd1 << 16) + {1'b0, bnts, 1'b0};
+
+  reg                op_divide;
+  reg  [COUNT_W-1:0] op_steps;
+  reg  [    A_W-1:0] op_a;
+  reg  [    B_W-1:0] op_b;
+  reg  [    N_W-1:0] op_n;
+  reg  [    D_W-1:0] op_d;
+  always @(*) begin
+    op_divide = 1'b0;
+    op_steps  = STEPS_MUL16;
+    op_a      = {A_W{1'b0}};
+    op_b      = {B_W{1'b0}};
+    op_n      = {N_W{1'b0}};
+    op_d      = {D_W{1'b0}};
+    case (state_reg)
+      ST_KD: begin
+        op_a = KD_SCALE_A;
+        op_b = {8'd0, target};
+      end
+      ST_DEN: begin
+        op_a = {10'd0, one_plus};
+        op_b = {8'd0, kd_reg};
+      end
+      ST_GAIN: begin
+        op_divide = 1'b1;
+        op_steps  = STEPS_DIV16;
+        op_n      = {18'd0, bnts, 30'd0};
+        op_d      = {14'd0, den_reg};
+      end
+      default: begin
+        op_divide = 1'b0;
+      end
+    endcase
+  end
+
+  wire op_start = (state_reg != ST_IDLE) && !issued_reg && !start;
+
+  hhb_ctl_muldiv #(
+      .A_W    (A_W),
+      .B_W    (B_W),
+      .N_W    (N_W),
+      .D_W    (D_W),
+      .Q_W    (24),
+      .COUNT_W(COUNT_W)
+  ) u_muldiv (
+      .clk   (clk),
+      .rst_n (rst_n),
+      .start (op_start),
+      .divide(op_divide),
+      .steps (op_steps),
+      .mul_a (op_a),
+      .mul_b (op_b),
+      .div_n (op_n),
+      .div_d (op_d),
+      .done  (op_done),
+      .result(op_result)
+  );
+
+  wire [GAIN_W-1:0] kd_product = (op_result[N_W-1:32] != 0) ? GAIN_MAX : op_result[31:16];
+
+  assign busy = (state_reg != ST_IDLE);
+  assign gain = gain_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      state_reg  <= ST_IDLE;
+      issued_reg <= 1'b0;
+      kd_reg     <= {GAIN_W{1'b0}};
+      den_reg    <= 34'd0;
+      gain_reg   <= {GAIN_W{1'b0}};
+    end else if (start) begin
+      state_reg  <= ST_KD;
+      issued_reg <= 1'b0;
+    end else if (state_reg != ST_IDLE) begin
+      if (op_start) begin
+        issued_reg <= 1'b1;
+      end
+      if (op_done && issued_reg) begin
+        issued_reg <= 1'b0;
+        case (state_reg)
+          ST_KD: begin
+            kd_reg    <= kd_product;
+            state_reg <= ST_DEN;
+          end
+          ST_DEN: begin
+            den_reg   <= op_result[33:0];
+            state_reg <= ST_GAIN;
+          end
+          default: begin
+            gain_reg  <= op_result[GAIN_W-1:0];
+            state_reg <= ST_IDLE;
+          end
+        endcase
+      end
+    end
+  end
+
+endmodule
