@@ -127,6 +127,9 @@ def run(jobs, stream_in):
             llr = np.array([llrs_of_beats(beats[i * codes.COLS:(i + 1) * codes.COLS], z)
                             for i in range(count)])
             post, iterations, result = decode(llr, rate, z, job["max_iter"], job["offset"])
+            for word in np.flatnonzero(result):
+                if codes.syndrome((post[word] < 0).astype(np.uint8), rate, z).any():
+                    raise AssertionError("a passing codeword of burst %d fails H" % tag)
             for word in range(count):
                 hard = (post[word] < 0).reshape(codes.COLS, z)
                 for col in range(info_cols):
