@@ -1,0 +1,321 @@
+Front end
+=========
+
+``hhb_rsmp`` decimates the 80 Msps input by M = R x 2^HB, where R is the CIC
+ratio ``CIC_R`` (1 to 16) and HB the number of halfband stages (0 to 2), and
+delivers 16-bit I and Q in Q1.15 to ``hhb_tim``. The chain is a four-stage CIC
+with a fine gain, a droop-compensation FIR, and two halfband decimators. At
+R = 1 the CIC, the fine gain and the droop FIR are bypassed. The unit takes
+one sample per clock, never stalls, and gives unity DC gain from the Q1.11
+input to the Q1.15 output.
+
+Every burst is processed as if its input samples were followed by zeros, and
+its state starts from zero. The unit finishes the outgoing burst while the new
+one enters, so a burst sees its real input up to its end and zeros after it,
+and no state of one burst reaches the next.
+
+Ports
+-----
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Width
+     - Description
+   * - ``clk``, ``rst_n``, ``soft_rst``
+     - in
+     - 1 each
+     - clock, synchronous active-low reset, synchronous soft reset
+   * - ``s_smp_tvalid``, ``s_smp_tdata``
+     - in
+     - 1, 32
+     - input samples from ``hhb_ctl``, I [15:0] and Q [31:16]
+   * - ``s_smp_sob``
+     - in
+     - 1
+     - first sample of a burst, in the cycle of its job transfer
+   * - ``s_smp_eob``
+     - in
+     - 1
+     - end of the active burst, as `Control` (section Markers and job port) defines it
+   * - ``s_job_valid``, ``s_job_ready``, ``s_job_data``
+     - in, out, in
+     - 1, 1, 640
+     - jobs from ``hhb_ctl``
+   * - ``m_job_valid``, ``m_job_ready``, ``m_job_data``
+     - out, in, out
+     - 1, 1, 640
+     - jobs to ``hhb_tim``
+   * - ``m_smp_tvalid``, ``m_smp_tdata``, ``m_smp_tkind``
+     - out
+     - 1, 32, 3
+     - resampled stream, no ready
+   * - ``busy``
+     - out
+     - 1
+     - a job or a beat is held
+
+Only the low 12 bits of each input component are used, as a two's complement
+integer x in -2048..2047 (Q1.11).
+
+Arithmetic
+----------
+
+The stages below are given for one component. I and Q are processed
+identically and independently. The input samples of a burst are x[n] for n
+from 0 to L - 1, where L is the number of samples that belong to the burst,
+and x[n] = 0 for n < 0 and for n >= L. floor() rounds towards minus infinity,
+and sat16() clamps to -32768..32767. Every product and sum is exact before
+the rounding that is shown.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Stage
+     - Present when
+     - Output
+   * - CIC
+     - R >= 2
+     - c[j] = sum over k from 0 to 4R - 4 of b_R[k] x[jR + R - 1 - k]
+   * - CIC output shift
+     - R >= 2
+     - w[j] = floor(c[j] / 2^(S_R - 4)), 16-bit
+   * - fine gain
+     - R >= 2
+     - v[j] = sat16(floor((G_R w[j] + 2^13) / 2^14))
+   * - droop FIR
+     - R >= 2
+     - q[j] = sat16(floor((sum over k from 0 to 6 of a_R[k] v[j - k] + 2^13) / 2^14))
+   * - input scaling
+     - R = 1
+     - q[n] = 16 x[n]
+   * - first halfband
+     - HB >= 1
+     - y1[i] = sat16(floor((sum over k from 0 to 18 of h[k] q[2i + 1 - k] + 2^15) / 2^16))
+   * - second halfband
+     - HB = 2
+     - y2[i] = sat16(floor((sum over k from 0 to 18 of h[k] y1[2i + 1 - k] + 2^15) / 2^16))
+
+b_R is the boxcar of R ones convolved with itself four times, so the CIC is
+exact. The hardware integrators and combs are 28 bits wide with wrap-around
+arithmetic, which gives the same c[j] because |c[j]| stays below 2^27. The
+decimation phase is taken from the first sample of the burst, so CIC output j
+is formed with input sample jR + R - 1 as its newest sample, and halfband
+output i with input 2i + 1 as its newest.
+
+S_R = ceil(4 log2 R) and G_R = round(2^(S_R + 14) / R^4), so R^4 G_R / 2^S_R
+is one to within 2^-15. The output shift is an arithmetic shift right, so w
+is floored. Values below 2^-15 of full scale are not carried further.
+
+The output of the unit is the output of the last stage present: q for HB = 0,
+y1 for HB = 1 and y2 for HB = 2. It is sent with I in [15:0] and Q in [31:16].
+
+Constants
+---------
+
+.. list-table::
+   :header-rows: 1
+
+   * - R
+     - 1
+     - 2
+     - 3
+     - 4
+     - 5
+     - 6
+     - 7
+     - 8
+     - 9
+     - 10
+     - 11
+     - 12
+     - 13
+     - 14
+     - 15
+     - 16
+   * - S_R
+     - 0
+     - 4
+     - 7
+     - 8
+     - 10
+     - 11
+     - 12
+     - 12
+     - 13
+     - 14
+     - 14
+     - 15
+     - 15
+     - 16
+     - 16
+     - 16
+   * - G_R
+     - 16384
+     - 16384
+     - 25891
+     - 16384
+     - 26844
+     - 25891
+     - 27950
+     - 16384
+     - 20457
+     - 26844
+     - 18335
+     - 25891
+     - 18797
+     - 27950
+     - 21210
+     - 16384
+
+The droop FIR coefficients a_R[0..6] are symmetric (a_R[k] = a_R[6 - k]),
+signed with LSB 2^-14, and sum to exactly 2^14 at every R. They are a
+least-squares fit of the inverse CIC response over 0 to 0.15 of the CIC output
+rate. ``rtl/gen/gen_rsmp_tables.py`` writes them, and its function
+``rsmp_tables()`` returns every constant of this chapter as a dictionary with
+the keys ``shift``, ``gain``, ``droop`` (lists of seven integers for R from 2
+to 16) and ``halfband`` (the 19 taps h[0..18]).
+
+The halfband taps are signed with LSB 2^-16. h[9] = 32768, h[k] = 0 for every
+other odd k, h[k] = h[18 - k], and the even taps sum to 32768, so the DC gain
+is exactly one.
+
+.. list-table::
+   :header-rows: 1
+
+   * - k
+     - 0, 18
+     - 2, 16
+     - 4, 14
+     - 6, 12
+     - 8, 10
+     - 9
+   * - h[k]
+     - 143
+     - -667
+     - 2040
+     - -5422
+     - 20290
+     - 32768
+
+Burst length and flush
+----------------------
+
+A burst's output is its first N_out values of the last stage, computed with
+the zero extension above. Every value between index 0 and N_out - 1 depends on
+at least one input sample of the burst, and every value that depends on one is
+included. N_out follows from the length of each stage's sequence.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Sequence
+     - Length
+   * - c, w, v (R >= 2)
+     - Lc = floor((L + 4R - 4) / R)
+   * - q (R >= 2)
+     - Lq = Lc + 6
+   * - q (R = 1)
+     - Lq = L + (L mod 2)
+   * - y1
+     - floor((Lq + 18) / 2)
+   * - y2
+     - floor((length of y1 + 18) / 2)
+
+At R = 1 the samples enter the first halfband in pairs, so a burst of odd
+length gets one zero sample appended. This changes only the count.
+
+Each stage therefore finishes a burst by processing zeros for its own span:
+4R - 4 input samples for the CIC, six samples for the droop FIR and 18 samples
+for each halfband. The hardware starts this flush when the burst ends,
+whether it ends by its length or at the next burst's first sample. The CIC
+integrators and combs have a shadow copy for it, because the new burst uses
+the live copy from its first sample. The stages after the CIC are shared.
+The new burst's CIC outputs wait in a 64-entry FIFO while the stages after the
+CIC finish the outgoing burst at one value per clock, which is possible
+because M >= 2. The new burst then starts from cleared state. At R = 1 the
+samples wait in the FIFO as pairs, and the first halfband takes one pair per
+clock.
+
+An empty burst (L = 0) has N_out = 0.
+
+Stream and markers
+------------------
+
+For every burst the unit emits, in this order, one SOB, N_out DATA beats and
+one EOB. The markers carry the burst tag in ``tdata[15:0]`` and zero in
+``tdata[31:16]``. Bursts leave in the order they started, so every beat of a
+burst, its EOB included, leaves before the next burst's SOB.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Beats
+   * - burst of L >= 1 samples
+     - SOB, N_out DATA, EOB
+   * - job with ``LATE`` set (no SOB on the input)
+     - SOB, EOB
+   * - soft reset or ``rst_n`` during a burst
+     - nothing further for any burst held by the unit
+
+DATA beats leave at most one per clock. In steady state they come every M
+clocks, and while a burst is being finished they can come on consecutive
+clocks. ``hhb_tim`` takes every beat.
+
+Jobs
+----
+
+The unit reads the fields ``TAG``, ``CIC_R``, ``HB`` and ``LATE`` and writes
+no field. A job is taken at the handshake with ``hhb_ctl`` and is offered to
+``hhb_tim`` when its burst's EOB has left, unchanged. The unit holds up to
+four jobs. If ``hhb_tim`` does not take them, ``s_job_ready`` falls when four
+are held, so the next start is refused and becomes late in ``hhb_ctl``.
+Samples are never lost for this.
+
+``s_job_ready`` is high when all of these hold:
+
+- fewer than four jobs are held,
+- the CIC shadow copy is idle, which it is from at most 4R + 4 clocks after a
+  burst was cut by the next start (R of the outgoing burst),
+- no burst that ended by its length is still running its CIC flush, which
+  lasts at most 4R + 4 clocks after its EOB,
+- the FIFO ahead of the shared stages holds at most 32 entries, and the
+  shadow output queue at most four.
+
+``s_job_ready`` depends on registered state only. Consecutive bursts whose
+starts are more than 256 input samples apart therefore never see it low,
+unless ``hhb_tim`` holds its job port. Note that a start during one of these
+windows is refused and reported late by ``hhb_ctl``.
+
+Resets
+------
+
+``rst_n`` and ``soft_rst`` have the same effect. The unit drops every job,
+every queued sample and every marker, clears all filter state, and leaves
+``m_smp_tvalid`` and ``m_job_valid`` low. ``s_job_ready`` is low during the
+reset and in the first cycle after it.
+
+Response
+--------
+
+The EVM contribution of the chain is the power of the error between the
+chain's output and an ideal band-limited decimator, relative to the signal,
+for a root-raised-cosine signal with roll-off 0.2 at Rs = 80e6 / (2 M rf)
+symbols per second and rf from 1 to 2. It has two parts:
+
+- in-band ripple, the raised-cosine weighted mean of |H(f) / H(0) - 1|^2 over
+  |f| < 0.6 Rs,
+- alias, the power that folds onto |f| < 0.6 Rs at the output rate from an
+  adjacent carrier of the same spectrum centred on every alias frequency
+  k 80e6 / M, for k from 1 to M - 1.
+
+H is the whole chain with the quantized coefficients of `Constants`_. The sum
+of both parts must be below -50 dB at every R from 1 to 16 with HB = 1 or 2.
+The recommended rate split of `Interface` uses only these combinations. With
+HB = 0, which is legal only for R >= 2, the CIC alone rejects the alias bands
+and the figure is reported but not required.
+``dv/tests/check_frontend_response.py`` evaluates every combination at rf of
+1, 1.5 and 2, prints one line per check and exits non-zero on a miss.
