@@ -17,6 +17,14 @@ def _layer_tables(rate, z):
     return tables
 
 
+def _checks_hold(hard, tables):
+    """True for every word whose hard decisions satisfy every check."""
+    ok = np.ones(hard.shape[0], dtype=bool)
+    for index in tables:
+        ok &= ~np.bitwise_xor.reduce(hard[:, index], axis=1).any(axis=1)
+    return ok
+
+
 def decode(llr, rate, z, max_iter, offset=0.0, early_stop=True):
     """Decode a batch of codewords.
 
@@ -24,40 +32,36 @@ def decode(llr, rate, z, max_iter, offset=0.0, early_stop=True):
     hard decisions (words, N), the iterations used and whether the syndrome held.
     """
     llr = np.atleast_2d(np.asarray(llr, dtype=float))
-    words, n = llr.shape
+    words = llr.shape[0]
     tables = _layer_tables(rate, z)
     post = llr.copy()
     checks = [np.zeros((words,) + t.shape) for t in tables]
-    active = np.ones(words, dtype=bool)
     iterations = np.zeros(words, dtype=int)
     passed = np.zeros(words, dtype=bool)
+    active = np.arange(words)
 
     for _iteration in range(max_iter):
-        rows = np.flatnonzero(active)
-        if rows.size == 0:
+        if active.size == 0:
             break
         for layer, index in enumerate(tables):
-            q = post[rows][:, index] - checks[layer][rows]
-            sign = np.where(q < 0, -1.0, 1.0)
+            q = post[active][:, index] - checks[layer][active]
             magnitude = np.abs(q)
-            order = np.argsort(magnitude, axis=1)
-            first = np.take_along_axis(magnitude, order[:, :1], axis=1)
-            second = np.take_along_axis(magnitude, order[:, 1:2], axis=1)
-            is_min = np.zeros_like(magnitude, dtype=bool)
-            np.put_along_axis(is_min, order[:, :1], True, axis=1)
-            other = np.where(is_min, second, first)
-            other = np.maximum(other - offset, 0.0)
-            total_sign = np.prod(sign, axis=1, keepdims=True)
-            message = total_sign * sign * other
-            checks[layer][rows] = message
-            updated = post[rows]
-            np.put_along_axis(updated, index.reshape(1, -1).repeat(rows.size, 0),
-                              (q + message).reshape(rows.size, -1), axis=1)
-            post[rows] = updated
-        iterations[rows] += 1
-        hard = (post[rows] < 0).astype(np.uint8)
-        ok = np.array([not codes.syndrome(word, rate, z).any() for word in hard])
-        passed[rows] = ok
+            idx = np.argmin(magnitude, axis=1)
+            first = np.min(magnitude, axis=1)
+            at_idx = np.arange(index.shape[0]).reshape(1, -1, 1) == idx[:, None, :]
+            second = np.min(np.where(at_idx, np.inf, magnitude), axis=1)
+            size = np.maximum(np.where(at_idx, second[:, None, :], first[:, None, :]) - offset,
+                              0.0)
+            negative = q < 0
+            total = np.bitwise_xor.reduce(negative, axis=1)
+            message = np.where(negative ^ total[:, None, :], -size, size)
+            checks[layer][active] = message
+            block = post[active]
+            block[:, index] = q + message
+            post[active] = block
+        iterations[active] += 1
+        ok = _checks_hold((post[active] < 0).astype(np.uint8), tables)
+        passed[active] = ok
         if early_stop:
-            active[rows[ok]] = False
+            active = active[~ok]
     return (post < 0).astype(np.uint8), iterations, passed

@@ -111,35 +111,45 @@ def run(jobs, stream_in):
     bursts = _bursts(stream_in)
     if len(bursts) != len(jobs):
         raise ValueError("%d bursts for %d jobs" % (len(bursts), len(jobs)))
-    jobs_out = []
-    stream = []
-    for job, (tag, end_tag, beats) in zip(jobs, bursts):
-        z = codes.Z_OF_ZSEL[job["zsel"]]
-        rate = job["rate"]
-        info_cols = codes.COLS - codes.layers(rate)
+
+    # decode codewords of the same code and settings in one batch
+    groups = {}
+    for number, (job, (tag, _end, beats)) in enumerate(zip(jobs, bursts)):
         if len(beats) % codes.COLS:
             raise ValueError("burst %d holds a partial codeword" % tag)
-        count = len(beats) // codes.COLS
+        z = codes.Z_OF_ZSEL[job["zsel"]]
+        key = (job["rate"], z, iteration_limit(job["max_iter"]), job["offset"])
+        for first in range(0, len(beats), codes.COLS):
+            groups.setdefault(key, []).append(
+                (number, llrs_of_beats(beats[first:first + codes.COLS], z)))
+    decoded = {}
+    for (rate, z, limit, offset), members in groups.items():
+        post, iterations, result = decode(np.array([llr for _n, llr in members]),
+                                          rate, z, limit, offset)
+        for word in np.flatnonzero(result):
+            if codes.syndrome((post[word] < 0).astype(np.uint8), rate, z).any():
+                raise AssertionError("a passing codeword fails H")
+        for index, (number, _llr) in enumerate(members):
+            decoded.setdefault(number, []).append(
+                (post[index], int(iterations[index]), bool(result[index])))
+
+    jobs_out = []
+    stream = []
+    for number, (job, (tag, end_tag, _beats)) in enumerate(zip(jobs, bursts)):
+        z = codes.Z_OF_ZSEL[job["zsel"]]
+        info_cols = codes.COLS - codes.layers(job["rate"])
+        words = decoded.get(number, [])
         stream.append((KIND_SOB, tag))
-        iterations = np.zeros(0, dtype=np.int32)
-        result = np.zeros(0, dtype=bool)
-        if count:
-            llr = np.array([llrs_of_beats(beats[i * codes.COLS:(i + 1) * codes.COLS], z)
-                            for i in range(count)])
-            post, iterations, result = decode(llr, rate, z, job["max_iter"], job["offset"])
-            for word in np.flatnonzero(result):
-                if codes.syndrome((post[word] < 0).astype(np.uint8), rate, z).any():
-                    raise AssertionError("a passing codeword of burst %d fails H" % tag)
-            for word in range(count):
-                hard = (post[word] < 0).reshape(codes.COLS, z)
-                for col in range(info_cols):
-                    stream.append((KIND_DATA, int(sum(int(b) << l for l, b in enumerate(hard[col])))))
-                stream.append((KIND_CWE, int(iterations[word]) | int(result[word]) << CWE_PASS))
+        for post, iterations, result in words:
+            hard = (post < 0).reshape(codes.COLS, z)
+            for col in range(info_cols):
+                stream.append((KIND_DATA, int(sum(int(b) << l for l, b in enumerate(hard[col])))))
+            stream.append((KIND_CWE, iterations | int(result) << CWE_PASS))
         stream.append((KIND_EOB, end_tag))
         out = dict(job)
-        out["cw_fail"] = min(int(np.sum(~result)), 255)
-        out["iter_max"] = int(iterations.max()) if count else 0
-        out["iter_total"] = min(int(iterations.sum()), 65535)
-        out["cw_done"] = min(count, 255)
+        out["cw_fail"] = min(sum(1 for w in words if not w[2]), 255)
+        out["iter_max"] = max((w[1] for w in words), default=0)
+        out["iter_total"] = min(sum(w[1] for w in words), 65535)
+        out["cw_done"] = min(len(words), 255)
         jobs_out.append(out)
     return jobs_out, stream
