@@ -1,0 +1,312 @@
+module hhb_acq_corr #(
+    parameter integer TAPS = 127
+) (
+    input  wire                   clk,
+    input  wire                   rst,
+    input  wire                   clear,
+    input  wire        [TAPS-1:0] tap_sign,
+    input  wire        [TAPS-1:0] tap_enable,
+    input  wire        [     7:0] pair_delay,
+    input  wire                   short_word,
+    input  wire                   in_valid,
+    input  wire        [    31:0] in_data,
+    output wire                   out_valid,
+    output wire        [    15:0] out_index,
+    output wire signed [    31:0] out_corr_re,
+    output wire signed [    31:0] out_corr_im,
+    output wire        [    31:0] out_energy,
+    output wire                   busy
+);
+
+  localparam integer SAMPLE_W = 16;
+  localparam integer PROD_W = 32;
+  localparam integer SUM_W = 33;
+  localparam integer DIFF_W = 25;
+  localparam integer POWER_W = 24;
+  localparam integer PAIR_W = 25;
+  localparam integer CORR_W = 32;
+  localparam integer ENERGY_W = 32;
+  localparam integer ROUND_SHIFT = 8;
+  localparam integer DELAY_DEPTH = 256;
+  localparam integer DELAY_ADDR_W = 8;
+  localparam [15:0] INDEX_MAX = 16'hffff;
+  localparam signed [SUM_W-1:0] ROUND_HALF = 33'sd128;
+
+  // sample index
+  reg [15:0] index_reg;
+
+  always @(posedge clk) begin
+    if (rst || clear) begin
+      index_reg <= 16'd0;
+    end else if (in_valid && index_reg != INDEX_MAX) begin
+      index_reg <= index_reg + 16'd1;
+    end
+  end
+
+  // multiplier inputs, sample n and sample n-2
+  reg                       valid1_reg;
+  reg        [        15:0] index1_reg;
+  reg signed [SAMPLE_W-1:0] now_i_reg;
+  reg signed [SAMPLE_W-1:0] now_q_reg;
+  reg signed [SAMPLE_W-1:0] old_i_reg;
+  reg signed [SAMPLE_W-1:0] old_q_reg;
+  reg        [        31:0] hist1_reg;
+  reg        [        31:0] hist2_reg;
+
+  always @(posedge clk) begin
+    if (rst || clear) begin
+      valid1_reg <= 1'b0;
+      hist1_reg  <= 32'd0;
+      hist2_reg  <= 32'd0;
+    end else begin
+      valid1_reg <= in_valid;
+      if (in_valid) begin
+        hist1_reg <= in_data;
+        hist2_reg <= hist1_reg;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (in_valid) begin
+      index1_reg <= index_reg;
+      now_i_reg  <= in_data[15:0];
+      now_q_reg  <= in_data[31:16];
+      old_i_reg  <= hist2_reg[15:0];
+      old_q_reg  <= hist2_reg[31:16];
+    end
+  end
+
+  // products
+  reg                     valid2_reg;
+  reg        [      15:0] index2_reg;
+  reg signed [PROD_W-1:0] ii_reg;
+  reg signed [PROD_W-1:0] qq_reg;
+  reg signed [PROD_W-1:0] qi_reg;
+  reg signed [PROD_W-1:0] iq_reg;
+  reg signed [PROD_W-1:0] i2_reg;
+  reg signed [PROD_W-1:0] q2_reg;
+
+  always @(posedge clk) begin
+    if (rst || clear) begin
+      valid2_reg <= 1'b0;
+    end else begin
+      valid2_reg <= valid1_reg;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (valid1_reg) begin
+      index2_reg <= index1_reg;
+      ii_reg     <= now_i_reg * old_i_reg;
+      qq_reg     <= now_q_reg * old_q_reg;
+      qi_reg     <= now_q_reg * old_i_reg;
+      iq_reg     <= now_i_reg * old_q_reg;
+      i2_reg     <= now_i_reg * now_i_reg;
+      q2_reg     <= now_q_reg * now_q_reg;
+    end
+  end
+
+  // differential product and power, rounded
+  wire signed [SUM_W-1:0] diff_re_sum = {ii_reg[PROD_W-1], ii_reg} + {qq_reg[PROD_W-1], qq_reg} +
+      ROUND_HALF;
+  wire signed [SUM_W-1:0] diff_im_sum = {qi_reg[PROD_W-1], qi_reg} - {iq_reg[PROD_W-1], iq_reg} +
+      ROUND_HALF;
+  wire signed [SUM_W-1:0] power_sum = {i2_reg[PROD_W-1], i2_reg} + {q2_reg[PROD_W-1], q2_reg} +
+      ROUND_HALF;
+  // the shifts drop the sign extension, which the range analysis shows is redundant
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire signed [SUM_W-1:0] diff_re_shift = diff_re_sum >>> ROUND_SHIFT;
+  wire signed [SUM_W-1:0] diff_im_shift = diff_im_sum >>> ROUND_SHIFT;
+  wire signed [SUM_W-1:0] power_shift = power_sum >>> ROUND_SHIFT;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  reg valid3_reg;
+  reg [15:0] index3_reg;
+  reg signed [DIFF_W-1:0] diff_re_reg;
+  reg signed [DIFF_W-1:0] diff_im_reg;
+  reg [POWER_W-1:0] power_reg;
+
+  always @(posedge clk) begin
+    if (rst || clear) begin
+      valid3_reg <= 1'b0;
+    end else begin
+      valid3_reg <= valid2_reg;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (valid2_reg) begin
+      index3_reg  <= index2_reg;
+      diff_re_reg <= diff_re_shift[DIFF_W-1:0];
+      diff_im_reg <= diff_im_shift[DIFF_W-1:0];
+      power_reg   <= power_shift[POWER_W-1:0];
+    end
+  end
+
+  // transposed correlator, two registers per tap for the one-symbol spacing
+  wire signed [CORR_W-1:0] diff_re_wide = {
+    {(CORR_W - DIFF_W) {diff_re_reg[DIFF_W-1]}}, diff_re_reg
+  };
+  wire signed [CORR_W-1:0] diff_im_wide = {
+    {(CORR_W - DIFF_W) {diff_im_reg[DIFF_W-1]}}, diff_im_reg
+  };
+  wire signed [CORR_W-1:0] chain_re[0:TAPS];
+  wire signed [CORR_W-1:0] chain_im[0:TAPS];
+
+  assign chain_re[TAPS] = {CORR_W{1'b0}};
+  assign chain_im[TAPS] = {CORR_W{1'b0}};
+
+  genvar tap;
+  generate
+    for (tap = 0; tap < TAPS; tap = tap + 1) begin : g_tap
+      reg signed  [CORR_W-1:0] near_re_reg;
+      reg signed  [CORR_W-1:0] near_im_reg;
+      reg signed  [CORR_W-1:0] far_re_reg;
+      reg signed  [CORR_W-1:0] far_im_reg;
+
+      wire signed [CORR_W-1:0] term_re = tap_sign[tap] ? -diff_re_wide : diff_re_wide;
+      wire signed [CORR_W-1:0] term_im = tap_sign[tap] ? -diff_im_wide : diff_im_wide;
+
+      always @(posedge clk) begin
+        if (rst || clear) begin
+          near_re_reg <= {CORR_W{1'b0}};
+          near_im_reg <= {CORR_W{1'b0}};
+          far_re_reg  <= {CORR_W{1'b0}};
+          far_im_reg  <= {CORR_W{1'b0}};
+        end else if (valid3_reg) begin
+          near_re_reg <= tap_enable[tap] ? chain_re[tap+1] + term_re : chain_re[tap+1];
+          near_im_reg <= tap_enable[tap] ? chain_im[tap+1] + term_im : chain_im[tap+1];
+          far_re_reg  <= near_re_reg;
+          far_im_reg  <= near_im_reg;
+        end
+      end
+
+      assign chain_re[tap] = far_re_reg;
+      assign chain_im[tap] = far_im_reg;
+    end
+  endgenerate
+
+  wire signed [ CORR_W-1:0] corr_re = g_tap[0].near_re_reg;
+  wire signed [ CORR_W-1:0] corr_im = g_tap[0].near_im_reg;
+
+  // pair power P(n) + P(n-2)
+  reg                       valid4_reg;
+  reg         [       15:0] index4_reg;
+  reg         [ PAIR_W-1:0] pair_reg;
+  reg         [POWER_W-1:0] power1_reg;
+  reg         [POWER_W-1:0] power2_reg;
+
+  always @(posedge clk) begin
+    if (rst || clear) begin
+      valid4_reg <= 1'b0;
+      power1_reg <= {POWER_W{1'b0}};
+      power2_reg <= {POWER_W{1'b0}};
+    end else begin
+      valid4_reg <= valid3_reg;
+      if (valid3_reg) begin
+        power1_reg <= power_reg;
+        power2_reg <= power1_reg;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (valid3_reg) begin
+      index4_reg <= index3_reg;
+      pair_reg   <= {1'b0, power_reg} + {1'b0, power2_reg};
+    end
+  end
+
+  // pair powers delayed by 2(L-1) samples
+  wire [DELAY_ADDR_W-1:0] write_addr = index4_reg[DELAY_ADDR_W-1:0];
+  wire [DELAY_ADDR_W-1:0] read_addr = index4_reg[DELAY_ADDR_W-1:0] - pair_delay;
+  wire [      PAIR_W-1:0] pair_old;
+
+  hhb_ram_2p #(
+      .DEPTH (DELAY_DEPTH),
+      .WIDTH (PAIR_W),
+      .ADDR_W(DELAY_ADDR_W)
+  ) u_delay (
+      .clk    (clk),
+      .wr_en  (valid4_reg),
+      .wr_addr(write_addr),
+      .wr_data(pair_reg),
+      .wr_mask({PAIR_W{1'b1}}),
+      .rd_en  (valid4_reg),
+      .rd_addr(read_addr),
+      .rd_data(pair_old)
+  );
+
+  reg                     valid5_reg;
+  reg        [      15:0] index5_reg;
+  reg        [PAIR_W-1:0] pair5_reg;
+  reg                     old_used_reg;
+  reg signed [CORR_W-1:0] corr5_re_reg;
+  reg signed [CORR_W-1:0] corr5_im_reg;
+
+  always @(posedge clk) begin
+    if (rst || clear) begin
+      valid5_reg <= 1'b0;
+    end else begin
+      valid5_reg <= valid4_reg;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (valid4_reg) begin
+      index5_reg   <= index4_reg;
+      pair5_reg    <= pair_reg;
+      old_used_reg <= (index4_reg >= {8'd0, pair_delay});
+      corr5_re_reg <= corr_re;
+      corr5_im_reg <= corr_im;
+    end
+  end
+
+  // moving energy sum, one accumulator per sample parity
+  reg [ENERGY_W-1:0] even_sum_reg;
+  reg [ENERGY_W-1:0] odd_sum_reg;
+  wire [ENERGY_W-1:0] parity_sum = index5_reg[0] ? odd_sum_reg : even_sum_reg;
+  wire [PAIR_W-1:0] leaving = old_used_reg ? pair_old : {PAIR_W{1'b0}};
+  wire [ENERGY_W-1:0] energy_next = parity_sum + {{(ENERGY_W - PAIR_W) {1'b0}}, pair5_reg} -
+      {{(ENERGY_W - PAIR_W) {1'b0}}, leaving};
+
+  reg valid6_reg;
+  reg [15:0] index6_reg;
+  reg signed [CORR_W-1:0] corr6_re_reg;
+  reg signed [CORR_W-1:0] corr6_im_reg;
+  reg [ENERGY_W-1:0] energy_reg;
+
+  always @(posedge clk) begin
+    if (rst || clear) begin
+      valid6_reg   <= 1'b0;
+      even_sum_reg <= {ENERGY_W{1'b0}};
+      odd_sum_reg  <= {ENERGY_W{1'b0}};
+    end else begin
+      valid6_reg <= valid5_reg;
+      if (valid5_reg && !index5_reg[0]) begin
+        even_sum_reg <= energy_next;
+      end
+      if (valid5_reg && index5_reg[0]) begin
+        odd_sum_reg <= energy_next;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (valid5_reg) begin
+      index6_reg   <= index5_reg;
+      corr6_re_reg <= corr5_re_reg;
+      corr6_im_reg <= corr5_im_reg;
+      energy_reg   <= short_word ? {ENERGY_W{1'b0}} : energy_next;
+    end
+  end
+
+  assign out_valid = valid6_reg;
+  assign out_index = index6_reg;
+  assign out_corr_re = corr6_re_reg;
+  assign out_corr_im = corr6_im_reg;
+  assign out_energy = energy_reg;
+  assign busy = valid1_reg || valid2_reg || valid3_reg || valid4_reg || valid5_reg || valid6_reg;
+
+endmodule

@@ -1,0 +1,611 @@
+module hhb_acq_est (
+    input  wire         clk,
+    input  wire         rst,
+    input  wire         clear,
+    input  wire [127:0] uw_bits,
+    input  wire [  6:0] uw_last,
+    input  wire         in_valid,
+    input  wire [ 31:0] in_data,
+    input  wire         start,
+    output wire         done,
+    output wire [ 15:0] freq,
+    output wire [ 15:0] phase,
+    output wire [ 15:0] amp,
+    output wire [ 15:0] inv_amp,
+    output wire [ 15:0] snr,
+    output wire         busy
+);
+
+  `include "hhb_acq_tables.vh"
+
+  localparam integer UW_MAX = 128;
+  localparam integer ADDR_W = 7;
+  localparam integer LAGS = 8;
+  localparam integer SAMPLE_W = 16;
+  localparam integer R_W = 18;
+  localparam integer B_W = 21;
+  localparam integer LR_PROD_W = R_W + B_W;
+  localparam integer LR_SUM_W = LR_PROD_W + 1;
+  localparam integer LR_TERM_W = LR_SUM_W - 8;
+  localparam integer S_W = 40;
+  localparam integer TRIG_W = 16;
+  localparam integer ROT_PROD_W = R_W + TRIG_W;
+  localparam integer ROT_SUM_W = ROT_PROD_W + 1;
+  localparam integer V_W = ROT_SUM_W - 15;
+  localparam integer Y_W = 26;
+  localparam integer POW_PROD_W = 2 * R_W;
+  localparam integer POW_W = 41;
+  localparam integer ANGLE_W = 24;
+  localparam integer MAG_W = S_W + 3;
+  localparam integer YM_W = 24;
+  localparam integer A8_W = 32;
+  localparam integer YSQ_W = 2 * YM_W;
+  localparam integer LPR_W = POW_W + 8;
+  localparam integer V_DIFF_W = LPR_W + 1;
+  localparam [15:0] GAIN_FIX = 16'd39797;
+  localparam [3:0] LAG_MAX = 4'd8;
+
+  localparam [4:0] ST_IDLE = 5'd0;
+  localparam [4:0] ST_DRAIN = 5'd1;
+  localparam [4:0] ST_ANGLE = 5'd2;
+  localparam [4:0] ST_ANGLE_WAIT = 5'd3;
+  localparam [4:0] ST_FREQ_IN = 5'd4;
+  localparam [4:0] ST_FREQ_PROD = 5'd5;
+  localparam [4:0] ST_FREQ_OUT = 5'd6;
+  localparam [4:0] ST_SWEEP = 5'd7;
+  localparam [4:0] ST_SWEEP_DRAIN = 5'd8;
+  localparam [4:0] ST_VECTOR = 5'd9;
+  localparam [4:0] ST_VECTOR_WAIT = 5'd10;
+  localparam [4:0] ST_GAIN_IN = 5'd11;
+  localparam [4:0] ST_GAIN_PROD = 5'd12;
+  localparam [4:0] ST_GAIN_OUT = 5'd13;
+  localparam [4:0] ST_SCALE_IN = 5'd14;
+  localparam [4:0] ST_SCALE_PROD = 5'd15;
+  localparam [4:0] ST_SCALE_OUT = 5'd16;
+  localparam [4:0] ST_DIVIDE = 5'd17;
+  localparam [4:0] ST_DIVIDE_WAIT = 5'd18;
+  localparam [4:0] ST_DONE = 5'd19;
+
+  reg  [4:0] state_reg;
+
+  // lag count N = min(8, L-1)
+  wire [3:0] lags = (uw_last >= {3'd0, LAG_MAX}) ? LAG_MAX : uw_last[3:0];
+
+  // unique-word intake
+  reg  [ADDR_W:0] count_reg;
+  reg  [   127:0] sign_reg;
+
+  always @(posedge clk) begin
+    if (rst || clear) begin
+      count_reg <= {(ADDR_W + 1) {1'b0}};
+      sign_reg  <= uw_bits;
+    end else if (in_valid) begin
+      count_reg <= count_reg + 1'b1;
+      sign_reg  <= {1'b0, sign_reg[127:1]};
+    end
+  end
+
+  reg                       valid1_reg;
+  reg        [  ADDR_W-1:0] addr1_reg;
+  reg                       negate1_reg;
+  reg signed [SAMPLE_W-1:0] u_i_reg;
+  reg signed [SAMPLE_W-1:0] u_q_reg;
+
+  always @(posedge clk) begin
+    if (rst || clear) begin
+      valid1_reg <= 1'b0;
+    end else begin
+      valid1_reg <= in_valid;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (in_valid) begin
+      addr1_reg   <= count_reg[ADDR_W-1:0];
+      negate1_reg <= sign_reg[0];
+      u_i_reg     <= in_data[15:0];
+      u_q_reg     <= in_data[31:16];
+    end
+  end
+
+  // modulation removal
+  wire signed [   R_W-1:0] u_i_wide = {{(R_W - SAMPLE_W) {u_i_reg[SAMPLE_W-1]}}, u_i_reg};
+  wire signed [   R_W-1:0] u_q_wide = {{(R_W - SAMPLE_W) {u_q_reg[SAMPLE_W-1]}}, u_q_reg};
+  wire signed [   R_W-1:0] plain_re = u_i_wide + u_q_wide;
+  wire signed [   R_W-1:0] plain_im = u_q_wide - u_i_wide;
+
+  reg                      valid2_reg;
+  reg         [ADDR_W-1:0] addr2_reg;
+  reg signed  [   R_W-1:0] r_re_reg;
+  reg signed  [   R_W-1:0] r_im_reg;
+
+  always @(posedge clk) begin
+    if (rst || clear) begin
+      valid2_reg <= 1'b0;
+    end else begin
+      valid2_reg <= valid1_reg;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (valid1_reg) begin
+      addr2_reg <= addr1_reg;
+      r_re_reg  <= negate1_reg ? -plain_re : plain_re;
+      r_im_reg  <= negate1_reg ? -plain_im : plain_im;
+    end
+  end
+
+  // lag sum B(k) and the last eight symbols
+  reg signed [R_W-1:0] hist_re_reg[1:LAGS];
+  reg signed [R_W-1:0] hist_im_reg[1:LAGS];
+  reg signed [B_W-1:0] lag_re_reg;
+  reg signed [B_W-1:0] lag_im_reg;
+
+  wire signed [R_W-1:0] leave_re = (lags == 4'd0) ? r_re_reg : hist_re_reg[lags];
+  wire signed [R_W-1:0] leave_im = (lags == 4'd0) ? r_im_reg : hist_im_reg[lags];
+  wire signed [B_W-1:0] r_re_wide = {{(B_W - R_W) {r_re_reg[R_W-1]}}, r_re_reg};
+  wire signed [B_W-1:0] r_im_wide = {{(B_W - R_W) {r_im_reg[R_W-1]}}, r_im_reg};
+  wire signed [B_W-1:0] leave_re_wide = {{(B_W - R_W) {leave_re[R_W-1]}}, leave_re};
+  wire signed [B_W-1:0] leave_im_wide = {{(B_W - R_W) {leave_im[R_W-1]}}, leave_im};
+
+  integer lag;
+  always @(posedge clk) begin
+    if (rst || clear) begin
+      lag_re_reg <= {B_W{1'b0}};
+      lag_im_reg <= {B_W{1'b0}};
+      for (lag = 1; lag <= LAGS; lag = lag + 1) begin
+        hist_re_reg[lag] <= {R_W{1'b0}};
+        hist_im_reg[lag] <= {R_W{1'b0}};
+      end
+    end else if (valid2_reg) begin
+      lag_re_reg <= lag_re_reg + r_re_wide - leave_re_wide;
+      lag_im_reg <= lag_im_reg + r_im_wide - leave_im_wide;
+      hist_re_reg[1] <= r_re_reg;
+      hist_im_reg[1] <= r_im_reg;
+      for (lag = 2; lag <= LAGS; lag = lag + 1) begin
+        hist_re_reg[lag] <= hist_re_reg[lag-1];
+        hist_im_reg[lag] <= hist_im_reg[lag-1];
+      end
+    end
+  end
+
+  // r(k) conj(B(k)), summed from k = N
+  reg                        valid3_reg;
+  reg                        use3_reg;
+  reg signed [      R_W-1:0] mul_r_re_reg;
+  reg signed [      R_W-1:0] mul_r_im_reg;
+  reg signed [      B_W-1:0] mul_b_re_reg;
+  reg signed [      B_W-1:0] mul_b_im_reg;
+  reg                        valid4_reg;
+  reg                        use4_reg;
+  reg signed [LR_PROD_W-1:0] rr_bb_reg;
+  reg signed [LR_PROD_W-1:0] ri_bi_reg;
+  reg signed [LR_PROD_W-1:0] ri_br_reg;
+  reg signed [LR_PROD_W-1:0] rr_bi_reg;
+  reg signed [      S_W-1:0] sum_re_reg;
+  reg signed [      S_W-1:0] sum_im_reg;
+
+  always @(posedge clk) begin
+    if (rst || clear) begin
+      valid3_reg <= 1'b0;
+      valid4_reg <= 1'b0;
+    end else begin
+      valid3_reg <= valid2_reg;
+      valid4_reg <= valid3_reg;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (valid2_reg) begin
+      use3_reg     <= ({1'b0, addr2_reg} >= {4'd0, lags});
+      mul_r_re_reg <= r_re_reg;
+      mul_r_im_reg <= r_im_reg;
+      mul_b_re_reg <= lag_re_reg;
+      mul_b_im_reg <= lag_im_reg;
+    end
+    if (valid3_reg) begin
+      use4_reg  <= use3_reg;
+      rr_bb_reg <= mul_r_re_reg * mul_b_re_reg;
+      ri_bi_reg <= mul_r_im_reg * mul_b_im_reg;
+      ri_br_reg <= mul_r_im_reg * mul_b_re_reg;
+      rr_bi_reg <= mul_r_re_reg * mul_b_im_reg;
+    end
+  end
+
+  // rounding shifts drop the low bits, and the range keeps the top bits at the sign
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire signed [LR_SUM_W-1:0] lr_re = {rr_bb_reg[LR_PROD_W-1], rr_bb_reg} +
+      {ri_bi_reg[LR_PROD_W-1], ri_bi_reg} + 40'sd128;
+  wire signed [LR_SUM_W-1:0] lr_im = {ri_br_reg[LR_PROD_W-1], ri_br_reg} -
+      {rr_bi_reg[LR_PROD_W-1], rr_bi_reg} + 40'sd128;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire signed [LR_TERM_W-1:0] lr_re_term = lr_re[LR_SUM_W-1:8];
+  wire signed [LR_TERM_W-1:0] lr_im_term = lr_im[LR_SUM_W-1:8];
+
+  always @(posedge clk) begin
+    if (rst || clear) begin
+      sum_re_reg <= {S_W{1'b0}};
+      sum_im_reg <= {S_W{1'b0}};
+    end else if (valid4_reg && use4_reg) begin
+      sum_re_reg <= sum_re_reg + {{(S_W - LR_TERM_W) {lr_re_term[LR_TERM_W-1]}}, lr_re_term};
+      sum_im_reg <= sum_im_reg + {{(S_W - LR_TERM_W) {lr_im_term[LR_TERM_W-1]}}, lr_im_term};
+    end
+  end
+
+  // unique-word buffer
+  reg  [     15:0] sweep_phase_reg;
+  reg  [ ADDR_W:0] sweep_count_reg;
+  wire             sweep_active = (state_reg == ST_SWEEP);
+  wire [2*R_W-1:0] buffer_word;
+
+  hhb_ram_2p #(
+      .DEPTH (UW_MAX),
+      .WIDTH (2 * R_W),
+      .ADDR_W(ADDR_W)
+  ) u_buffer (
+      .clk    (clk),
+      .wr_en  (valid2_reg),
+      .wr_addr(addr2_reg),
+      .wr_data({r_im_reg, r_re_reg}),
+      .wr_mask({(2 * R_W) {1'b1}}),
+      .rd_en  (sweep_active),
+      .rd_addr(sweep_count_reg[ADDR_W-1:0]),
+      .rd_data(buffer_word)
+  );
+
+  // shared vectoring CORDIC
+  reg signed [Y_W-1:0] y_re_reg;
+  reg signed [Y_W-1:0] y_im_reg;
+  wire cordic_start = (state_reg == ST_ANGLE) || (state_reg == ST_VECTOR);
+  wire signed [S_W-1:0] cordic_x = (state_reg == ST_ANGLE) ? sum_re_reg :
+      {{(S_W - Y_W) {y_re_reg[Y_W-1]}}, y_re_reg};
+  wire signed [S_W-1:0] cordic_y = (state_reg == ST_ANGLE) ? sum_im_reg :
+      {{(S_W - Y_W) {y_im_reg[Y_W-1]}}, y_im_reg};
+  wire cordic_done;
+  // the unique-word correlation never needs more than 28 magnitude bits
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [MAG_W-1:0] cordic_magnitude;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire signed [ANGLE_W-1:0] cordic_angle;
+
+  hhb_acq_cordic #(
+      .IN_W(S_W)
+  ) u_cordic (
+      .clk      (clk),
+      .rst      (rst || clear),
+      .start    (cordic_start),
+      .x        (cordic_x),
+      .y        (cordic_y),
+      .done     (cordic_done),
+      .magnitude(cordic_magnitude),
+      .angle    (cordic_angle)
+  );
+
+  // frequency from the lag-sum angle
+  reg signed [ANGLE_W-1:0] angle_in_reg;
+  reg signed [ANGLE_W:0] scale_in_reg;
+  reg signed [2*ANGLE_W:0] freq_prod_reg;
+  reg signed [15:0] freq_reg;
+
+  // rounding shifts drop the low bits, and the range keeps the top bits at the sign
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire signed [2*ANGLE_W:0] freq_round = freq_prod_reg + 49'sd1073741824;
+  wire signed [2*ANGLE_W-31:0] freq_wide = freq_round[2*ANGLE_W:31];
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire signed [15:0] freq_next = (lags == 4'd0) ? 16'sd0 :
+      (freq_wide > 18'sd32767) ? 16'sh7fff :
+      (freq_wide < -18'sd32768) ? 16'sh8000 : freq_wide[15:0];
+
+  // derotation sweep
+  // rounding shifts drop the low bits, and the range keeps the top bits at the sign
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [15:0] phase_round = sweep_phase_reg + 16'd32;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [9:0] sine_index = phase_round[15:6];
+  wire [9:0] cosine_index = sine_index + 10'd256;
+
+  reg valid_s1_reg;
+  reg keep_s1_reg;
+  reg signed [TRIG_W-1:0] cos_s1_reg;
+  reg signed [TRIG_W-1:0] sin_s1_reg;
+  reg valid_s2_reg;
+  reg signed [R_W-1:0] rot_re_reg;
+  reg signed [R_W-1:0] rot_im_reg;
+  reg signed [TRIG_W-1:0] cos_s2_reg;
+  reg signed [TRIG_W-1:0] sin_s2_reg;
+  reg valid_s3_reg;
+  reg signed [ROT_PROD_W-1:0] re_cos_reg;
+  reg signed [ROT_PROD_W-1:0] im_sin_reg;
+  reg signed [ROT_PROD_W-1:0] im_cos_reg;
+  reg signed [ROT_PROD_W-1:0] re_sin_reg;
+  reg signed [POW_PROD_W-1:0] re_sq_reg;
+  reg signed [POW_PROD_W-1:0] im_sq_reg;
+  reg valid_s4_reg;
+  reg signed [V_W-1:0] v_re_reg;
+  reg signed [V_W-1:0] v_im_reg;
+  reg [POW_PROD_W-1:0] power_reg;
+  reg [POW_W-1:0] power_sum_reg;
+
+  function signed [TRIG_W-1:0] sine;
+    input [9:0] index;
+    reg [ 8:0] entry;
+    reg [14:0] value;
+    begin
+      entry = index[8] ? 9'd256 - {1'b0, index[7:0]} : {1'b0, index[7:0]};
+      value = acq_sine_quarter(entry);
+      sine  = index[9] ? -$signed({1'b0, value}) : $signed({1'b0, value});
+    end
+  endfunction
+
+  wire sweep_last = (sweep_count_reg == {1'b0, uw_last});
+
+  always @(posedge clk) begin
+    if (rst || clear) begin
+      valid_s1_reg <= 1'b0;
+      valid_s2_reg <= 1'b0;
+      valid_s3_reg <= 1'b0;
+      valid_s4_reg <= 1'b0;
+    end else begin
+      valid_s1_reg <= sweep_active;
+      valid_s2_reg <= valid_s1_reg;
+      valid_s3_reg <= valid_s2_reg;
+      valid_s4_reg <= valid_s3_reg;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (sweep_active) begin
+      keep_s1_reg <= (sweep_count_reg < count_reg);
+      cos_s1_reg  <= sine(cosine_index);
+      sin_s1_reg  <= sine(sine_index);
+    end
+    if (valid_s1_reg) begin
+      rot_re_reg <= keep_s1_reg ? buffer_word[R_W-1:0] : {R_W{1'b0}};
+      rot_im_reg <= keep_s1_reg ? buffer_word[2*R_W-1:R_W] : {R_W{1'b0}};
+      cos_s2_reg <= cos_s1_reg;
+      sin_s2_reg <= sin_s1_reg;
+    end
+    if (valid_s2_reg) begin
+      re_cos_reg <= rot_re_reg * cos_s2_reg;
+      im_sin_reg <= rot_im_reg * sin_s2_reg;
+      im_cos_reg <= rot_im_reg * cos_s2_reg;
+      re_sin_reg <= rot_re_reg * sin_s2_reg;
+      re_sq_reg  <= rot_re_reg * rot_re_reg;
+      im_sq_reg  <= rot_im_reg * rot_im_reg;
+    end
+  end
+
+  // rounding shifts drop the low bits, and the range keeps the top bits at the sign
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire signed [ROT_SUM_W-1:0] v_re_sum = {re_cos_reg[ROT_PROD_W-1], re_cos_reg} +
+      {im_sin_reg[ROT_PROD_W-1], im_sin_reg} + 35'sd16384;
+  wire signed [ROT_SUM_W-1:0] v_im_sum = {im_cos_reg[ROT_PROD_W-1], im_cos_reg} -
+      {re_sin_reg[ROT_PROD_W-1], re_sin_reg} + 35'sd16384;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  always @(posedge clk) begin
+    if (valid_s3_reg) begin
+      v_re_reg  <= v_re_sum[ROT_SUM_W-1:15];
+      v_im_reg  <= v_im_sum[ROT_SUM_W-1:15];
+      power_reg <= re_sq_reg + im_sq_reg;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rst || clear || state_reg == ST_FREQ_OUT) begin
+      y_re_reg      <= {Y_W{1'b0}};
+      y_im_reg      <= {Y_W{1'b0}};
+      power_sum_reg <= {POW_W{1'b0}};
+    end else if (valid_s4_reg) begin
+      y_re_reg      <= y_re_reg + {{(Y_W - V_W) {v_re_reg[V_W-1]}}, v_re_reg};
+      y_im_reg      <= y_im_reg + {{(Y_W - V_W) {v_im_reg[V_W-1]}}, v_im_reg};
+      power_sum_reg <= power_sum_reg + {{(POW_W - POW_PROD_W) {1'b0}}, power_reg};
+    end
+  end
+
+  // amplitude, phase and noise
+  reg [ANGLE_W-1:0] theta_reg;
+  reg [YM_W+3:0] gain_in_reg;
+  reg [YM_W+19:0] gain_prod_reg;
+  reg [YM_W-1:0] ym_reg;
+  reg [YM_W-1:0] scale_ym_reg;
+  reg [23:0] scale_as_reg;
+  reg [POW_W-1:0] scale_pr_reg;
+  reg [7:0] scale_len_reg;
+  reg [YM_W+23:0] a8_prod_reg;
+  reg [YSQ_W-1:0] ysq_reg;
+  reg [LPR_W-1:0] lpr_reg;
+  reg [A8_W-1:0] a8_reg;
+  reg signed [V_DIFF_W-1:0] noise_reg;
+  reg [15:0] amp_reg;
+  reg [15:0] phase_reg;
+  reg [15:0] inv_amp_reg;
+  reg [15:0] snr_reg;
+  reg inv_done_reg;
+  reg snr_done_reg;
+
+  // rounding shifts drop the low bits, and the range keeps the top bits at the sign
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [YM_W+19:0] gain_round = gain_prod_reg + 44'd32768;
+  wire [YM_W+23:0] a8_round = a8_prod_reg + 48'd32768;
+  wire [A8_W-1:0] a8_next = a8_round[YM_W+23:16];
+  wire [A8_W:0] amp_round = {1'b0, a8_reg} + 33'd128;
+  wire [23:0] phase_sum = theta_reg + {sweep_phase_reg, 8'd0} + 24'd128;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire signed [V_DIFF_W-1:0] noise_next = $signed(
+      {1'b0, lpr_reg}
+  ) - $signed(
+      {{(V_DIFF_W - YSQ_W) {1'b0}}, ysq_reg}
+  );
+
+  wire divide_start = (state_reg == ST_DIVIDE);
+  wire inv_done;
+  wire [15:0] inv_quotient;
+  wire snr_done;
+  wire [15:0] snr_quotient;
+
+  hhb_acq_div #(
+      .NUM_W(34),
+      .DEN_W(A8_W + 1)
+  ) u_inv_div (
+      .clk     (clk),
+      .rst     (rst || clear),
+      .start   (divide_start),
+      .num     ({2'b10, a8_reg}),
+      .den     ({a8_reg, 1'b0}),
+      .done    (inv_done),
+      .quotient(inv_quotient)
+  );
+
+  hhb_acq_div #(
+      .NUM_W(YSQ_W + 8),
+      .DEN_W(V_DIFF_W - 1)
+  ) u_snr_div (
+      .clk     (clk),
+      .rst     (rst || clear),
+      .start   (divide_start),
+      .num     ({ysq_reg, 8'd0}),
+      .den     (noise_reg[V_DIFF_W-2:0]),
+      .done    (snr_done),
+      .quotient(snr_quotient)
+  );
+
+  // sequencer
+  wire intake_busy = valid1_reg || valid2_reg || valid3_reg || valid4_reg;
+  wire sweep_busy = valid_s1_reg || valid_s2_reg || valid_s3_reg || valid_s4_reg;
+
+  always @(posedge clk) begin
+    if (rst || clear) begin
+      state_reg    <= ST_IDLE;
+      inv_done_reg <= 1'b0;
+      snr_done_reg <= 1'b0;
+    end else begin
+      case (state_reg)
+        ST_IDLE: begin
+          if (start) begin
+            state_reg <= ST_DRAIN;
+          end
+        end
+        ST_DRAIN: begin
+          if (!intake_busy) begin
+            state_reg <= ST_ANGLE;
+          end
+        end
+        ST_ANGLE: state_reg <= ST_ANGLE_WAIT;
+        ST_ANGLE_WAIT: begin
+          if (cordic_done) begin
+            state_reg <= ST_FREQ_IN;
+          end
+        end
+        ST_FREQ_IN: state_reg <= ST_FREQ_PROD;
+        ST_FREQ_PROD: state_reg <= ST_FREQ_OUT;
+        ST_FREQ_OUT: state_reg <= ST_SWEEP;
+        ST_SWEEP: begin
+          if (sweep_last) begin
+            state_reg <= ST_SWEEP_DRAIN;
+          end
+        end
+        ST_SWEEP_DRAIN: begin
+          if (!sweep_busy) begin
+            state_reg <= ST_VECTOR;
+          end
+        end
+        ST_VECTOR: state_reg <= ST_VECTOR_WAIT;
+        ST_VECTOR_WAIT: begin
+          if (cordic_done) begin
+            state_reg <= ST_GAIN_IN;
+          end
+        end
+        ST_GAIN_IN: state_reg <= ST_GAIN_PROD;
+        ST_GAIN_PROD: state_reg <= ST_GAIN_OUT;
+        ST_GAIN_OUT: state_reg <= ST_SCALE_IN;
+        ST_SCALE_IN: state_reg <= ST_SCALE_PROD;
+        ST_SCALE_PROD: state_reg <= ST_SCALE_OUT;
+        ST_SCALE_OUT: state_reg <= ST_DIVIDE;
+        ST_DIVIDE: begin
+          inv_done_reg <= 1'b0;
+          snr_done_reg <= 1'b0;
+          state_reg    <= ST_DIVIDE_WAIT;
+        end
+        ST_DIVIDE_WAIT: begin
+          if (inv_done) begin
+            inv_done_reg <= 1'b1;
+          end
+          if (snr_done) begin
+            snr_done_reg <= 1'b1;
+          end
+          if ((inv_done || inv_done_reg) && (snr_done || snr_done_reg)) begin
+            state_reg <= ST_DONE;
+          end
+        end
+        default: state_reg <= ST_DONE;
+      endcase
+    end
+  end
+
+  always @(posedge clk) begin
+    if (state_reg == ST_ANGLE_WAIT && cordic_done) begin
+      angle_in_reg <= cordic_angle;
+      scale_in_reg <= $signed({1'b0, acq_freq_scale(lags[2:0] - 3'd1)});
+    end
+    if (state_reg == ST_FREQ_IN) begin
+      freq_prod_reg <= angle_in_reg * scale_in_reg;
+    end
+    if (state_reg == ST_FREQ_PROD) begin
+      freq_reg <= freq_next;
+    end
+    if (state_reg == ST_FREQ_OUT) begin
+      sweep_phase_reg <= 16'd0;
+      sweep_count_reg <= {(ADDR_W + 1) {1'b0}};
+    end
+    if (sweep_active) begin
+      sweep_phase_reg <= sweep_phase_reg + freq_reg;
+      sweep_count_reg <= sweep_count_reg + 1'b1;
+    end
+    if (state_reg == ST_VECTOR_WAIT && cordic_done) begin
+      theta_reg   <= cordic_angle;
+      gain_in_reg <= cordic_magnitude[YM_W+3:0];
+    end
+    if (state_reg == ST_GAIN_IN) begin
+      gain_prod_reg <= gain_in_reg * GAIN_FIX;
+    end
+    if (state_reg == ST_GAIN_PROD) begin
+      ym_reg <= gain_round[YM_W+15:16];
+    end
+    if (state_reg == ST_GAIN_OUT) begin
+      scale_ym_reg  <= ym_reg;
+      scale_as_reg  <= acq_amp_scale(uw_last);
+      scale_pr_reg  <= power_sum_reg;
+      scale_len_reg <= {1'b0, uw_last} + 8'd1;
+    end
+    if (state_reg == ST_SCALE_IN) begin
+      a8_prod_reg <= scale_ym_reg * scale_as_reg;
+      ysq_reg     <= scale_ym_reg * scale_ym_reg;
+      lpr_reg     <= scale_pr_reg * scale_len_reg;
+    end
+    if (state_reg == ST_SCALE_PROD) begin
+      a8_reg    <= a8_next;
+      noise_reg <= noise_next;
+      phase_reg <= phase_sum[23:8];
+    end
+    if (state_reg == ST_SCALE_OUT) begin
+      amp_reg <= (amp_round[A8_W:8] > 25'd65535) ? 16'hffff : amp_round[23:8];
+    end
+    if (state_reg == ST_DIVIDE_WAIT && inv_done) begin
+      inv_amp_reg <= inv_quotient;
+    end
+    if (state_reg == ST_DIVIDE_WAIT && snr_done) begin
+      snr_reg <= (noise_reg <= 0) ? 16'hffff : snr_quotient;
+    end
+  end
+
+
+  assign done = (state_reg == ST_DONE);
+  assign freq = freq_reg;
+  assign phase = phase_reg;
+  assign amp = amp_reg;
+  assign inv_amp = inv_amp_reg;
+  assign snr = snr_reg;
+  assign busy = (state_reg != ST_IDLE) || intake_busy;
+
+endmodule
