@@ -77,8 +77,8 @@ APB slave
 Every access takes two cycles with no wait state. PREADY follows ``rst_n``, so
 it is low while ``rst_n`` is low and high otherwise, including during the soft
 reset. Read data is taken from the registers in the setup cycle and held in
-the access cycle. Every write, push, clear and COUNT_HI latch takes effect at
-the end of the access cycle, so the registers show it from the next cycle on.
+the access cycle. Every write, push and clear takes effect at the end of the
+access cycle, so the registers show it from the next cycle on.
 
 PSTRB selects the bytes written to the read-write registers (``CTRL``,
 ``EVENTS``, ``IRQ_ENABLE``, ``SYNC_LO``, ``SYNC_HI``, ``DESC0`` to ``DESC9``

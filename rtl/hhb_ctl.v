@@ -1,0 +1,207 @@
+`include "hhb_defs.vh"
+
+module hhb_ctl #(
+    parameter integer BUILD = `HHB_BUILD_HUB
+) (
+    input  wire                  clk,
+    input  wire                  rst_n,
+    input  wire                  s_apb_psel,
+    input  wire                  s_apb_penable,
+    input  wire                  s_apb_pwrite,
+    input  wire [          11:0] s_apb_paddr,
+    input  wire [          31:0] s_apb_pwdata,
+    input  wire [           3:0] s_apb_pstrb,
+    // protection type has no meaning for this slave
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  wire [           2:0] s_apb_pprot,
+    /* verilator lint_on UNUSEDSIGNAL */
+    output wire                  s_apb_pready,
+    output wire [          31:0] s_apb_prdata,
+    output wire                  s_apb_pslverr,
+    input  wire [          31:0] s_axis_tdata,
+    input  wire                  s_axis_tvalid,
+    input  wire                  sync,
+    output wire                  m_smp_tvalid,
+    output wire [          31:0] m_smp_tdata,
+    output wire                  m_smp_sob,
+    output wire                  m_smp_eob,
+    output wire                  m_job_valid,
+    input  wire                  m_job_ready,
+    output wire [`HHB_JOB_W-1:0] m_job_data,
+    output wire                  soft_rst,
+    input  wire [           6:0] unit_busy,
+    input  wire                  ovf_sample,
+    input  wire                  status_valid,
+    input  wire [           3:0] status_flags,
+    input  wire [           7:0] status_cw_fail,
+    output wire                  irq
+);
+
+  localparam integer UNITS = 7;
+  localparam integer LEVEL_W = 5;
+  localparam integer START_W = 48;
+  localparam integer BODY_W = 126;
+  localparam integer UW_W = 128;
+  localparam integer QUEUE_DEPTH = 16;
+  localparam integer PTR_W = 4;
+
+  wire [47:0] counter;
+  wire [LEVEL_W-1:0] queue_level;
+  wire queue_pop;
+  wire burst_active;
+  wire push;
+  // unused DESC2 bits and DESC4 [31:16] are held at zero by the registers
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [319:0] push_desc;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [47:0] sync_value;
+  wire [31:0] tim_loop;
+  wire [31:0] pll_loop;
+  wire [15:0] agc_loop;
+  wire [31:0] agc_level;
+  wire [15:0] uw_threshold;
+  wire [15:0] apsk_ring;
+  wire [11:0] decoder;
+  wire gain_start;
+  wire gain_busy;
+  wire [15:0] tim_k1;
+  wire [15:0] tim_k2;
+  wire [15:0] agc_k;
+  wire [15:0] pll_k1;
+  wire [15:0] pll_k2;
+  wire [START_W-1:0] head_start;
+  wire [START_W-1:0] next_start;
+  wire [BODY_W-1:0] head_body;
+  wire [UW_W-1:0] head_uw;
+
+  // staging words to queue entry: start, body (tag, DESC2 to DESC5) and UW
+  wire [START_W-1:0] push_start = push_desc[START_W-1:0];
+  wire [BODY_W-1:0] push_body = {
+    push_desc[191:160], push_desc[143:128], push_desc[127:96], push_desc[93:64], push_desc[63:48]
+  };
+  wire [UW_W-1:0] push_uw = push_desc[319:192];
+
+  hhb_ctl_regs #(
+      .BUILD  (BUILD),
+      .UNITS  (UNITS),
+      .LEVEL_W(LEVEL_W)
+  ) u_regs (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .s_apb_psel    (s_apb_psel),
+      .s_apb_penable (s_apb_penable),
+      .s_apb_pwrite  (s_apb_pwrite),
+      .s_apb_paddr   (s_apb_paddr),
+      .s_apb_pwdata  (s_apb_pwdata),
+      .s_apb_pstrb   (s_apb_pstrb),
+      .s_apb_pready  (s_apb_pready),
+      .s_apb_prdata  (s_apb_prdata),
+      .s_apb_pslverr (s_apb_pslverr),
+      .counter       (counter),
+      .queue_level   (queue_level),
+      .queue_pop     (queue_pop),
+      .burst_active  (burst_active),
+      .job_offered   (m_job_valid),
+      .unit_busy     (unit_busy),
+      .ovf_sample    (ovf_sample),
+      .status_valid  (status_valid),
+      .status_flags  (status_flags),
+      .status_cw_fail(status_cw_fail),
+      .soft_rst      (soft_rst),
+      .push          (push),
+      .push_desc     (push_desc),
+      .sync_value    (sync_value),
+      .tim_loop      (tim_loop),
+      .pll_loop      (pll_loop),
+      .agc_loop      (agc_loop),
+      .agc_level     (agc_level),
+      .uw_threshold  (uw_threshold),
+      .apsk_ring     (apsk_ring),
+      .decoder       (decoder),
+      .gain_start    (gain_start),
+      .gain_busy     (gain_busy),
+      .tim_k1        (tim_k1),
+      .tim_k2        (tim_k2),
+      .agc_k         (agc_k),
+      .pll_k1        (pll_k1),
+      .pll_k2        (pll_k2),
+      .irq           (irq)
+  );
+
+  hhb_ctl_queue #(
+      .DEPTH  (QUEUE_DEPTH),
+      .PTR_W  (PTR_W),
+      .LEVEL_W(LEVEL_W),
+      .START_W(START_W),
+      .BODY_W (BODY_W),
+      .UW_W   (UW_W)
+  ) u_queue (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .flush     (soft_rst),
+      .push      (push),
+      .push_start(push_start),
+      .push_body (push_body),
+      .push_uw   (push_uw),
+      .pop       (queue_pop),
+      .level     (queue_level),
+      .head_start(head_start),
+      .next_start(next_start),
+      .head_body (head_body),
+      .head_uw   (head_uw)
+  );
+
+  hhb_ctl_issue #(
+      .LEVEL_W(LEVEL_W),
+      .BODY_W (BODY_W)
+  ) u_issue (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .flush        (soft_rst),
+      .s_axis_tdata (s_axis_tdata),
+      .s_axis_tvalid(s_axis_tvalid),
+      .sync         (sync),
+      .sync_value   (sync_value),
+      .counter      (counter),
+      .queue_level  (queue_level),
+      .head_start   (head_start),
+      .next_start   (next_start),
+      .head_body    (head_body),
+      .head_uw      (head_uw),
+      .pop          (queue_pop),
+      .tim_k1       (tim_k1),
+      .tim_k2       (tim_k2),
+      .agc_k        (agc_k),
+      .agc_level    (agc_level),
+      .pll_k1       (pll_k1),
+      .pll_k2       (pll_k2),
+      .uw_threshold (uw_threshold),
+      .apsk_ring    (apsk_ring),
+      .decoder      (decoder),
+      .m_smp_tvalid (m_smp_tvalid),
+      .m_smp_tdata  (m_smp_tdata),
+      .m_smp_sob    (m_smp_sob),
+      .m_smp_eob    (m_smp_eob),
+      .m_job_valid  (m_job_valid),
+      .m_job_ready  (m_job_ready),
+      .m_job_data   (m_job_data),
+      .burst_active (burst_active)
+  );
+
+  hhb_ctl_gain u_gain (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .start     (gain_start),
+      .tim_loop  (tim_loop),
+      .pll_loop  (pll_loop),
+      .agc_bnts  (agc_loop),
+      .agc_target(agc_level[15:0]),
+      .busy      (gain_busy),
+      .tim_k1    (tim_k1),
+      .tim_k2    (tim_k2),
+      .agc_k     (agc_k),
+      .pll_k1    (pll_k1),
+      .pll_k2    (pll_k2)
+  );
+
+endmodule
