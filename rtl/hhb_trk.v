@@ -1,0 +1,378 @@
+`include "hhb_defs.vh"
+
+module hhb_trk (
+    input  wire                       clk,
+    input  wire                       rst_n,
+    input  wire                       soft_rst,
+    input  wire                       s_sym_tvalid,
+    output wire                       s_sym_tready,
+    input  wire [      `HHB_IQ_W-1:0] s_sym_tdata,
+    input  wire [    `HHB_KIND_W-1:0] s_sym_tkind,
+    input  wire                       s_job_valid,
+    output wire                       s_job_ready,
+    input  wire [     `HHB_JOB_W-1:0] s_job_data,
+    output wire                       m_job_valid,
+    input  wire                       m_job_ready,
+    output wire [     `HHB_JOB_W-1:0] m_job_data,
+    output wire                       m_llr_tvalid,
+    input  wire                       m_llr_tready,
+    output wire [`HHB_LLR_BEAT_W-1:0] m_llr_tdata,
+    output wire [    `HHB_KIND_W-1:0] m_llr_tkind,
+    output wire                       busy
+);
+
+  localparam integer JOB_W = `HHB_JOB_W;
+  localparam integer KIND_W = `HHB_KIND_W;
+  localparam integer IQ_W = `HHB_IQ_W;
+  localparam integer LLR_BEAT_W = `HHB_LLR_BEAT_W;
+  localparam integer TAG_W = `HHB_TAG_W;
+  localparam integer INTEG_W = 52;
+  localparam integer FREQ_W = 16;
+  localparam integer FREQ_SHIFT = 22;
+  localparam integer JOB_DEPTH = 2;
+  localparam integer JOB_LEVEL_W = 2;
+  localparam integer OUT_DEPTH = 32;
+  localparam integer OUT_LEVEL_W = 6;
+  localparam integer OUT_W = KIND_W + LLR_BEAT_W;
+  localparam integer CREDIT_W = 6;
+  localparam integer INFO_W = KIND_W + 2;
+
+  // info field carried beside each beat
+  localparam integer INFO_FILL = 0;
+  localparam integer INFO_PILOT = 1;
+  localparam integer INFO_KIND_LSB = 2;
+
+  localparam signed [INTEG_W-1:0] FREQ_HALF = 52'sd2097152;
+  localparam signed [INTEG_W-FREQ_SHIFT:0] FREQ_MAX = 31'sd32767;
+  localparam signed [INTEG_W-FREQ_SHIFT:0] FREQ_MIN = -31'sd32768;
+
+  wire             rst = !rst_n || soft_rst;
+
+  // job queue
+  wire             job_valid;
+  wire             job_fifo_ready;
+  wire [JOB_W-1:0] job_head;
+  wire             job_pop;
+
+  hhb_fifo #(
+      .WIDTH  (JOB_W),
+      .DEPTH  (JOB_DEPTH),
+      .LEVEL_W(JOB_LEVEL_W)
+  ) u_job_fifo (
+      .clk    (clk),
+      .rst    (rst),
+      .s_valid(s_job_valid && !rst),
+      .s_ready(job_fifo_ready),
+      .s_data (s_job_data),
+      .m_valid(job_valid),
+      .m_ready(job_pop),
+      .m_data (job_head),
+      .level  ()
+  );
+
+  assign s_job_ready = job_fifo_ready && !rst;
+
+  // job of the burst in progress
+  reg [JOB_W-1:0] work_job_reg;
+
+  always @(posedge clk) begin
+    if (job_pop) begin
+      work_job_reg <= job_head;
+    end
+  end
+
+  wire [       1:0] work_mod = work_job_reg[`HHB_JOB_MOD];
+  wire              work_empty = work_job_reg[`HHB_JOB_NO_UW] || work_job_reg[`HHB_JOB_LATE];
+
+  // input control
+  wire              eob_pending;
+  wire              credit_ok;
+  wire              setup_done;
+  wire              burst_start;
+  wire              trunc;
+  wire              p_valid;
+  wire [KIND_W-1:0] p_kind;
+  wire              p_loop;
+  wire              p_pilot;
+  wire              p_fill;
+  wire [  IQ_W-1:0] p_data;
+  wire              ctrl_active;
+
+  hhb_trk_ctrl u_ctrl (
+      .clk         (clk),
+      .rst         (rst),
+      .s_sym_tvalid(s_sym_tvalid),
+      .s_sym_tready(s_sym_tready),
+      .s_sym_tdata (s_sym_tdata),
+      .s_sym_tkind (s_sym_tkind),
+      .job_valid   (job_valid),
+      .eob_pending (eob_pending),
+      .credit_ok   (credit_ok),
+      .setup_done  (setup_done),
+      .mod         (work_mod),
+      .zsel        (work_job_reg[`HHB_JOB_ZSEL]),
+      .ncw         (work_job_reg[`HHB_JOB_NCW]),
+      .pilot_np    (work_job_reg[`HHB_JOB_PILOT_NP]),
+      .pilot_lp    (work_job_reg[`HHB_JOB_PILOT_LP]),
+      .empty       (work_empty),
+      .job_pop     (job_pop),
+      .burst_start (burst_start),
+      .trunc       (trunc),
+      .p_valid     (p_valid),
+      .p_kind      (p_kind),
+      .p_loop      (p_loop),
+      .p_pilot     (p_pilot),
+      .p_fill      (p_fill),
+      .p_data      (p_data),
+      .active      (ctrl_active)
+  );
+
+  // ring radii of the burst
+  wire [15:0] radius_inner;
+  wire [15:0] radius_outer;
+  wire [15:0] square_inner;
+  wire [15:0] square_outer;
+  wire [19:0] ring_threshold;
+
+  hhb_trk_setup u_setup (
+      .clk         (clk),
+      .rst         (rst),
+      .start       (job_pop),
+      .mod         (job_head[`HHB_JOB_MOD]),
+      .ring        (job_head[`HHB_JOB_RING]),
+      .done        (setup_done),
+      .radius_inner(radius_inner),
+      .radius_outer(radius_outer),
+      .square_inner(square_inner),
+      .square_outer(square_outer),
+      .threshold   (ring_threshold)
+  );
+
+  // normalization, angle and magnitude
+  wire [INFO_W-1:0] p_info = {p_kind, p_pilot, p_fill};
+  wire              front_valid;
+  wire [INFO_W-1:0] front_info;
+  wire [      15:0] front_yn_i;
+  wire [      15:0] front_yn_q;
+  wire [      15:0] front_angle;
+  wire              front_outer;
+  wire              front_loop;
+
+  hhb_trk_front #(
+      .INFO_W(INFO_W)
+  ) u_front (
+      .clk           (clk),
+      .rst           (rst),
+      .s_valid       (p_valid),
+      .s_info        (p_info),
+      .s_data        (p_data),
+      .inv_amp       (work_job_reg[`HHB_JOB_INV_AMP]),
+      .ring_threshold(ring_threshold),
+      .m_valid       (front_valid),
+      .m_info        (front_info),
+      .m_yn_i        (front_yn_i),
+      .m_yn_q        (front_yn_q),
+      .m_angle       (front_angle),
+      .m_outer       (front_outer)
+  );
+
+  // pilots and data symbols enter the loop, markers and zero beats pass by
+  assign front_loop = (front_info[INFO_W-1:INFO_KIND_LSB] == `HHB_KIND_DATA) && !front_info[INFO_FILL];
+
+  wire               pll_valid;
+  wire [ INFO_W-1:0] pll_info;
+  wire [       15:0] pll_w_i;
+  wire [       15:0] pll_w_q;
+  wire [INTEG_W-1:0] integrator;
+
+  hhb_trk_pll #(
+      .INFO_W (INFO_W),
+      .INTEG_W(INTEG_W)
+  ) u_pll (
+      .clk        (clk),
+      .rst        (rst),
+      .burst_start(burst_start),
+      .mod        (work_mod),
+      .phase      (work_job_reg[`HHB_JOB_PHASE]),
+      .freq_coarse(work_job_reg[`HHB_JOB_FREQ_COARSE]),
+      .k1         (work_job_reg[`HHB_JOB_PLL_K1]),
+      .k2         (work_job_reg[`HHB_JOB_PLL_K2]),
+      .s_valid    (front_valid),
+      .s_info     (front_info),
+      .s_loop     (front_loop),
+      .s_pilot    (front_info[INFO_PILOT]),
+      .s_yn_i     (front_yn_i),
+      .s_yn_q     (front_yn_q),
+      .s_angle    (front_angle),
+      .s_outer    (front_outer),
+      .m_valid    (pll_valid),
+      .m_info     (pll_info),
+      .m_w_i      (pll_w_i),
+      .m_w_q      (pll_w_q),
+      .integrator (integrator)
+  );
+
+  // demapper
+  wire                  demap_valid;
+  wire [    INFO_W-1:0] demap_info;
+  wire [LLR_BEAT_W-1:0] demap_llr;
+
+  hhb_trk_demap #(
+      .INFO_W(INFO_W)
+  ) u_demap (
+      .clk         (clk),
+      .rst         (rst),
+      .mod         (work_mod),
+      .radius_inner(radius_inner),
+      .radius_outer(radius_outer),
+      .square_inner(square_inner),
+      .square_outer(square_outer),
+      .snr         (work_job_reg[`HHB_JOB_SNR]),
+      .s_valid     (pll_valid),
+      .s_info      (pll_info),
+      .s_zero      (pll_info[INFO_FILL]),
+      .s_w_i       (pll_w_i),
+      .s_w_q       (pll_w_q),
+      .m_valid     (demap_valid),
+      .m_info      (demap_info),
+      .m_llr       (demap_llr)
+  );
+
+  // marker tags
+  reg [TAG_W-1:0] sob_tag_reg;
+  reg [TAG_W-1:0] eob_tag_reg;
+
+  always @(posedge clk) begin
+    if (p_valid && (p_kind == `HHB_KIND_SOB)) begin
+      sob_tag_reg <= p_data[TAG_W-1:0];
+    end
+    if (p_valid && (p_kind == `HHB_KIND_EOB)) begin
+      eob_tag_reg <= p_data[TAG_W-1:0];
+    end
+  end
+
+  // output queue, pilots leave the datapath here
+  wire [KIND_W-1:0] demap_kind = demap_info[INFO_W-1:INFO_KIND_LSB];
+  wire              out_push = demap_valid && !demap_info[INFO_PILOT];
+  wire              discard = demap_valid && demap_info[INFO_PILOT];
+  reg  [ OUT_W-1:0] out_entry;
+
+  always @(*) begin
+    case (demap_kind)
+      `HHB_KIND_SOB: out_entry = {demap_kind, {(LLR_BEAT_W - TAG_W) {1'b0}}, sob_tag_reg};
+      `HHB_KIND_EOB: out_entry = {demap_kind, {(LLR_BEAT_W - TAG_W) {1'b0}}, eob_tag_reg};
+      default: out_entry = {demap_kind, demap_llr};
+    endcase
+  end
+
+  wire                   out_valid;
+  wire                   out_pop;
+  wire [      OUT_W-1:0] out_head;
+  wire [OUT_LEVEL_W-1:0] out_level;
+
+  hhb_fifo #(
+      .WIDTH  (OUT_W),
+      .DEPTH  (OUT_DEPTH),
+      .LEVEL_W(OUT_LEVEL_W)
+  ) u_out_fifo (
+      .clk    (clk),
+      .rst    (rst),
+      .s_valid(out_push),
+      .s_ready(),
+      .s_data (out_entry),
+      .m_valid(out_valid),
+      .m_ready(out_pop),
+      .m_data (out_head),
+      .level  (out_level)
+  );
+
+  // admission credit covers the datapath and the output queue
+  reg [CREDIT_W-1:0] credit_reg;
+
+  wire admit = p_valid;
+  wire [CREDIT_W-1:0] credit_next = credit_reg + {{(CREDIT_W - 1) {1'b0}}, admit} -
+      {{(CREDIT_W - 1) {1'b0}}, discard} - {{(CREDIT_W - 1) {1'b0}}, out_pop};
+
+  always @(posedge clk) begin
+    if (rst) begin
+      credit_reg <= {CREDIT_W{1'b0}};
+    end else begin
+      credit_reg <= credit_next;
+    end
+  end
+
+  // one admission is already registered in p_valid when credit_ok is used
+  assign credit_ok = (credit_reg + {{(CREDIT_W - 1) {1'b0}}, admit}) < OUT_DEPTH[CREDIT_W-1:0];
+
+  // tracked frequency, settled long before the end marker leaves
+  reg signed [INTEG_W-FREQ_SHIFT:0] freq_offset_reg;
+  reg [FREQ_W-1:0] freq_track_reg;
+
+  wire signed [INTEG_W-1:0] integ_rounded = ($signed(integrator) + FREQ_HALF) >>> FREQ_SHIFT;
+  wire signed [FREQ_W-1:0] freq_coarse = work_job_reg[`HHB_JOB_FREQ_COARSE];
+  wire signed [INTEG_W-FREQ_SHIFT:0] freq_sum = freq_offset_reg + freq_coarse;
+
+  always @(posedge clk) begin
+    freq_offset_reg <= integ_rounded[INTEG_W-FREQ_SHIFT:0];
+    if (freq_sum > FREQ_MAX) begin
+      freq_track_reg <= 16'h7fff;
+    end else if (freq_sum < FREQ_MIN) begin
+      freq_track_reg <= 16'h8000;
+    end else begin
+      freq_track_reg <= freq_sum[FREQ_W-1:0];
+    end
+  end
+
+  // llr port and outgoing job
+  reg               m_job_valid_reg;
+  reg  [ JOB_W-1:0] m_job_data_reg;
+  reg               eob_pending_reg;
+
+  wire [KIND_W-1:0] head_kind = out_head[OUT_W-1:LLR_BEAT_W];
+  wire              head_eob = (head_kind == `HHB_KIND_EOB);
+
+  assign m_llr_tvalid = out_valid && !(head_eob && m_job_valid_reg);
+  assign m_llr_tdata  = out_head[LLR_BEAT_W-1:0];
+  assign m_llr_tkind  = head_kind;
+  assign out_pop      = m_llr_tvalid && m_llr_tready;
+
+  wire eob_leaves = out_pop && head_eob;
+  wire eob_admit = p_valid && (p_kind == `HHB_KIND_EOB);
+
+  reg [JOB_W-1:0] finished_job;
+
+  always @(*) begin
+    finished_job                      = work_job_reg;
+    finished_job[`HHB_JOB_TRUNC]      = trunc;
+    finished_job[`HHB_JOB_FREQ_TRACK] = freq_track_reg;
+  end
+
+  always @(posedge clk) begin
+    if (eob_leaves) begin
+      m_job_data_reg <= finished_job;
+    end
+    if (rst) begin
+      m_job_valid_reg <= 1'b0;
+      eob_pending_reg <= 1'b0;
+    end else begin
+      if (eob_leaves) begin
+        m_job_valid_reg <= 1'b1;
+      end else if (m_job_ready) begin
+        m_job_valid_reg <= 1'b0;
+      end
+      if (eob_admit) begin
+        eob_pending_reg <= 1'b1;
+      end else if (eob_leaves) begin
+        eob_pending_reg <= 1'b0;
+      end
+    end
+  end
+
+  assign m_job_valid = m_job_valid_reg;
+  assign m_job_data = m_job_data_reg;
+  assign eob_pending = eob_pending_reg || eob_admit;
+
+  assign busy = job_valid || ctrl_active || eob_pending_reg || m_job_valid_reg ||
+      (credit_reg != {CREDIT_W{1'b0}}) || p_valid;
+
+endmodule

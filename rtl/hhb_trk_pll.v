@@ -1,0 +1,293 @@
+`include "hhb_defs.vh"
+
+module hhb_trk_pll #(
+    parameter integer INFO_W  = 5,
+    parameter integer INTEG_W = 52
+) (
+    input  wire               clk,
+    input  wire               rst,
+    input  wire               burst_start,
+    input  wire [        1:0] mod,
+    input  wire [       15:0] phase,
+    input  wire [       15:0] freq_coarse,
+    input  wire [       15:0] k1,
+    input  wire [       15:0] k2,
+    input  wire               s_valid,
+    input  wire [ INFO_W-1:0] s_info,
+    input  wire               s_loop,
+    input  wire               s_pilot,
+    input  wire [       15:0] s_yn_i,
+    input  wire [       15:0] s_yn_q,
+    input  wire [       15:0] s_angle,
+    input  wire               s_outer,
+    output wire               m_valid,
+    output wire [ INFO_W-1:0] m_info,
+    output wire [       15:0] m_w_i,
+    output wire [       15:0] m_w_q,
+    output wire [INTEG_W-1:0] integrator
+);
+
+  `include "gen/hhb_trk_tables.vh"
+
+  localparam integer PHASE_W = 16;
+  localparam integer NCO_W = 38;
+  localparam integer NCO_TOP = NCO_W - PHASE_W;
+  localparam integer GAIN_PRODUCT_W = 33;
+  localparam integer PROP_SHIFT = 6;
+  localparam integer SAMPLE_W = 16;
+  localparam integer SINE_W = 16;
+  localparam integer ROT_PRODUCT_W = 32;
+  localparam integer ROT_SHIFT = 14;
+  localparam integer QUARTER = 256;
+  localparam integer OUTER_SECTORS = 12;
+  localparam [PHASE_W-1:0] PILOT_ANGLE = 16'd8192;
+  localparam [PHASE_W-1:0] EIGHTH_CYCLE = 16'd4096;
+  localparam [PHASE_W-1:0] INDEX_HALF = 16'd32;
+  localparam signed [ROT_PRODUCT_W:0] ROT_HALF = 33'sd8192;
+  localparam signed [ROT_PRODUCT_W:0] SAMPLE_MAX = 33'sd32767;
+  localparam signed [ROT_PRODUCT_W:0] SAMPLE_MIN = -33'sd32768;
+
+  // loop state
+  reg        [ PHASE_W-1:0] base_reg;
+  reg        [   NCO_W-1:0] phi_acc_reg;
+  reg        [   NCO_W-1:0] phi_prev_reg;
+  reg                       ahead_reg;
+  reg signed [ INTEG_W-1:0] integ_reg;
+
+  // stage a: residual angle and total phase
+  reg                       a_valid_reg;
+  reg        [  INFO_W-1:0] a_info_reg;
+  reg                       a_loop_reg;
+  reg                       a_pilot_reg;
+  reg                       a_outer_reg;
+  reg        [ PHASE_W-1:0] a_residual_reg;
+  reg        [ PHASE_W-1:0] a_theta_reg;
+  reg        [SAMPLE_W-1:0] a_yn_i_reg;
+  reg        [SAMPLE_W-1:0] a_yn_q_reg;
+
+  wire                      enter = s_valid && s_loop;
+  wire       [   NCO_W-1:0] phi_now = ahead_reg ? phi_prev_reg : phi_acc_reg;
+  wire       [ PHASE_W-1:0] theta = base_reg + phi_now[NCO_W-1:NCO_TOP];
+
+  always @(posedge clk) begin
+    a_info_reg     <= s_info;
+    a_pilot_reg    <= s_pilot;
+    a_outer_reg    <= s_outer;
+    a_residual_reg <= s_angle - theta;
+    a_theta_reg    <= theta;
+    a_yn_i_reg     <= s_yn_i;
+    a_yn_q_reg     <= s_yn_q;
+    if (rst) begin
+      a_valid_reg <= 1'b0;
+      a_loop_reg  <= 1'b0;
+    end else begin
+      a_valid_reg <= s_valid;
+      a_loop_reg  <= enter;
+    end
+  end
+
+  // stage b: decision and phase error
+  reg                      b_loop_reg;
+  reg signed [PHASE_W-1:0] b_error_reg;
+
+  reg        [        3:0] sector;
+  reg        [PHASE_W-1:0] data_error;
+  integer                  bound;
+
+  wire       [PHASE_W-1:0] eighth_sum = a_residual_reg + EIGHTH_CYCLE;
+
+  always @(*) begin
+    sector = 4'd0;
+    for (bound = 1; bound < OUTER_SECTORS; bound = bound + 1) begin
+      if (a_residual_reg >= trk_outer_bound(bound[3:0])) begin
+        sector = bound[3:0];
+      end
+    end
+    case (mod)
+      `HHB_MOD_8PSK: begin
+        data_error = {3'b000, eighth_sum[12:0]} - EIGHTH_CYCLE;
+      end
+      `HHB_MOD_16APSK: begin
+        if (a_outer_reg) begin
+          data_error = a_residual_reg - trk_outer_center(sector);
+        end else begin
+          data_error = {2'b00, a_residual_reg[13:0]} - PILOT_ANGLE;
+        end
+      end
+      default: begin
+        data_error = {2'b00, a_residual_reg[13:0]} - PILOT_ANGLE;
+      end
+    endcase
+  end
+
+  always @(posedge clk) begin
+    b_error_reg <= a_pilot_reg ? (a_residual_reg - PILOT_ANGLE) : data_error;
+    if (rst) begin
+      b_loop_reg <= 1'b0;
+    end else begin
+      b_loop_reg <= a_loop_reg;
+    end
+  end
+
+  // stage c: loop gains
+  reg                              c_loop_reg;
+  reg signed  [GAIN_PRODUCT_W-1:0] c_prop_reg;
+  reg signed  [GAIN_PRODUCT_W-1:0] c_integ_reg;
+
+  wire signed [         PHASE_W:0] k1_signed = {1'b0, k1};
+  wire signed [         PHASE_W:0] k2_signed = {1'b0, k2};
+
+  always @(posedge clk) begin
+    c_prop_reg  <= b_error_reg * k1_signed;
+    c_integ_reg <= b_error_reg * k2_signed;
+    if (rst) begin
+      c_loop_reg <= 1'b0;
+    end else begin
+      c_loop_reg <= b_loop_reg;
+    end
+  end
+
+  // stage d: integrator and nco
+  wire signed [INTEG_W-1:0] integ_step = {
+    {(INTEG_W - GAIN_PRODUCT_W) {c_integ_reg[GAIN_PRODUCT_W-1]}}, c_integ_reg
+  };
+  wire [NCO_W-1:0] prop_step = {c_prop_reg[NCO_W-PROP_SHIFT-1:0], {PROP_SHIFT{1'b0}}};
+  wire [NCO_W-1:0] phi_step = prop_step + integ_reg[NCO_W-1:0] + integ_step[NCO_W-1:0];
+  wire younger = a_loop_reg || b_loop_reg;
+
+  always @(posedge clk) begin
+    if (rst || burst_start) begin
+      base_reg     <= phase;
+      phi_acc_reg  <= {NCO_W{1'b0}};
+      phi_prev_reg <= {NCO_W{1'b0}};
+      ahead_reg    <= 1'b0;
+      integ_reg    <= {INTEG_W{1'b0}};
+    end else begin
+      if (enter) begin
+        base_reg <= base_reg + freq_coarse;
+      end
+      if (c_loop_reg) begin
+        phi_acc_reg  <= phi_acc_reg + phi_step;
+        phi_prev_reg <= phi_acc_reg;
+        integ_reg    <= integ_reg + integ_step;
+      end
+
+      // A symbol that enters after the update of its predecessor must still
+      // see the phase without that update, so the old value is kept.
+      if (enter) begin
+        ahead_reg <= 1'b0;
+      end else if (c_loop_reg && !younger) begin
+        ahead_reg <= 1'b1;
+      end
+    end
+  end
+
+  // derotation: sine lookup
+  reg                        r1_valid_reg;
+  reg         [  INFO_W-1:0] r1_info_reg;
+  reg signed  [  SINE_W-1:0] r1_cos_reg;
+  reg signed  [  SINE_W-1:0] r1_sin_reg;
+  reg signed  [SAMPLE_W-1:0] r1_yn_i_reg;
+  reg signed  [SAMPLE_W-1:0] r1_yn_q_reg;
+
+  wire        [ PHASE_W-1:0] index_sum = a_theta_reg + INDEX_HALF;
+  wire        [         9:0] index = index_sum[PHASE_W-1:6];
+  wire        [         8:0] offset = {1'b0, index[7:0]};
+  wire        [         8:0] offset_back = QUARTER[8:0] - offset;
+  wire        [        14:0] sine_fwd = trk_quarter_sine(offset);
+  wire        [        14:0] sine_back = trk_quarter_sine(offset_back);
+  wire signed [  SINE_W-1:0] pos_fwd = {1'b0, sine_fwd};
+  wire signed [  SINE_W-1:0] pos_back = {1'b0, sine_back};
+
+  always @(posedge clk) begin
+    r1_info_reg <= a_info_reg;
+    r1_yn_i_reg <= a_yn_i_reg;
+    r1_yn_q_reg <= a_yn_q_reg;
+    case (index[9:8])
+      2'd0: begin
+        r1_sin_reg <= pos_fwd;
+        r1_cos_reg <= pos_back;
+      end
+      2'd1: begin
+        r1_sin_reg <= pos_back;
+        r1_cos_reg <= -pos_fwd;
+      end
+      2'd2: begin
+        r1_sin_reg <= -pos_fwd;
+        r1_cos_reg <= -pos_back;
+      end
+      default: begin
+        r1_sin_reg <= -pos_back;
+        r1_cos_reg <= pos_fwd;
+      end
+    endcase
+    if (rst) begin
+      r1_valid_reg <= 1'b0;
+    end else begin
+      r1_valid_reg <= a_valid_reg;
+    end
+  end
+
+  // derotation: products
+  reg                            r2_valid_reg;
+  reg        [       INFO_W-1:0] r2_info_reg;
+  reg signed [ROT_PRODUCT_W-1:0] r2_ic_reg;
+  reg signed [ROT_PRODUCT_W-1:0] r2_qs_reg;
+  reg signed [ROT_PRODUCT_W-1:0] r2_qc_reg;
+  reg signed [ROT_PRODUCT_W-1:0] r2_is_reg;
+
+  always @(posedge clk) begin
+    r2_info_reg <= r1_info_reg;
+    r2_ic_reg   <= r1_yn_i_reg * r1_cos_reg;
+    r2_qs_reg   <= r1_yn_q_reg * r1_sin_reg;
+    r2_qc_reg   <= r1_yn_q_reg * r1_cos_reg;
+    r2_is_reg   <= r1_yn_i_reg * r1_sin_reg;
+    if (rst) begin
+      r2_valid_reg <= 1'b0;
+    end else begin
+      r2_valid_reg <= r1_valid_reg;
+    end
+  end
+
+  // derotation: rounding
+  function [SAMPLE_W-1:0] round_sat;
+    input signed [ROT_PRODUCT_W:0] sum;
+    reg signed [ROT_PRODUCT_W:0] shifted;
+    begin
+      shifted = (sum + ROT_HALF) >>> ROT_SHIFT;
+      if (shifted > SAMPLE_MAX) begin
+        round_sat = 16'h7fff;
+      end else if (shifted < SAMPLE_MIN) begin
+        round_sat = 16'h8000;
+      end else begin
+        round_sat = shifted[SAMPLE_W-1:0];
+      end
+    end
+  endfunction
+
+  reg r3_valid_reg;
+  reg [INFO_W-1:0] r3_info_reg;
+  reg [SAMPLE_W-1:0] r3_w_i_reg;
+  reg [SAMPLE_W-1:0] r3_w_q_reg;
+
+  wire signed [ROT_PRODUCT_W:0] sum_i = {r2_ic_reg[ROT_PRODUCT_W-1], r2_ic_reg} + {r2_qs_reg[ROT_PRODUCT_W-1], r2_qs_reg};
+  wire signed [ROT_PRODUCT_W:0] sum_q = {r2_qc_reg[ROT_PRODUCT_W-1], r2_qc_reg} - {r2_is_reg[ROT_PRODUCT_W-1], r2_is_reg};
+
+  always @(posedge clk) begin
+    r3_info_reg <= r2_info_reg;
+    r3_w_i_reg  <= round_sat(sum_i);
+    r3_w_q_reg  <= round_sat(sum_q);
+    if (rst) begin
+      r3_valid_reg <= 1'b0;
+    end else begin
+      r3_valid_reg <= r2_valid_reg;
+    end
+  end
+
+  assign m_valid    = r3_valid_reg;
+  assign m_info     = r3_info_reg;
+  assign m_w_i      = r3_w_i_reg;
+  assign m_w_q      = r3_w_q_reg;
+  assign integrator = integ_reg;
+
+endmodule
