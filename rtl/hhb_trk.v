@@ -46,13 +46,20 @@ module hhb_trk (
   localparam signed [INTEG_W-FREQ_SHIFT:0] FREQ_MAX = 31'sd32767;
   localparam signed [INTEG_W-FREQ_SHIFT:0] FREQ_MIN = -31'sd32768;
 
-  wire             rst = !rst_n || soft_rst;
+  wire                   rst = !rst_n || soft_rst;
 
   // job queue
-  wire             job_valid;
-  wire             job_fifo_ready;
-  wire [JOB_W-1:0] job_head;
-  wire             job_pop;
+  wire                   job_valid;
+  wire                   job_fifo_ready;
+  wire [      JOB_W-1:0] job_head;
+  wire                   job_pop;
+
+  // queue levels and the output queue ready are observed by the checker only
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [JOB_LEVEL_W-1:0] job_level;
+  wire                   out_fifo_ready;
+  wire [OUT_LEVEL_W-1:0] out_level;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   hhb_fifo #(
       .WIDTH  (JOB_W),
@@ -67,7 +74,7 @@ module hhb_trk (
       .m_valid(job_valid),
       .m_ready(job_pop),
       .m_data (job_head),
-      .level  ()
+      .level  (job_level)
   );
 
   assign s_job_ready = job_fifo_ready && !rst;
@@ -92,7 +99,6 @@ module hhb_trk (
   wire              trunc;
   wire              p_valid;
   wire [KIND_W-1:0] p_kind;
-  wire              p_loop;
   wire              p_pilot;
   wire              p_fill;
   wire [  IQ_W-1:0] p_data;
@@ -120,7 +126,6 @@ module hhb_trk (
       .trunc       (trunc),
       .p_valid     (p_valid),
       .p_kind      (p_kind),
-      .p_loop      (p_loop),
       .p_pilot     (p_pilot),
       .p_fill      (p_fill),
       .p_data      (p_data),
@@ -265,10 +270,9 @@ module hhb_trk (
     endcase
   end
 
-  wire                   out_valid;
-  wire                   out_pop;
-  wire [      OUT_W-1:0] out_head;
-  wire [OUT_LEVEL_W-1:0] out_level;
+  wire             out_valid;
+  wire             out_pop;
+  wire [OUT_W-1:0] out_head;
 
   hhb_fifo #(
       .WIDTH  (OUT_W),
@@ -278,7 +282,7 @@ module hhb_trk (
       .clk    (clk),
       .rst    (rst),
       .s_valid(out_push),
-      .s_ready(),
+      .s_ready(out_fifo_ready),
       .s_data (out_entry),
       .m_valid(out_valid),
       .m_ready(out_pop),
@@ -308,9 +312,15 @@ module hhb_trk (
   reg signed [INTEG_W-FREQ_SHIFT:0] freq_offset_reg;
   reg [FREQ_W-1:0] freq_track_reg;
 
+  // the integrator stays below 2^51, so the rounded value fits 31 bits
+  /* verilator lint_off UNUSEDSIGNAL */
   wire signed [INTEG_W-1:0] integ_rounded = ($signed(integrator) + FREQ_HALF) >>> FREQ_SHIFT;
-  wire signed [FREQ_W-1:0] freq_coarse = work_job_reg[`HHB_JOB_FREQ_COARSE];
-  wire signed [INTEG_W-FREQ_SHIFT:0] freq_sum = freq_offset_reg + freq_coarse;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [FREQ_W-1:0] freq_coarse = work_job_reg[`HHB_JOB_FREQ_COARSE];
+  wire signed [INTEG_W-FREQ_SHIFT:0] freq_coarse_wide = {
+    {(INTEG_W - FREQ_SHIFT + 1 - FREQ_W) {freq_coarse[FREQ_W-1]}}, freq_coarse
+  };
+  wire signed [INTEG_W-FREQ_SHIFT:0] freq_sum = freq_offset_reg + freq_coarse_wide;
 
   always @(posedge clk) begin
     freq_offset_reg <= integ_rounded[INTEG_W-FREQ_SHIFT:0];

@@ -22,7 +22,6 @@ module hhb_trk_ctrl (
     output wire                   trunc,
     output wire                   p_valid,
     output wire [`HHB_KIND_W-1:0] p_kind,
-    output wire                   p_loop,
     output wire                   p_pilot,
     output wire                   p_fill,
     output wire [  `HHB_IQ_W-1:0] p_data,
@@ -56,7 +55,6 @@ module hhb_trk_ctrl (
 
   reg              p_valid_reg;
   reg [KIND_W-1:0] p_kind_reg;
-  reg              p_loop_reg;
   reg              p_pilot_reg;
   reg              p_fill_reg;
   reg [  IQ_W-1:0] p_data_reg;
@@ -169,7 +167,6 @@ module hhb_trk_ctrl (
 
   always @(posedge clk) begin
     p_kind_reg  <= take_sob ? `HHB_KIND_SOB : (take_eob ? `HHB_KIND_EOB : `HHB_KIND_DATA);
-    p_loop_reg  <= take_symbol;
     p_pilot_reg <= take_symbol && in_pilot_reg;
     p_fill_reg  <= take_fill;
     p_data_reg  <= take_fill ? {IQ_W{1'b0}} : s_sym_tdata;
@@ -185,7 +182,6 @@ module hhb_trk_ctrl (
   assign trunc       = trunc_reg;
   assign p_valid     = p_valid_reg;
   assign p_kind      = p_kind_reg;
-  assign p_loop      = p_loop_reg;
   assign p_pilot     = p_pilot_reg;
   assign p_fill      = p_fill_reg;
   assign p_data      = p_data_reg;

@@ -83,6 +83,8 @@ module hhb_trk_demap #(
   reg signed [SCALED_W-1:0] m2_outer_i_reg;
   reg signed [SCALED_W-1:0] m2_outer_q_reg;
 
+  // every rounded value fits its narrower result
+  /* verilator lint_off UNUSEDSIGNAL */
   function signed [SCALED_W-1:0] ring_round;
     input signed [RING_PRODUCT_W-1:0] product;
     reg signed [RING_PRODUCT_W-1:0] shifted;
@@ -91,6 +93,7 @@ module hhb_trk_demap #(
       ring_round = shifted[SCALED_W-1:0];
     end
   endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
 
   always @(posedge clk) begin
     m2_info_reg    <= m1_info_reg;
@@ -124,16 +127,24 @@ module hhb_trk_demap #(
   always @(posedge clk) begin
     m3_info_reg <= m2_info_reg;
     m3_zero_reg <= m2_zero_reg;
-    m3_a_reg    <= m2_inner_i_reg * COS_45;
-    m3_b_reg    <= m2_inner_q_reg * COS_45;
-    m3_ei_reg   <= m2_inner_i_reg <<< ROUND_SHIFT;
-    m3_eq_reg   <= m2_inner_q_reg <<< ROUND_SHIFT;
-    m3_i15_reg  <= m2_outer_i_reg * COS_15;
-    m3_i45_reg  <= m2_outer_i_reg * COS_45;
-    m3_i75_reg  <= m2_outer_i_reg * COS_75;
-    m3_q15_reg  <= m2_outer_q_reg * COS_15;
-    m3_q45_reg  <= m2_outer_q_reg * COS_45;
-    m3_q75_reg  <= m2_outer_q_reg * COS_75;
+    m3_a_reg <= m2_inner_i_reg * COS_45;
+    m3_b_reg <= m2_inner_q_reg * COS_45;
+    m3_ei_reg <= {
+      {(COEF_PRODUCT_W - SCALED_W - ROUND_SHIFT) {m2_inner_i_reg[SCALED_W-1]}},
+      m2_inner_i_reg,
+      {ROUND_SHIFT{1'b0}}
+    };
+    m3_eq_reg <= {
+      {(COEF_PRODUCT_W - SCALED_W - ROUND_SHIFT) {m2_inner_q_reg[SCALED_W-1]}},
+      m2_inner_q_reg,
+      {ROUND_SHIFT{1'b0}}
+    };
+    m3_i15_reg <= m2_outer_i_reg * COS_15;
+    m3_i45_reg <= m2_outer_i_reg * COS_45;
+    m3_i75_reg <= m2_outer_i_reg * COS_75;
+    m3_q15_reg <= m2_outer_q_reg * COS_15;
+    m3_q45_reg <= m2_outer_q_reg * COS_45;
+    m3_q75_reg <= m2_outer_q_reg * COS_75;
     if (rst) begin
       m3_valid_reg <= 1'b0;
     end else begin
@@ -142,6 +153,8 @@ module hhb_trk_demap #(
   end
 
   // projections per label
+  // every rounded value fits its narrower result
+  /* verilator lint_off UNUSEDSIGNAL */
   function signed [PROJ_W-1:0] project;
     input signed [COEF_PRODUCT_W-1:0] first;
     input first_negative;
@@ -157,6 +170,7 @@ module hhb_trk_demap #(
       project = sum[PROJ_W-1:0];
     end
   endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
 
   localparam signed [COEF_PRODUCT_W-1:0] NONE = {COEF_PRODUCT_W{1'b0}};
 
@@ -362,6 +376,8 @@ module hhb_trk_demap #(
   end
 
   // rounding, saturation and lane order
+  // every rounded value fits its narrower result
+  /* verilator lint_off UNUSEDSIGNAL */
   function [LLR_W-1:0] llr_round;
     input signed [LLR_PRODUCT_W-1:0] product;
     reg signed [LLR_PRODUCT_W-1:0] shifted;
@@ -378,6 +394,7 @@ module hhb_trk_demap #(
       end
     end
   endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
 
   reg               m9_valid_reg;
   reg  [INFO_W-1:0] m9_info_reg;

@@ -154,7 +154,10 @@ module hhb_trk_front #(
   reg  [SAMPLE_W-1:0] out_angle_reg;
   reg                 out_outer_reg;
 
+  // two guard bits fall away after rounding
+  /* verilator lint_off UNUSEDSIGNAL */
   wire [ ANGLE_W-1:0] angle_rounded = z_reg[STEPS] + 18'd2;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   always @(posedge clk) begin
     out_info_reg  <= info_reg[STEPS];

@@ -66,7 +66,10 @@ module hhb_trk_pll #(
   reg        [SAMPLE_W-1:0] a_yn_q_reg;
 
   wire                      enter = s_valid && s_loop;
+  // only the top 16 bits of the nco phase reach the derotation
+  /* verilator lint_off UNUSEDSIGNAL */
   wire       [   NCO_W-1:0] phi_now = ahead_reg ? phi_prev_reg : phi_acc_reg;
+  /* verilator lint_on UNUSEDSIGNAL */
   wire       [ PHASE_W-1:0] theta = base_reg + phi_now[NCO_W-1:NCO_TOP];
 
   always @(posedge clk) begin
@@ -94,7 +97,10 @@ module hhb_trk_pll #(
   reg        [PHASE_W-1:0] data_error;
   integer                  bound;
 
+  // the 8psk error is taken modulo 2^13
+  /* verilator lint_off UNUSEDSIGNAL */
   wire       [PHASE_W-1:0] eighth_sum = a_residual_reg + EIGHTH_CYCLE;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   always @(*) begin
     sector = 4'd0;
@@ -131,7 +137,10 @@ module hhb_trk_pll #(
 
   // stage c: loop gains
   reg                              c_loop_reg;
+  // the nco wraps at 2^38, so the top product bit drops out
+  /* verilator lint_off UNUSEDSIGNAL */
   reg signed  [GAIN_PRODUCT_W-1:0] c_prop_reg;
+  /* verilator lint_on UNUSEDSIGNAL */
   reg signed  [GAIN_PRODUCT_W-1:0] c_integ_reg;
 
   wire signed [         PHASE_W:0] k1_signed = {1'b0, k1};
@@ -190,7 +199,10 @@ module hhb_trk_pll #(
   reg signed  [SAMPLE_W-1:0] r1_yn_i_reg;
   reg signed  [SAMPLE_W-1:0] r1_yn_q_reg;
 
+  // the table index keeps bits 15:6 of the rounded phase
+  /* verilator lint_off UNUSEDSIGNAL */
   wire        [ PHASE_W-1:0] index_sum = a_theta_reg + INDEX_HALF;
+  /* verilator lint_on UNUSEDSIGNAL */
   wire        [         9:0] index = index_sum[PHASE_W-1:6];
   wire        [         8:0] offset = {1'b0, index[7:0]};
   wire        [         8:0] offset_back = QUARTER[8:0] - offset;

@@ -20,7 +20,10 @@ module hhb_trk_setup (
   localparam integer PRODUCT_W = 34;
   localparam integer RADICAND_W = 40;
   localparam integer ROOT_W = 20;
-  localparam integer REMAINDER_W = ROOT_W + 3;
+  localparam integer REMAINDER_W = ROOT_W + 1;
+  localparam integer PAIR_W = ROOT_W + 3;
+  localparam [4:0] ROOT_LAST = 5'd19;
+  localparam [4:0] QUOTIENT_LAST = 5'd15;
   localparam integer DIVIDEND_W = 36;
   localparam integer QUOTIENT_W = 16;
   localparam [15:0] UNIT_RADIUS = 16'd16384;
@@ -68,19 +71,24 @@ module hhb_trk_setup (
   reg [19:0] threshold_reg;
 
   // square root digit
-  wire [REMAINDER_W-1:0] root_pair = {
-    root_rem_reg[REMAINDER_W-3:0], radicand_reg[RADICAND_W-1:RADICAND_W-2]
-  };
-  wire [REMAINDER_W-1:0] root_trial = {1'b0, root_reg, 2'b01};
+  wire [PAIR_W-1:0] root_pair = {root_rem_reg, radicand_reg[RADICAND_W-1:RADICAND_W-2]};
+  wire [PAIR_W-1:0] root_trial = {1'b0, root_reg, 2'b01};
+  // the remainder never exceeds twice the root, so it fits 21 bits
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [PAIR_W-1:0] root_diff = root_pair - root_trial;
+  /* verilator lint_on UNUSEDSIGNAL */
   wire root_fits = (root_pair >= root_trial);
 
   // division digit
   wire [DIVIDEND_W-1:0] divisor_shifted = {{(DIVIDEND_W - ROOT_W) {1'b0}}, root_reg} << count_reg[3:0];
   wire divisor_fits = (div_rem_reg >= divisor_shifted);
 
+  // the rounded products fit their 16-bit and 20-bit results
+  /* verilator lint_off UNUSEDSIGNAL */
   wire [PRODUCT_W-1:0] outer_rounded = (mul_p_reg + HALF_12) >> 13;
   wire [PRODUCT_W-1:0] square_rounded = (mul_p_reg + HALF_15) >> 16;
   wire [PRODUCT_W-1:0] threshold_rounded = (mul_p_reg + HALF_14) >> 15;
+  /* verilator lint_on UNUSEDSIGNAL */
   wire apsk = (mod_reg == `HHB_MOD_16APSK);
   wire [15:0] inner_final = apsk ? quotient_reg : UNIT_RADIUS;
   wire [15:0] outer_final = apsk ? outer_rounded[15:0] : UNIT_RADIUS;
@@ -121,15 +129,15 @@ module hhb_trk_setup (
         ST_ROOT: begin
           radicand_reg <= radicand_reg << 2;
           if (root_fits) begin
-            root_rem_reg <= root_pair - root_trial;
+            root_rem_reg <= root_diff[REMAINDER_W-1:0];
             root_reg     <= {root_reg[ROOT_W-2:0], 1'b1};
           end else begin
-            root_rem_reg <= root_pair;
+            root_rem_reg <= root_pair[REMAINDER_W-1:0];
             root_reg     <= {root_reg[ROOT_W-2:0], 1'b0};
           end
           count_reg <= count_reg + 5'd1;
-          if (count_reg == ROOT_W - 1) begin
-            count_reg    <= QUOTIENT_W - 1;
+          if (count_reg == ROOT_LAST) begin
+            count_reg    <= QUOTIENT_LAST;
             div_rem_reg  <= DIVIDEND;
             quotient_reg <= {QUOTIENT_W{1'b0}};
             state_reg    <= ST_DIVIDE;

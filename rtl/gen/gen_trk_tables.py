@@ -148,7 +148,10 @@ def write_vh(path):
         "  end",
         "endfunction",
         "",
+        "// only the ring setup uses the gain",
+        "/* verilator lint_off UNUSEDPARAM */",
         f"localparam integer TRK_CORDIC_GAIN = {cordic_gain()};",
+        "/* verilator lint_on UNUSEDPARAM */",
         "",
     ]
     with open(path, "w", encoding="ascii") as handle:

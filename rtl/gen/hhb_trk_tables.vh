@@ -332,4 +332,7 @@ function [15:0] trk_outer_bound;
   end
 endfunction
 
+// only the ring setup uses the gain
+/* verilator lint_off UNUSEDPARAM */
 localparam integer TRK_CORDIC_GAIN = 26981;
+/* verilator lint_on UNUSEDPARAM */
