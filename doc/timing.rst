@@ -320,9 +320,9 @@ symbol k's error therefore first moves the midpoint of symbol k + D and every
 interpolant after it. The delay is the same at every rate, and the gain
 calculator's delay correction uses exactly D.
 
-When pass 2 ends, the job's ``TIM_RATE`` field is written with
-sat16(rnd(I, 18)) (signed, LSB 2^-20), taken after the update of the last
-forwarded symbol. Bursts without pass 2 write zero.
+The rate offset of a burst is sat16(rnd(I, 18)) (signed, LSB 2^-20), taken
+after the update of the last forwarded symbol. It is known only at the end of
+pass 2, after the job has left (see `Jobs`_), so it is not in the job.
 
 Flush and burst boundaries
 --------------------------
@@ -357,10 +357,14 @@ Jobs
 
 The read engine takes the head job when it starts a burst at its SOB. It reads
 ``TAG``, ``STEP``, ``TIM_K1``, ``TIM_K2``, ``AGC_K``, ``AGC_TARGET`` and
-``AGC_FLOOR``. It writes ``OVF`` (set when a sample of the burst was dropped,
-other bits of the field kept as OR) and ``TIM_RATE``, and offers the job on
-``m_job`` when the burst's EOB has been transferred on ``m_mf``. Every other
-field passes unchanged.
+``AGC_FLOOR``, and offers the job on ``m_job`` before it sends the SOB. The
+SOB waits until the job has been transferred. Passing the job with the EOB
+would deadlock, because ``hhb_acq`` waits for the job at the SOB and answers
+only after pass 1, while the EOB waits for the answer.
+
+The job is passed on with ``TIM_RATE`` zero and with ``OVF`` set when a
+sample of the burst had been dropped by then (the flag is ORed, the other
+fields pass unchanged). A drop after that point shows only on ``ovf_sample``.
 
 Throughput
 ----------

@@ -1,0 +1,200 @@
+module hhb_tim_farrow #(
+    parameter integer SIDE_W = 23
+) (
+    input  wire              clk,
+    input  wire              rst,
+    input  wire              s_valid,
+    input  wire [     255:0] s_window,
+    input  wire [      15:0] s_mu,
+    input  wire [SIDE_W-1:0] s_side,
+    output wire              m_valid,
+    output wire [      31:0] m_data,
+    output wire [SIDE_W-1:0] m_side
+);
+
+  `include "gen/hhb_tim_tables.vh"
+
+  localparam integer ORDER = 4;
+  localparam integer SMP_W = 16;
+  localparam integer PROD_W = SMP_W + FARROW_COEF_W;
+  localparam integer SUM_W = PROD_W + 3;
+  localparam integer BRANCH_W = 22;
+  localparam integer BRANCH_SHIFT = 14;
+  localparam integer MU_W = 16;
+  localparam integer HORNER_W = BRANCH_W + MU_W + 1;
+  localparam integer OUT_SHIFT = 2;
+  localparam integer LATENCY = 11;
+
+  // valid and side delay line
+  reg [LATENCY-1:0] valid_pipe_reg;
+  reg [SIDE_W-1:0] side_pipe_reg[0:LATENCY-1];
+  integer stage;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      valid_pipe_reg <= {LATENCY{1'b0}};
+    end else begin
+      valid_pipe_reg <= {valid_pipe_reg[LATENCY-2:0], s_valid};
+    end
+  end
+
+  always @(posedge clk) begin
+    side_pipe_reg[0] <= s_side;
+    for (stage = 1; stage < LATENCY; stage = stage + 1) begin
+      side_pipe_reg[stage] <= side_pipe_reg[stage-1];
+    end
+  end
+
+  assign m_valid = valid_pipe_reg[LATENCY-1];
+  assign m_side  = side_pipe_reg[LATENCY-1];
+
+  // mu delay line for the Horner steps
+  reg [MU_W-1:0] mu_pipe_reg[0:7];
+
+  always @(posedge clk) begin
+    mu_pipe_reg[0] <= s_mu;
+    for (stage = 1; stage < 8; stage = stage + 1) begin
+      mu_pipe_reg[stage] <= mu_pipe_reg[stage-1];
+    end
+  end
+
+  genvar part;
+  generate
+    for (part = 0; part < 2; part = part + 1) begin : g_part
+      // window sample i is tap i, oldest first
+      reg signed [SMP_W-1:0] tap_reg[0:FARROW_TAPS-1];
+      reg signed [PROD_W-1:0] prod_reg[0:ORDER-1][0:FARROW_TAPS-1];
+      reg signed [SUM_W-1:0] half_reg[0:ORDER-1][0:1];
+      reg signed [BRANCH_W-1:0] branch_reg[0:ORDER-1];
+      reg signed [BRANCH_W-1:0] v0_pipe_reg[0:4];
+      reg signed [BRANCH_W-1:0] v1_pipe_reg[0:3];
+      reg signed [BRANCH_W-1:0] v2_pipe_reg[0:1];
+      reg signed [HORNER_W-1:0] mul3_reg;
+      reg signed [BRANCH_W-1:0] acc2_reg;
+      reg signed [HORNER_W-1:0] mul2_reg;
+      reg signed [BRANCH_W-1:0] acc1_reg;
+      reg signed [HORNER_W-1:0] mul1_reg;
+      reg signed [BRANCH_W-1:0] acc0_reg;
+      reg signed [SMP_W-1:0] out_reg;
+
+      integer p;
+      integer i;
+      reg signed [SUM_W-1:0] sum_low;
+      reg signed [SUM_W-1:0] sum_high;
+      reg signed [SUM_W:0] branch_full;
+
+      // stage 1: window capture
+      always @(posedge clk) begin
+        for (i = 0; i < FARROW_TAPS; i = i + 1) begin
+          tap_reg[i] <= s_window[(i*32)+(part*SMP_W)+:SMP_W];
+        end
+      end
+
+      // stage 2: branch products
+      always @(posedge clk) begin
+        for (p = 0; p < ORDER; p = p + 1) begin
+          for (i = 0; i < FARROW_TAPS; i = i + 1) begin
+            prod_reg[p][i] <= tap_reg[i] *
+                $signed(FARROW_COEF[((p*FARROW_TAPS)+i)*FARROW_COEF_W+:FARROW_COEF_W]);
+          end
+        end
+      end
+
+      // stage 3: half sums
+      always @(posedge clk) begin
+        for (p = 0; p < ORDER; p = p + 1) begin
+          sum_low  = {SUM_W{1'b0}};
+          sum_high = {SUM_W{1'b0}};
+          for (i = 0; i < FARROW_TAPS / 2; i = i + 1) begin
+            sum_low  = sum_low + prod_reg[p][i];
+            sum_high = sum_high + prod_reg[p][i+(FARROW_TAPS/2)];
+          end
+          half_reg[p][0] <= sum_low;
+          half_reg[p][1] <= sum_high;
+        end
+      end
+
+      // stage 4: branch outputs
+      always @(posedge clk) begin
+        for (p = 0; p < ORDER; p = p + 1) begin
+          branch_full = half_reg[p][0] + half_reg[p][1] + (1 <<< (BRANCH_SHIFT - 1));
+          branch_reg[p] <= sat_branch(branch_full >>> BRANCH_SHIFT);
+        end
+      end
+
+      // branch delay lines for Horner
+      always @(posedge clk) begin
+        v2_pipe_reg[0] <= branch_reg[2];
+        v2_pipe_reg[1] <= v2_pipe_reg[0];
+        v1_pipe_reg[0] <= branch_reg[1];
+        v0_pipe_reg[0] <= branch_reg[0];
+        for (i = 1; i < 4; i = i + 1) begin
+          v1_pipe_reg[i] <= v1_pipe_reg[i-1];
+        end
+        for (i = 1; i < 5; i = i + 1) begin
+          v0_pipe_reg[i] <= v0_pipe_reg[i-1];
+        end
+      end
+
+      // stages 5 to 10: Horner in mu
+      always @(posedge clk) begin
+        mul3_reg <= branch_reg[3] * $signed({1'b0, mu_pipe_reg[3]});
+        acc2_reg <= horner_add(v2_pipe_reg[0], mul3_reg);
+        mul2_reg <= acc2_reg * $signed({1'b0, mu_pipe_reg[5]});
+        acc1_reg <= horner_add(v1_pipe_reg[2], mul2_reg);
+        mul1_reg <= acc1_reg * $signed({1'b0, mu_pipe_reg[7]});
+        acc0_reg <= horner_add(v0_pipe_reg[4], mul1_reg);
+        out_reg  <= sat_out(acc0_reg);
+      end
+
+      assign m_data[part*SMP_W+:SMP_W] = out_reg;
+    end
+  endgenerate
+
+  function signed [BRANCH_W-1:0] sat_branch;
+    input signed [SUM_W:0] value;
+    begin
+      if (value > $signed((1 <<< (BRANCH_W - 1)) - 1)) begin
+        sat_branch = {1'b0, {(BRANCH_W - 1) {1'b1}}};
+      end else if (value < -$signed(1 <<< (BRANCH_W - 1))) begin
+        sat_branch = {1'b1, {(BRANCH_W - 1) {1'b0}}};
+      end else begin
+        sat_branch = value[BRANCH_W-1:0];
+      end
+    end
+  endfunction
+
+  function signed [BRANCH_W-1:0] horner_add;
+    input signed [BRANCH_W-1:0] branch;
+    input signed [HORNER_W-1:0] product;
+    reg signed [HORNER_W:0] rounded;
+    reg signed [HORNER_W:0] total;
+    begin
+      rounded = (product + (1 <<< (MU_W - 1))) >>> MU_W;
+      total   = rounded + branch;
+      if (total > $signed((1 <<< (BRANCH_W - 1)) - 1)) begin
+        horner_add = {1'b0, {(BRANCH_W - 1) {1'b1}}};
+      end else if (total < -$signed(1 <<< (BRANCH_W - 1))) begin
+        horner_add = {1'b1, {(BRANCH_W - 1) {1'b0}}};
+      end else begin
+        horner_add = total[BRANCH_W-1:0];
+      end
+    end
+  endfunction
+
+  function signed [SMP_W-1:0] sat_out;
+    input signed [BRANCH_W-1:0] value;
+    reg signed [BRANCH_W:0] rounded;
+    begin
+      rounded = (value + (1 <<< (OUT_SHIFT - 1))) >>> OUT_SHIFT;
+      if (rounded > $signed((1 <<< (SMP_W - 1)) - 1)) begin
+        sat_out = {1'b0, {(SMP_W - 1) {1'b1}}};
+      end else if (rounded < -$signed(1 <<< (SMP_W - 1))) begin
+        sat_out = {1'b1, {(SMP_W - 1) {1'b0}}};
+      end else begin
+        sat_out = rounded[SMP_W-1:0];
+      end
+    end
+  endfunction
+
+endmodule

@@ -1,0 +1,203 @@
+module hhb_tim_ted (
+    input  wire        clk,
+    input  wire        rst,
+    input  wire        clear,
+    input  wire        s_valid,
+    input  wire        s_ontime,
+    input  wire [31:0] s_data,
+    input  wire [15:0] k1,
+    input  wire [15:0] k2,
+    input  wire [23:0] ratio,
+    output wire        m_step_valid,
+    input  wire        m_step_ready,
+    output wire [25:0] m_step_data
+);
+
+  localparam integer SMP_W = 16;
+  localparam integer DIFF_W = SMP_W + 1;
+  localparam integer PROD_W = DIFF_W + SMP_W;
+  localparam integer ERROR_SHIFT = 14;
+  localparam integer ERROR_W = 20;
+  localparam integer GAIN_PROD_W = ERROR_W + 17;
+  localparam integer PROP_SHIFT = 6;
+  localparam integer INT_W = 33;
+  localparam integer RATE_W = 44;
+  localparam signed [INT_W-1:0] INT_MAX = 33'sd1374389535;
+  localparam signed [RATE_W-1:0] RATE_MAX = 44'sh20_0000_0000;
+  localparam integer RATE_SHIFT = 14;
+  localparam integer FINE_W = 25;
+  localparam integer RATIO_W = 24;
+  localparam integer CORR_W = FINE_W + RATIO_W + 1;
+  localparam integer CORR_SHIFT = 22;
+  localparam integer STEP_W = 26;
+  localparam integer FIFO_DEPTH = 16;
+
+  // history of on-time and midpoint inputs
+  reg signed [SMP_W-1:0] last_i_reg;
+  reg signed [SMP_W-1:0] last_q_reg;
+  reg signed [SMP_W-1:0] mid_i_reg;
+  reg signed [SMP_W-1:0] mid_q_reg;
+  reg seen_reg;
+  wire signed [SMP_W-1:0] in_i = s_data[SMP_W-1:0];
+  wire signed [SMP_W-1:0] in_q = s_data[2*SMP_W-1:SMP_W];
+
+  always @(posedge clk) begin
+    if (rst || clear) begin
+      seen_reg <= 1'b0;
+    end else if (s_valid && s_ontime) begin
+      seen_reg <= 1'b1;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (s_valid && s_ontime) begin
+      last_i_reg <= in_i;
+      last_q_reg <= in_q;
+    end
+    if (s_valid && !s_ontime) begin
+      mid_i_reg <= in_i;
+      mid_q_reg <= in_q;
+    end
+  end
+
+  // stage 1: differences, the first on-time input only fills the history
+  reg a_valid_reg;
+  reg signed [DIFF_W-1:0] a_diff_i_reg;
+  reg signed [DIFF_W-1:0] a_diff_q_reg;
+  reg signed [SMP_W-1:0] a_mid_i_reg;
+  reg signed [SMP_W-1:0] a_mid_q_reg;
+
+  always @(posedge clk) begin
+    if (rst || clear) begin
+      a_valid_reg <= 1'b0;
+    end else begin
+      a_valid_reg <= s_valid && s_ontime && seen_reg;
+    end
+    a_diff_i_reg <= last_i_reg - in_i;
+    a_diff_q_reg <= last_q_reg - in_q;
+    a_mid_i_reg  <= mid_i_reg;
+    a_mid_q_reg  <= mid_q_reg;
+  end
+
+  // stage 2: products
+  reg b_valid_reg;
+  reg signed [PROD_W-1:0] b_i_reg;
+  reg signed [PROD_W-1:0] b_q_reg;
+
+  always @(posedge clk) begin
+    if (rst || clear) begin
+      b_valid_reg <= 1'b0;
+    end else begin
+      b_valid_reg <= a_valid_reg;
+    end
+    b_i_reg <= a_diff_i_reg * a_mid_i_reg;
+    b_q_reg <= a_diff_q_reg * a_mid_q_reg;
+  end
+
+  // stage 3: detector output
+  reg c_valid_reg;
+  reg signed [ERROR_W-1:0] c_error_reg;
+  wire signed [PROD_W+1:0] error_sum = b_i_reg + b_q_reg + (1 <<< (ERROR_SHIFT - 1));
+  wire signed [PROD_W+1:0] error_rounded = error_sum >>> ERROR_SHIFT;
+
+  always @(posedge clk) begin
+    if (rst || clear) begin
+      c_valid_reg <= 1'b0;
+    end else begin
+      c_valid_reg <= b_valid_reg;
+    end
+    c_error_reg <= error_rounded[ERROR_W-1:0];
+  end
+
+  // stage 4: loop gains
+  reg d_valid_reg;
+  reg signed [GAIN_PROD_W-1:0] d_prop_reg;
+  reg signed [GAIN_PROD_W-1:0] d_int_reg;
+
+  always @(posedge clk) begin
+    if (rst || clear) begin
+      d_valid_reg <= 1'b0;
+    end else begin
+      d_valid_reg <= c_valid_reg;
+    end
+    d_prop_reg <= c_error_reg * $signed({1'b0, k1});
+    d_int_reg  <= c_error_reg * $signed({1'b0, k2});
+  end
+
+  // stage 5: PI output, the integral alone is clamped
+  reg e_valid_reg;
+  reg signed [RATE_W-1:0] e_sum_reg;
+  reg signed [INT_W-1:0] integral_reg;
+  wire signed [GAIN_PROD_W:0] integral_sum = integral_reg + d_int_reg;
+
+  always @(posedge clk) begin
+    if (rst || clear) begin
+      e_valid_reg  <= 1'b0;
+      integral_reg <= {INT_W{1'b0}};
+    end else begin
+      e_valid_reg <= d_valid_reg;
+      if (d_valid_reg) begin
+        if (integral_sum > INT_MAX) begin
+          integral_reg <= INT_MAX;
+        end else if (integral_sum < -INT_MAX) begin
+          integral_reg <= -INT_MAX;
+        end else begin
+          integral_reg <= integral_sum[INT_W-1:0];
+        end
+      end
+    end
+    e_sum_reg <= (d_prop_reg <<< PROP_SHIFT) + integral_reg;
+  end
+
+  // stage 6: clamp and rounding to the step LSB
+  reg f_valid_reg;
+  reg signed [FINE_W-1:0] f_fine_reg;
+  wire signed [RATE_W-1:0] rate_clamped = (e_sum_reg > RATE_MAX) ? RATE_MAX :
+      (e_sum_reg < -RATE_MAX) ? -RATE_MAX : e_sum_reg;
+  wire signed [RATE_W:0] rate_rounded = (rate_clamped + (1 <<< (RATE_SHIFT - 1))) >>> RATE_SHIFT;
+
+  always @(posedge clk) begin
+    if (rst || clear) begin
+      f_valid_reg <= 1'b0;
+    end else begin
+      f_valid_reg <= e_valid_reg;
+    end
+    f_fine_reg <= rate_rounded[FINE_W-1:0];
+  end
+
+  // stage 7: ratio times correction
+  reg g_valid_reg;
+  reg signed [CORR_W-1:0] g_corr_reg;
+
+  always @(posedge clk) begin
+    if (rst || clear) begin
+      g_valid_reg <= 1'b0;
+    end else begin
+      g_valid_reg <= f_valid_reg;
+    end
+    g_corr_reg <= f_fine_reg * $signed({1'b0, ratio});
+  end
+
+  // stage 8: step
+  wire signed [CORR_W:0] corr_rounded = (g_corr_reg + (1 <<< (CORR_SHIFT - 1))) >>> CORR_SHIFT;
+  wire signed [STEP_W:0] step_sum = $signed({1'b0, ratio, 2'b00}) + corr_rounded[STEP_W:0];
+  wire step_in_ready;
+  wire [4:0] step_level;
+
+  hhb_fifo #(
+      .WIDTH  (STEP_W),
+      .DEPTH  (FIFO_DEPTH),
+      .LEVEL_W(5)
+  ) u_step_fifo (
+      .clk    (clk),
+      .rst    (rst || clear),
+      .s_valid(g_valid_reg),
+      .s_ready(step_in_ready),
+      .s_data (step_sum[STEP_W-1:0]),
+      .m_valid(m_step_valid),
+      .m_ready(m_step_ready),
+      .m_data (m_step_data),
+      .level  (step_level)
+  );
+
+endmodule
