@@ -150,11 +150,12 @@ Resets
 ``rst_n`` clears every register and drops every word. ``soft_rst`` does not
 reset the unit. While it is high, the unit:
 
-- keeps any word already offered on ``m_axis`` until it is accepted,
+- sends the words already in its output register and skid entry, each held
+  until it is accepted,
 - closes a burst whose SOB it has taken but whose status it has not begun with
   a status record in which ``ABORT`` is set, the tag and codewords sent are
   those of the burst so far, and every job field is zero (the job is not
-  waited for),
+  waited for), after dropping the words of the burst still in the packer,
 - finishes a status record it has already begun, unchanged,
 - accepts and drops every input beat and job offered while it is high.
 

@@ -1,0 +1,302 @@
+`include "hhb_defs.vh"
+
+module hhb_out #(
+    parameter integer BUILD = `HHB_BUILD_HUB
+) (
+    input  wire                       clk,
+    input  wire                       rst_n,
+    input  wire                       soft_rst,
+    // only the input of the build in use is read, the other one is tied off
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  wire                       s_dec_tvalid,
+    output wire                       s_dec_tready,
+    input  wire [`HHB_DEC_BEAT_W-1:0] s_dec_tdata,
+    input  wire [    `HHB_KIND_W-1:0] s_dec_tkind,
+    input  wire                       s_cw_tvalid,
+    output wire                       s_cw_tready,
+    input  wire [ `HHB_CW_BEAT_W-1:0] s_cw_tdata,
+    input  wire [    `HHB_KIND_W-1:0] s_cw_tkind,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  wire                       s_job_valid,
+    output wire                       s_job_ready,
+    // the status record reads only the result fields of the job
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  wire [     `HHB_JOB_W-1:0] s_job_data,
+    /* verilator lint_on UNUSEDSIGNAL */
+    output wire [               31:0] m_axis_tdata,
+    output wire                       m_axis_tvalid,
+    input  wire                       m_axis_tready,
+    output wire                       m_axis_tlast,
+    output wire [               16:0] m_axis_tuser,
+    output wire                       status_valid,
+    output wire [                3:0] status_flags,
+    output wire [                7:0] status_cw_fail,
+    output wire                       busy
+);
+
+  localparam integer WORD_W = 32;
+  localparam integer TAG_W = `HHB_TAG_W;
+  localparam integer USER_W = 17;
+  localparam integer FLAGS_W = 4;
+  localparam integer FAIL_W = 8;
+  // word, user, last, flags and failed count of one output entry
+  localparam integer ENTRY_W = WORD_W + USER_W + 1 + FLAGS_W + FAIL_W;
+  localparam [2:0] LAST_STATUS_WORD = `HHB_STATUS_WORDS - 1;
+  localparam [7:0] CW_MAX = 8'hFF;
+
+  localparam [1:0] ST_IDLE = 2'd0;
+  localparam [1:0] ST_DATA = 2'd1;
+  localparam [1:0] ST_JOB = 2'd2;
+  localparam [1:0] ST_STATUS = 2'd3;
+
+  reg  [        1:0] state_reg;
+  reg  [  TAG_W-1:0] tag_reg;
+  reg  [        1:0] zsel_reg;
+  reg  [        7:0] cw_count_reg;
+  reg                abort_reg;
+  reg  [        2:0] word_index_reg;
+
+  // status fields kept from the job
+  reg  [        3:0] flags_reg;
+  reg  [       15:0] uw_metric_reg;
+  reg  [       15:0] uw_pos_reg;
+  reg  [       15:0] freq_coarse_reg;
+  reg  [       15:0] freq_track_reg;
+  reg  [       15:0] tim_rate_reg;
+  reg  [       15:0] uw_frac_reg;
+  reg  [       15:0] snr_reg;
+  reg  [       15:0] amp_reg;
+  reg  [        7:0] cw_fail_reg;
+  reg  [        5:0] iter_max_reg;
+  reg  [       15:0] iter_total_reg;
+
+  // output register and skid entry
+  reg                out_valid_reg;
+  reg  [ENTRY_W-1:0] out_entry_reg;
+  reg                skid_valid_reg;
+  reg  [ENTRY_W-1:0] skid_entry_reg;
+
+  wire               pack_word_valid;
+  wire               pack_word_ready;
+  wire [ WORD_W-1:0] pack_word_data;
+  wire               pack_marker_valid;
+  wire               pack_marker_ready;
+  wire               pack_marker_eob;
+  wire [       17:0] pack_marker_data;
+  wire               pack_cw_done;
+  wire               pack_busy;
+
+  wire               entry_ready = !skid_valid_reg;
+  wire               in_data = (state_reg == ST_DATA);
+  wire               begun = in_data || (state_reg == ST_JOB);
+
+  // packer of the build
+  generate
+    if (BUILD == `HHB_BUILD_HUB) begin : g_hub
+      hhb_out_pack_hub u_pack (
+          .clk         (clk),
+          .rst_n       (rst_n),
+          .drop        (soft_rst),
+          .enable      (in_data),
+          .zsel        (zsel_reg),
+          .s_tvalid    (s_dec_tvalid),
+          .s_tready    (s_dec_tready),
+          .s_tdata     (s_dec_tdata),
+          .s_tkind     (s_dec_tkind),
+          .word_valid  (pack_word_valid),
+          .word_ready  (pack_word_ready),
+          .word_data   (pack_word_data),
+          .marker_valid(pack_marker_valid),
+          .marker_ready(pack_marker_ready),
+          .marker_eob  (pack_marker_eob),
+          .marker_data (pack_marker_data),
+          .cw_done     (pack_cw_done),
+          .busy        (pack_busy)
+      );
+      assign s_cw_tready = 1'b1;
+    end else begin : g_soft
+      hhb_out_pack_soft u_pack (
+          .clk         (clk),
+          .rst_n       (rst_n),
+          .drop        (soft_rst),
+          .enable      (in_data),
+          .zsel        (zsel_reg),
+          .s_tvalid    (s_cw_tvalid),
+          .s_tready    (s_cw_tready),
+          .s_tdata     (s_cw_tdata),
+          .s_tkind     (s_cw_tkind),
+          .word_valid  (pack_word_valid),
+          .word_ready  (pack_word_ready),
+          .word_data   (pack_word_data),
+          .marker_valid(pack_marker_valid),
+          .marker_ready(pack_marker_ready),
+          .marker_eob  (pack_marker_eob),
+          .marker_data (pack_marker_data),
+          .cw_done     (pack_cw_done),
+          .busy        (pack_busy)
+      );
+      assign s_dec_tready = 1'b1;
+    end
+  endgenerate
+
+  // markers: SOB opens a burst in idle, EOB closes it
+  wire sob_take = (state_reg == ST_IDLE) && !pack_marker_eob;
+  wire eob_take = in_data && pack_marker_eob;
+  wire stray_eob = (state_reg == ST_IDLE) && pack_marker_eob;
+  // a SOB without the EOB before it closes the open burst but stays queued
+  wire sob_early = in_data && !pack_marker_eob && pack_marker_valid;
+
+  assign pack_marker_ready = sob_take || eob_take || stray_eob;
+  assign pack_word_ready = entry_ready;
+  assign s_job_ready = soft_rst || (state_reg == ST_JOB);
+
+  wire job_take = (state_reg == ST_JOB) && s_job_valid && !soft_rst;
+  wire status_word = (state_reg == ST_STATUS);
+
+  // status words
+  reg [WORD_W-1:0] status_data;
+  always @(*) begin
+    case (word_index_reg)
+      3'd0: status_data = {cw_count_reg, 3'd0, abort_reg, flags_reg, tag_reg};
+      3'd1: status_data = {uw_pos_reg, uw_metric_reg};
+      3'd2: status_data = {freq_track_reg, freq_coarse_reg};
+      3'd3: status_data = {uw_frac_reg, tim_rate_reg};
+      3'd4: status_data = {amp_reg, snr_reg};
+      default: status_data = {iter_total_reg, 2'd0, iter_max_reg, cw_fail_reg};
+    endcase
+  end
+
+  wire entry_valid = status_word || (in_data && pack_word_valid);
+  wire last_word = status_word && (word_index_reg == LAST_STATUS_WORD);
+  wire [WORD_W-1:0] entry_word = status_word ? status_data : pack_word_data;
+  wire [ENTRY_W-1:0] entry = {cw_fail_reg, flags_reg, last_word, status_word, tag_reg, entry_word};
+  wire entry_fire = entry_valid && entry_ready;
+
+  // control
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      state_reg      <= ST_IDLE;
+      tag_reg        <= {TAG_W{1'b0}};
+      zsel_reg       <= 2'd0;
+      cw_count_reg   <= 8'd0;
+      abort_reg      <= 1'b0;
+      word_index_reg <= 3'd0;
+    end else begin
+      case (state_reg)
+        ST_IDLE: begin
+          if (pack_marker_valid && sob_take) begin
+            tag_reg      <= pack_marker_data[TAG_W-1:0];
+            zsel_reg     <= pack_marker_data[17:16];
+            cw_count_reg <= 8'd0;
+            abort_reg    <= 1'b0;
+            state_reg    <= ST_DATA;
+          end
+        end
+        ST_DATA: begin
+          if (soft_rst) begin
+            abort_reg      <= 1'b1;
+            word_index_reg <= 3'd0;
+            state_reg      <= ST_STATUS;
+          end else if ((pack_marker_valid && eob_take) || sob_early) begin
+            state_reg <= ST_JOB;
+          end
+          if (pack_cw_done && cw_count_reg != CW_MAX) begin
+            cw_count_reg <= cw_count_reg + 1'b1;
+          end
+        end
+        ST_JOB: begin
+          if (soft_rst) begin
+            abort_reg      <= 1'b1;
+            word_index_reg <= 3'd0;
+            state_reg      <= ST_STATUS;
+          end else if (job_take) begin
+            word_index_reg <= 3'd0;
+            state_reg      <= ST_STATUS;
+          end
+        end
+        default: begin
+          if (entry_fire) begin
+            word_index_reg <= word_index_reg + 1'b1;
+            if (last_word) begin
+              state_reg <= ST_IDLE;
+            end
+          end
+        end
+      endcase
+    end
+  end
+
+  // job fields, zero for a record closed by the soft reset
+  always @(posedge clk) begin
+    if (!rst_n || (begun && soft_rst)) begin
+      flags_reg       <= 4'd0;
+      uw_metric_reg   <= 16'd0;
+      uw_pos_reg      <= 16'd0;
+      freq_coarse_reg <= 16'd0;
+      freq_track_reg  <= 16'd0;
+      tim_rate_reg    <= 16'd0;
+      uw_frac_reg     <= 16'd0;
+      snr_reg         <= 16'd0;
+      amp_reg         <= 16'd0;
+      cw_fail_reg     <= 8'd0;
+      iter_max_reg    <= 6'd0;
+      iter_total_reg  <= 16'd0;
+    end else if (job_take) begin
+      flags_reg <= {
+        s_job_data[`HHB_JOB_OVF],
+        s_job_data[`HHB_JOB_TRUNC],
+        s_job_data[`HHB_JOB_NO_UW],
+        s_job_data[`HHB_JOB_LATE]
+      };
+      uw_metric_reg <= s_job_data[`HHB_JOB_UW_METRIC];
+      uw_pos_reg <= s_job_data[`HHB_JOB_UW_POS];
+      freq_coarse_reg <= s_job_data[`HHB_JOB_FREQ_COARSE];
+      freq_track_reg <= s_job_data[`HHB_JOB_FREQ_TRACK];
+      tim_rate_reg <= s_job_data[`HHB_JOB_TIM_RATE];
+      uw_frac_reg <= s_job_data[`HHB_JOB_UW_FRAC];
+      snr_reg <= s_job_data[`HHB_JOB_SNR];
+      amp_reg <= s_job_data[`HHB_JOB_AMP];
+      cw_fail_reg <= s_job_data[`HHB_JOB_CW_FAIL];
+      iter_max_reg <= s_job_data[`HHB_JOB_ITER_MAX];
+      iter_total_reg <= s_job_data[`HHB_JOB_ITER_TOTAL];
+    end
+  end
+
+  // output register with one skid entry, so that TREADY is never combinational
+  wire out_free = !out_valid_reg || m_axis_tready;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      out_valid_reg  <= 1'b0;
+      out_entry_reg  <= {ENTRY_W{1'b0}};
+      skid_valid_reg <= 1'b0;
+      skid_entry_reg <= {ENTRY_W{1'b0}};
+    end else if (out_free) begin
+      if (skid_valid_reg) begin
+        out_valid_reg  <= 1'b1;
+        out_entry_reg  <= skid_entry_reg;
+        skid_valid_reg <= 1'b0;
+      end else begin
+        out_valid_reg <= entry_fire;
+        if (entry_fire) begin
+          out_entry_reg <= entry;
+        end
+      end
+    end else if (entry_fire) begin
+      skid_valid_reg <= 1'b1;
+      skid_entry_reg <= entry;
+    end
+  end
+
+  wire out_last = out_entry_reg[WORD_W+USER_W];
+
+  assign m_axis_tvalid  = out_valid_reg;
+  assign m_axis_tdata   = out_entry_reg[WORD_W-1:0];
+  assign m_axis_tuser   = out_entry_reg[WORD_W+USER_W-1:WORD_W];
+  assign m_axis_tlast   = out_last;
+  assign status_valid   = out_valid_reg && m_axis_tready && out_last;
+  assign status_flags   = out_entry_reg[ENTRY_W-FAIL_W-1:ENTRY_W-FAIL_W-FLAGS_W];
+  assign status_cw_fail = out_entry_reg[ENTRY_W-1:ENTRY_W-FAIL_W];
+  assign busy           = (state_reg != ST_IDLE) || out_valid_reg || skid_valid_reg || pack_busy;
+
+endmodule
