@@ -1,0 +1,503 @@
+`include "hhb_defs.vh"
+
+module hhb_ldpc (
+    input  wire                       clk,
+    input  wire                       rst_n,
+    input  wire                       soft_rst,
+    input  wire                       s_cw_tvalid,
+    output wire                       s_cw_tready,
+    input  wire [ `HHB_CW_BEAT_W-1:0] s_cw_tdata,
+    input  wire [    `HHB_KIND_W-1:0] s_cw_tkind,
+    input  wire                       s_job_valid,
+    output wire                       s_job_ready,
+    input  wire [     `HHB_JOB_W-1:0] s_job_data,
+    output wire                       m_job_valid,
+    input  wire                       m_job_ready,
+    output wire [     `HHB_JOB_W-1:0] m_job_data,
+    output wire                       m_dec_tvalid,
+    input  wire                       m_dec_tready,
+    output wire [`HHB_DEC_BEAT_W-1:0] m_dec_tdata,
+    output wire [    `HHB_KIND_W-1:0] m_dec_tkind,
+    output wire                       busy
+);
+
+  localparam integer JOB_W = `HHB_JOB_W;
+  localparam integer KIND_W = `HHB_KIND_W;
+  localparam integer TAG_W = `HHB_TAG_W;
+  localparam integer DEC_W = `HHB_DEC_BEAT_W;
+  localparam integer LLR_W = `HHB_LLR_W;
+  localparam integer GROUPS = 4;
+  localparam integer SLOTS = 2;
+  localparam integer GROUP_LANES = 32;
+  localparam integer P_W = 8;
+  localparam integer COL_W = 5;
+  localparam integer ITER_W = 6;
+  localparam integer OFFSET_W = 4;
+  localparam integer LAST_COL = `HHB_BASE_COLS - 1;
+  localparam [ITER_W-1:0] ITER_LIMIT = 6'd32;
+
+  // retirement queue entries
+  localparam [1:0] RQ_SOB = 2'd0;
+  localparam [1:0] RQ_CW = 2'd1;
+  localparam [1:0] RQ_EOB = 2'd2;
+  localparam integer RQ_W = 25;
+  localparam integer RQ_DEPTH = 16;
+  localparam integer RQ_LEVEL_W = 5;
+
+  // retirement states
+  localparam [1:0] RS_HEAD = 2'd0;
+  localparam [1:0] RS_DATA = 2'd1;
+  localparam [1:0] RS_CWE = 2'd2;
+  localparam [1:0] RS_JOB = 2'd3;
+
+  wire rst = !rst_n || soft_rst;
+
+  // job queues
+  wire job_in_valid;
+  wire job_in_ready;
+  wire [JOB_W-1:0] job_in_data;
+  wire [1:0] job_in_level;
+  wire job_held_valid;
+  wire job_held_ready;
+  wire [JOB_W-1:0] job_held_data;
+  wire [1:0] job_held_level;
+  wire job_held_pop;
+
+  // retirement queue
+  wire rq_push;
+  wire rq_ready;
+  reg [RQ_W-1:0] rq_push_data;
+  wire rq_valid;
+  wire rq_pop;
+  wire [RQ_W-1:0] rq_data;
+  wire [RQ_LEVEL_W-1:0] rq_level;
+
+  // core status
+  wire [GROUPS*SLOTS*GROUP_LANES-1:0] hd_data;
+  wire [GROUPS*SLOTS-1:0] slot_idle;
+  wire [GROUPS*SLOTS-1:0] slot_done;
+  wire [GROUPS*SLOTS*ITER_W-1:0] slot_iter;
+  wire [GROUPS*SLOTS-1:0] slot_pass;
+
+  hhb_fifo #(
+      .WIDTH  (JOB_W),
+      .DEPTH  (2),
+      .LEVEL_W(2)
+  ) u_job_in (
+      .clk    (clk),
+      .rst    (rst),
+      .s_valid(s_job_valid),
+      .s_ready(s_job_ready),
+      .s_data (s_job_data),
+      .m_valid(job_in_valid),
+      .m_ready(job_in_ready),
+      .m_data (job_in_data),
+      .level  (job_in_level)
+  );
+
+  //--------------------------------------------------------------------------
+  // input side
+  reg loading_reg;
+  reg [COL_W-1:0] load_col_reg;
+  reg load_slot_reg;
+  reg [GROUPS-1:0] load_mask_reg;
+  reg [1:0] load_base_reg;
+  reg [1:0] cur_rate_reg;
+  reg [1:0] cur_zsel_reg;
+  reg [ITER_W-1:0] cur_max_iter_reg;
+  reg [OFFSET_W-1:0] cur_offset_reg;
+
+  // allocation of the next codeword
+  reg alloc_found;
+  reg alloc_slot;
+  reg [1:0] alloc_base;
+  reg [GROUPS-1:0] alloc_mask;
+
+  integer slot_index;
+  integer group_index;
+  always @(*) begin
+    alloc_found = 1'b0;
+    alloc_slot  = 1'b0;
+    alloc_base  = 2'd0;
+    alloc_mask  = {GROUPS{1'b0}};
+    for (slot_index = SLOTS - 1; slot_index >= 0; slot_index = slot_index - 1) begin
+      case (cur_zsel_reg)
+        `HHB_Z_32: begin
+          for (group_index = GROUPS - 1; group_index >= 0; group_index = group_index - 1) begin
+            if (slot_idle[group_index*SLOTS+slot_index]) begin
+              alloc_found = 1'b1;
+              alloc_slot  = slot_index[0];
+              alloc_base  = group_index[1:0];
+              alloc_mask  = 4'b0001 << group_index;
+            end
+          end
+        end
+        `HHB_Z_64: begin
+          for (group_index = GROUPS - 2; group_index >= 0; group_index = group_index - 2) begin
+            if (slot_idle[group_index*SLOTS+slot_index] &&
+                slot_idle[(group_index+1)*SLOTS+slot_index]) begin
+              alloc_found = 1'b1;
+              alloc_slot  = slot_index[0];
+              alloc_base  = group_index[1:0];
+              alloc_mask  = 4'b0011 << group_index;
+            end
+          end
+        end
+        default: begin
+          if (slot_idle[0*SLOTS+slot_index] && slot_idle[1*SLOTS+slot_index] &&
+              slot_idle[2*SLOTS+slot_index] && slot_idle[3*SLOTS+slot_index]) begin
+            alloc_found = 1'b1;
+            alloc_slot  = slot_index[0];
+            alloc_base  = 2'd0;
+            alloc_mask  = 4'b1111;
+          end
+        end
+      endcase
+    end
+  end
+
+  wire in_sob = (s_cw_tkind == `HHB_KIND_SOB);
+  wire in_eob = (s_cw_tkind == `HHB_KIND_EOB);
+  wire in_data = (s_cw_tkind == `HHB_KIND_DATA);
+  wire in_first = !loading_reg && in_data;
+
+  reg  in_ready;
+  always @(*) begin
+    if (loading_reg) begin
+      in_ready = 1'b1;
+    end else if (in_sob) begin
+      in_ready = job_in_valid && job_held_ready && rq_ready;
+    end else if (in_eob) begin
+      in_ready = rq_ready;
+    end else if (in_data) begin
+      in_ready = alloc_found && rq_ready;
+    end else begin
+      in_ready = 1'b1;
+    end
+  end
+
+  assign s_cw_tready = in_ready;
+
+  wire in_accept = s_cw_tvalid && in_ready;
+  wire accept_sob = in_accept && !loading_reg && in_sob;
+  wire accept_eob = in_accept && !loading_reg && in_eob;
+  wire accept_first = in_accept && in_first;
+  wire accept_beat = in_accept && (loading_reg || in_data);
+  wire accept_last = accept_beat && loading_reg && (load_col_reg == LAST_COL[COL_W-1:0]);
+
+  assign job_in_ready = accept_sob;
+  assign rq_push = accept_sob || accept_eob || accept_first;
+
+  always @(*) begin
+    rq_push_data = {RQ_W{1'b0}};
+    if (accept_first) begin
+      rq_push_data = {cur_rate_reg, cur_zsel_reg, alloc_base, alloc_slot, {TAG_W{1'b0}}, RQ_CW};
+    end else begin
+      rq_push_data = {{(RQ_W - TAG_W - 2) {1'b0}}, s_cw_tdata[TAG_W-1:0], in_sob ? RQ_SOB : RQ_EOB};
+    end
+  end
+
+  // iteration limit of 0 runs once, above 32 runs 32
+  wire [ITER_W-1:0] job_max_iter = job_in_data[`HHB_JOB_MAX_ITER];
+  wire [ITER_W-1:0] max_iter_clamped = (job_max_iter == {ITER_W{1'b0}}) ? 6'd1 :
+      (job_max_iter > ITER_LIMIT) ? ITER_LIMIT : job_max_iter;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      loading_reg      <= 1'b0;
+      load_col_reg     <= {COL_W{1'b0}};
+      load_slot_reg    <= 1'b0;
+      load_mask_reg    <= {GROUPS{1'b0}};
+      load_base_reg    <= 2'd0;
+      cur_rate_reg     <= 2'd0;
+      cur_zsel_reg     <= 2'd0;
+      cur_max_iter_reg <= 6'd1;
+      cur_offset_reg   <= {OFFSET_W{1'b0}};
+    end else begin
+      if (accept_sob) begin
+        cur_rate_reg     <= job_in_data[`HHB_JOB_RATE];
+        cur_zsel_reg     <= job_in_data[`HHB_JOB_ZSEL];
+        cur_max_iter_reg <= max_iter_clamped;
+        cur_offset_reg   <= job_in_data[`HHB_JOB_OFFSET];
+      end
+      if (accept_first) begin
+        loading_reg   <= 1'b1;
+        load_col_reg  <= {{(COL_W - 1) {1'b0}}, 1'b1};
+        load_slot_reg <= alloc_slot;
+        load_mask_reg <= alloc_mask;
+        load_base_reg <= alloc_base;
+      end else if (accept_last) begin
+        loading_reg  <= 1'b0;
+        load_col_reg <= {COL_W{1'b0}};
+      end else if (accept_beat) begin
+        load_col_reg <= load_col_reg + 1'b1;
+      end
+    end
+  end
+
+  // posterior write of the accepted beat
+  wire [1:0] beat_base = loading_reg ? load_base_reg : alloc_base;
+  reg [GROUPS*GROUP_LANES*P_W-1:0] wr_data_reg;
+  reg wr_valid_reg;
+  reg wr_last_reg;
+  reg wr_slot_reg;
+  reg [GROUPS-1:0] wr_mask_reg;
+  reg [COL_W-1:0] wr_col_reg;
+
+  genvar group;
+  genvar lane;
+  generate
+    for (group = 0; group < GROUPS; group = group + 1) begin : g_load
+      wire [1:0] segment = group[1:0] - beat_base;
+      for (lane = 0; lane < GROUP_LANES; lane = lane + 1) begin : g_lane
+        wire [LLR_W-1:0] llr = s_cw_tdata[(segment*GROUP_LANES+lane)*LLR_W+:LLR_W];
+        always @(posedge clk) begin
+          if (accept_beat) begin
+            wr_data_reg[(group*GROUP_LANES+lane)*P_W+:P_W] <= {{(P_W - LLR_W) {llr[LLR_W-1]}}, llr};
+          end
+        end
+      end
+    end
+  endgenerate
+
+  always @(posedge clk) begin
+    if (rst) begin
+      wr_valid_reg <= 1'b0;
+      wr_last_reg  <= 1'b0;
+    end else begin
+      wr_valid_reg <= accept_beat;
+      wr_last_reg  <= accept_last;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (accept_beat) begin
+      wr_slot_reg <= loading_reg ? load_slot_reg : alloc_slot;
+      wr_mask_reg <= loading_reg ? load_mask_reg : alloc_mask;
+      wr_col_reg  <= loading_reg ? load_col_reg : {COL_W{1'b0}};
+    end
+  end
+
+  //--------------------------------------------------------------------------
+  // decoding core
+  reg [1:0] ret_state_reg;
+  reg [COL_W-1:0] ret_col_reg;
+  wire ret_free;
+  wire [GROUPS-1:0] ret_mask;
+
+  wire [1:0] rq_kind = rq_data[1:0];
+  wire [TAG_W-1:0] rq_tag = rq_data[TAG_W+1:2];
+  wire rq_slot = rq_data[TAG_W+2];
+  wire [1:0] rq_base = rq_data[TAG_W+4:TAG_W+3];
+  wire [1:0] rq_zsel = rq_data[TAG_W+6:TAG_W+5];
+  wire [1:0] rq_rate = rq_data[TAG_W+8:TAG_W+7];
+
+  hhb_ldpc_core #(
+      .GROUPS     (GROUPS),
+      .SLOTS      (SLOTS),
+      .GROUP_LANES(GROUP_LANES),
+      .P_W        (P_W),
+      .COL_W      (COL_W),
+      .ITER_W     (ITER_W),
+      .OFFSET_W   (OFFSET_W)
+  ) u_core (
+      .clk          (clk),
+      .rst          (rst),
+      .load_start   (accept_first),
+      .load_mask    (alloc_mask),
+      .load_slot    (alloc_slot),
+      .load_rate    (cur_rate_reg),
+      .load_zsel    (cur_zsel_reg),
+      .load_max_iter(cur_max_iter_reg),
+      .load_offset  (cur_offset_reg),
+      .wr_valid     (wr_valid_reg),
+      .wr_mask      (wr_mask_reg),
+      .wr_slot      (wr_slot_reg),
+      .wr_col       (wr_col_reg),
+      .wr_data      (wr_data_reg),
+      .wr_last      (wr_last_reg),
+      .free_start   (ret_free),
+      .free_mask    (ret_mask),
+      .free_slot    (rq_slot),
+      .hd_col       (ret_col_reg),
+      .hd_data      (hd_data),
+      .slot_idle    (slot_idle),
+      .slot_done    (slot_done),
+      .slot_iter    (slot_iter),
+      .slot_pass    (slot_pass)
+  );
+
+  hhb_fifo #(
+      .WIDTH  (RQ_W),
+      .DEPTH  (RQ_DEPTH),
+      .LEVEL_W(RQ_LEVEL_W)
+  ) u_retire_queue (
+      .clk    (clk),
+      .rst    (rst),
+      .s_valid(rq_push),
+      .s_ready(rq_ready),
+      .s_data (rq_push_data),
+      .m_valid(rq_valid),
+      .m_ready(rq_pop),
+      .m_data (rq_data),
+      .level  (rq_level)
+  );
+
+  hhb_fifo #(
+      .WIDTH  (JOB_W),
+      .DEPTH  (2),
+      .LEVEL_W(2)
+  ) u_job_held (
+      .clk    (clk),
+      .rst    (rst),
+      .s_valid(accept_sob),
+      .s_ready(job_held_ready),
+      .s_data (job_in_data),
+      .m_valid(job_held_valid),
+      .m_ready(job_held_pop),
+      .m_data (job_held_data),
+      .level  (job_held_level)
+  );
+
+  //--------------------------------------------------------------------------
+  // retirement in load order
+  reg out_valid_reg;
+  reg [DEC_W-1:0] out_data_reg;
+  reg [KIND_W-1:0] out_kind_reg;
+  reg [7:0] fail_reg;
+  reg [ITER_W-1:0] iter_max_reg;
+  reg [15:0] iter_total_reg;
+  reg [7:0] done_reg;
+
+  wire out_free = !out_valid_reg || m_dec_tready;
+  wire [2:0] head_entry = {rq_base, 1'b0} | {2'b00, rq_slot};
+  wire head_done = slot_done[head_entry];
+  wire [ITER_W-1:0] head_iter = slot_iter[head_entry*ITER_W+:ITER_W];
+  wire head_pass = slot_pass[head_entry];
+  wire [COL_W-1:0] last_info_col = (rq_rate == `HHB_RATE_1_2) ? 5'd11 :
+      (rq_rate == `HHB_RATE_2_3) ? 5'd15 : (rq_rate == `HHB_RATE_3_4) ? 5'd17 : 5'd19;
+
+  assign ret_mask = (rq_zsel == `HHB_Z_32) ? (4'b0001 << rq_base) :
+      (rq_zsel == `HHB_Z_64) ? (4'b0011 << rq_base) : 4'b1111;
+
+  // hard decisions of the head codeword, lane l of the codeword in bit l
+  wire [DEC_W-1:0] head_bits;
+  wire [2:0] head_groups = (rq_zsel == `HHB_Z_32) ? 3'd1 : (rq_zsel == `HHB_Z_64) ? 3'd2 : 3'd4;
+
+  generate
+    for (group = 0; group < GROUPS; group = group + 1) begin : g_head
+      wire [1:0] source_group = rq_base + group[1:0];
+      wire [2:0] source_entry = {source_group, rq_slot};
+      assign head_bits[group*GROUP_LANES+:GROUP_LANES] = (group < head_groups) ?
+          hd_data[source_entry*GROUP_LANES+:GROUP_LANES] : {GROUP_LANES{1'b0}};
+    end
+  endgenerate
+
+  wire ret_sob = (ret_state_reg == RS_HEAD) && rq_valid && (rq_kind == RQ_SOB) && out_free &&
+      job_held_valid;
+  wire ret_eob = (ret_state_reg == RS_HEAD) && rq_valid && (rq_kind == RQ_EOB) && out_free;
+  wire ret_start = (ret_state_reg == RS_HEAD) && rq_valid && (rq_kind == RQ_CW) && head_done;
+  wire ret_data = (ret_state_reg == RS_DATA) && out_free;
+  wire ret_cwe = (ret_state_reg == RS_CWE) && out_free;
+  wire job_out = (ret_state_reg == RS_JOB) && !out_valid_reg;
+  assign job_held_pop = job_out && m_job_ready;
+
+  assign ret_free = ret_cwe;
+  assign rq_pop = ret_sob || ret_eob || ret_cwe;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      ret_state_reg  <= RS_HEAD;
+      ret_col_reg    <= {COL_W{1'b0}};
+      out_valid_reg  <= 1'b0;
+      out_data_reg   <= {DEC_W{1'b0}};
+      out_kind_reg   <= `HHB_KIND_DATA;
+      fail_reg       <= 8'd0;
+      iter_max_reg   <= {ITER_W{1'b0}};
+      iter_total_reg <= 16'd0;
+      done_reg       <= 8'd0;
+    end else begin
+      if (out_valid_reg && m_dec_tready) begin
+        out_valid_reg <= 1'b0;
+      end
+      case (ret_state_reg)
+        RS_HEAD: begin
+          if (ret_sob) begin
+            out_valid_reg  <= 1'b1;
+            out_kind_reg   <= `HHB_KIND_SOB;
+            out_data_reg   <= {{(DEC_W - TAG_W) {1'b0}}, rq_tag};
+            fail_reg       <= 8'd0;
+            iter_max_reg   <= {ITER_W{1'b0}};
+            iter_total_reg <= 16'd0;
+            done_reg       <= 8'd0;
+          end else if (ret_eob) begin
+            out_valid_reg <= 1'b1;
+            out_kind_reg  <= `HHB_KIND_EOB;
+            out_data_reg  <= {{(DEC_W - TAG_W) {1'b0}}, rq_tag};
+            ret_state_reg <= RS_JOB;
+          end else if (ret_start) begin
+            ret_col_reg   <= {COL_W{1'b0}};
+            ret_state_reg <= RS_DATA;
+          end
+        end
+        RS_DATA: begin
+          if (ret_data) begin
+            out_valid_reg <= 1'b1;
+            out_kind_reg  <= `HHB_KIND_DATA;
+            out_data_reg  <= head_bits;
+            ret_col_reg   <= ret_col_reg + 1'b1;
+            if (ret_col_reg == last_info_col) begin
+              ret_state_reg <= RS_CWE;
+            end
+          end
+        end
+        RS_CWE: begin
+          if (ret_cwe) begin
+            out_valid_reg <= 1'b1;
+            out_kind_reg  <= `HHB_KIND_CWE;
+            out_data_reg  <= {{(DEC_W - 9) {1'b0}}, head_pass, 2'b00, head_iter};
+            if (!head_pass && (fail_reg != 8'hff)) begin
+              fail_reg <= fail_reg + 1'b1;
+            end
+            if (head_iter > iter_max_reg) begin
+              iter_max_reg <= head_iter;
+            end
+            iter_total_reg <= ({10'd0, head_iter} > (16'hffff - iter_total_reg)) ? 16'hffff :
+                iter_total_reg + {10'd0, head_iter};
+            if (done_reg != 8'hff) begin
+              done_reg <= done_reg + 1'b1;
+            end
+            ret_state_reg <= RS_HEAD;
+          end
+        end
+        default: begin
+          if (job_held_pop) begin
+            ret_state_reg <= RS_HEAD;
+          end
+        end
+      endcase
+    end
+  end
+
+  assign m_dec_tvalid = out_valid_reg;
+  assign m_dec_tdata  = out_data_reg;
+  assign m_dec_tkind  = out_kind_reg;
+
+  // job with the decoding results
+  reg [JOB_W-1:0] job_result;
+  always @(*) begin
+    job_result = job_held_data;
+    job_result[`HHB_JOB_CW_FAIL] = fail_reg;
+    job_result[`HHB_JOB_ITER_MAX] = iter_max_reg;
+    job_result[`HHB_JOB_ITER_TOTAL] = iter_total_reg;
+    job_result[`HHB_JOB_CW_DONE] = done_reg;
+  end
+
+  assign m_job_valid = job_out;
+  assign m_job_data = job_result;
+
+  assign busy = (job_in_level != 2'd0) || (job_held_level != 2'd0) ||
+      (rq_level != {RQ_LEVEL_W{1'b0}}) || loading_reg || wr_valid_reg || out_valid_reg ||
+      !(&slot_idle);
+
+endmodule

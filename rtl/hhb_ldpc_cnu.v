@@ -1,0 +1,219 @@
+module hhb_ldpc_cnu #(
+    parameter integer LANES = 32,
+    parameter integer P_W = 8,
+    parameter integer EDGE_W = 5,
+    parameter integer REC_W = 44,
+    parameter integer OFFSET_W = 4
+) (
+    input  wire                   clk,
+    input  wire                   rst,
+    input  wire                   win_start,
+    input  wire                   win_end,
+    input  wire                   rec_load,
+    input  wire                   first_iter,
+    input  wire [   OFFSET_W-1:0] offset,
+    input  wire                   min_valid,
+    input  wire [     EDGE_W-1:0] min_edge,
+    input  wire                   min_slot,
+    input  wire [  LANES*P_W-1:0] min_data,
+    input  wire [LANES*REC_W-1:0] old_rec,
+    output wire [LANES*REC_W-1:0] new_rec,
+    output wire                   parity_zero,
+    input  wire                   upd_issue,
+    input  wire [     EDGE_W-1:0] upd_edge,
+    input  wire                   upd_slot,
+    output wire [  LANES*P_W-1:0] upd_data,
+    output wire                   changed_any
+);
+
+  localparam integer MAG_W = P_W - 1;
+  localparam integer SUM_W = P_W + 1;
+  localparam integer MAX_DEG = 24;
+  localparam integer Q_W = P_W + 1;
+  localparam integer QBUF_ADDR_W = EDGE_W + 1;
+  localparam [MAG_W-1:0] MAG_MAX = {MAG_W{1'b1}};
+  localparam signed [SUM_W-1:0] SAT_HIGH = (1 <<< (P_W - 1)) - 1;
+  localparam signed [SUM_W-1:0] SAT_LOW = -((1 <<< (P_W - 1)) - 1);
+
+  // record fields of one lane
+  localparam integer REC_M1 = 0;
+  localparam integer REC_M2 = MAG_W;
+  localparam integer REC_IDX = 2 * MAG_W;
+  localparam integer REC_S = 2 * MAG_W + EDGE_W;
+  localparam integer REC_T = 2 * MAG_W + EDGE_W + 1;
+
+  reg [LANES*REC_W-1:0] old_rec_reg;
+  reg [LANES*REC_W-1:0] upd_rec_reg;
+
+  // stage 4 results
+  reg d_valid_reg;
+  reg [EDGE_W-1:0] d_edge_reg;
+  reg d_slot_reg;
+  reg [LANES*P_W-1:0] d_q_reg;
+  reg [LANES-1:0] d_h_reg;
+
+  wire [LANES-1:0] parity_lanes;
+
+  // update path
+  reg u_valid_reg;
+  reg [EDGE_W-1:0] u_edge_reg;
+  reg [LANES*P_W-1:0] out_data_reg;
+  reg out_changed_reg;
+  reg changed_reg;
+
+  wire [LANES*Q_W-1:0] qbuf_wr_data;
+  wire [LANES*Q_W-1:0] qbuf_rd_data;
+  wire [LANES*P_W-1:0] d_q_next;
+  wire [LANES-1:0] d_h_next;
+  wire [LANES*P_W-1:0] upd_next;
+  wire [LANES-1:0] changed_lanes;
+
+  always @(posedge clk) begin
+    if (rec_load) begin
+      old_rec_reg <= first_iter ? {(LANES * REC_W) {1'b0}} : old_rec;
+    end
+    if (win_end) begin
+      upd_rec_reg <= new_rec;
+    end
+  end
+
+  genvar lane;
+  generate
+    for (lane = 0; lane < LANES; lane = lane + 1) begin : g_lane
+      // stage 5 accumulators
+      reg [MAG_W-1:0] min1_reg;
+      reg [MAG_W-1:0] min2_reg;
+      reg [EDGE_W-1:0] idx_reg;
+      reg sign_reg;
+      reg [MAX_DEG-1:0] signs_reg;
+      reg parity_reg;
+
+      wire [REC_W-1:0] old_lane = old_rec_reg[lane*REC_W+:REC_W];
+      wire [REC_W-1:0] upd_lane = upd_rec_reg[lane*REC_W+:REC_W];
+      wire [MAX_DEG-1:0] old_signs = old_lane[REC_T+:MAX_DEG];
+      wire [MAX_DEG-1:0] upd_signs = upd_lane[REC_T+:MAX_DEG];
+
+      // old message and q
+      wire [MAG_W-1:0] old_mag = (min_edge == old_lane[REC_IDX+:EDGE_W]) ?
+          old_lane[REC_M2+:MAG_W] : old_lane[REC_M1+:MAG_W];
+      wire old_neg = old_lane[REC_S] ^ old_signs[min_edge];
+      wire signed [SUM_W-1:0] p_value = {min_data[lane*P_W+P_W-1], min_data[lane*P_W+:P_W]};
+      wire signed [SUM_W-1:0] old_msg = old_neg ? -$signed(
+          {2'b00, old_mag}
+      ) : $signed(
+          {2'b00, old_mag}
+      );
+      wire signed [SUM_W-1:0] q_full = p_value - old_msg;
+      wire [P_W-1:0] q_sat = (q_full > SAT_HIGH) ? SAT_HIGH[P_W-1:0] :
+          (q_full < SAT_LOW) ? SAT_LOW[P_W-1:0] : q_full[P_W-1:0];
+
+      assign d_q_next[lane*P_W+:P_W] = q_sat;
+      assign d_h_next[lane] = min_data[lane*P_W+P_W-1];
+
+      // minimum search
+      wire [P_W-1:0] q_lane = d_q_reg[lane*P_W+:P_W];
+      wire q_neg = q_lane[P_W-1];
+      wire [MAG_W-1:0] mag = q_neg ? (~q_lane[MAG_W-1:0] + 1'b1) : q_lane[MAG_W-1:0];
+      wire first = (d_edge_reg == {EDGE_W{1'b0}});
+
+      always @(posedge clk) begin
+        if (d_valid_reg) begin
+          if (first) begin
+            min1_reg   <= mag;
+            min2_reg   <= MAG_MAX;
+            idx_reg    <= {EDGE_W{1'b0}};
+            sign_reg   <= q_neg;
+            signs_reg  <= {{(MAX_DEG - 1) {1'b0}}, q_neg};
+            parity_reg <= d_h_reg[lane];
+          end else begin
+            if (mag < min1_reg) begin
+              min1_reg <= mag;
+              min2_reg <= min1_reg;
+              idx_reg  <= d_edge_reg;
+            end else if (mag < min2_reg) begin
+              min2_reg <= mag;
+            end
+            sign_reg <= sign_reg ^ q_neg;
+            signs_reg[d_edge_reg] <= q_neg;
+            parity_reg <= parity_reg ^ d_h_reg[lane];
+          end
+        end
+      end
+
+      assign parity_lanes[lane] = parity_reg;
+
+      // record with the offset applied
+      wire [MAG_W-1:0] off = {{(MAG_W - OFFSET_W) {1'b0}}, offset};
+      wire [MAG_W-1:0] m1_off = (min1_reg > off) ? (min1_reg - off) : {MAG_W{1'b0}};
+      wire [MAG_W-1:0] m2_off = (min2_reg > off) ? (min2_reg - off) : {MAG_W{1'b0}};
+
+      assign new_rec[lane*REC_W+:REC_W]  = {signs_reg, sign_reg, idx_reg, m2_off, m1_off};
+
+      assign qbuf_wr_data[lane*Q_W+:Q_W] = {d_h_reg[lane], d_q_reg[lane*P_W+:P_W]};
+
+      // update: new posterior from q and the new message
+      wire [Q_W-1:0] qbuf_lane = qbuf_rd_data[lane*Q_W+:Q_W];
+      wire [MAG_W-1:0] new_mag = (u_edge_reg == upd_lane[REC_IDX+:EDGE_W]) ?
+          upd_lane[REC_M2+:MAG_W] : upd_lane[REC_M1+:MAG_W];
+      wire new_neg = upd_lane[REC_S] ^ upd_signs[u_edge_reg];
+      wire signed [SUM_W-1:0] q_value = {qbuf_lane[P_W-1], qbuf_lane[P_W-1:0]};
+      wire signed [SUM_W-1:0] new_msg = new_neg ? -$signed(
+          {2'b00, new_mag}
+      ) : $signed(
+          {2'b00, new_mag}
+      );
+      wire signed [SUM_W-1:0] p_full = q_value + new_msg;
+      wire [P_W-1:0] p_sat = (p_full > SAT_HIGH) ? SAT_HIGH[P_W-1:0] :
+          (p_full < SAT_LOW) ? SAT_LOW[P_W-1:0] : p_full[P_W-1:0];
+
+      assign upd_next[lane*P_W+:P_W] = p_sat;
+      assign changed_lanes[lane] = p_sat[P_W-1] ^ qbuf_lane[P_W];
+    end
+  endgenerate
+
+  always @(posedge clk) begin
+    d_edge_reg <= min_edge;
+    d_slot_reg <= min_slot;
+    d_q_reg <= d_q_next;
+    d_h_reg <= d_h_next;
+    u_edge_reg <= upd_edge;
+    out_data_reg <= upd_next;
+  end
+
+  always @(posedge clk) begin
+    if (rst) begin
+      d_valid_reg <= 1'b0;
+      u_valid_reg <= 1'b0;
+      out_changed_reg <= 1'b0;
+      changed_reg <= 1'b0;
+    end else begin
+      d_valid_reg <= min_valid;
+      u_valid_reg <= upd_issue;
+      out_changed_reg <= u_valid_reg && (|changed_lanes);
+      if (win_start) begin
+        changed_reg <= 1'b0;
+      end else if (out_changed_reg) begin
+        changed_reg <= 1'b1;
+      end
+    end
+  end
+
+  assign parity_zero = ~|parity_lanes;
+  assign upd_data = out_data_reg;
+  assign changed_any = changed_reg;
+
+  // q buffer, one half per slot
+  hhb_ldpc_ram #(
+      .WIDTH (LANES * Q_W),
+      .ADDR_W(QBUF_ADDR_W)
+  ) u_qbuf (
+      .clk    (clk),
+      .wr_en  (d_valid_reg),
+      .wr_addr({d_slot_reg, d_edge_reg}),
+      .wr_data(qbuf_wr_data),
+      .rd_en  (upd_issue),
+      .rd_addr({upd_slot, upd_edge}),
+      .rd_data(qbuf_rd_data)
+  );
+
+endmodule

@@ -1,0 +1,286 @@
+module hhb_ldpc_seq #(
+    parameter integer COUNT_W = 6,
+    parameter integer EDGE_W = 5,
+    parameter integer COL_W = 5,
+    parameter integer SHIFT_W = 7,
+    parameter integer LAYER_W = 4,
+    parameter integer ITER_W = 6,
+    parameter integer OFFSET_W = 4
+) (
+    input  wire                clk,
+    input  wire                rst,
+    input  wire                win_start,
+    input  wire                win_end,
+    input  wire                win_parity,
+    input  wire [ COUNT_W-1:0] win_count,
+    input  wire                load_start,
+    input  wire                load_done,
+    input  wire                done_slot,
+    input  wire                load_slot,
+    input  wire [         1:0] load_rate,
+    input  wire [         1:0] load_zsel,
+    input  wire [  ITER_W-1:0] load_max_iter,
+    input  wire [OFFSET_W-1:0] load_offset,
+    input  wire                free_start,
+    input  wire                free_slot,
+    input  wire                parity_zero,
+    input  wire                changed_any,
+    output wire [         1:0] ok,
+    input  wire [         1:0] comb_ok,
+    output wire [  EDGE_W-1:0] degree_max,
+    output reg                 min_valid,
+    output reg  [  EDGE_W-1:0] min_edge,
+    output reg  [   COL_W-1:0] min_col,
+    output reg  [ SHIFT_W-1:0] min_shift,
+    output reg  [         1:0] min_mode,
+    output wire                upd_issue,
+    output wire [  EDGE_W-1:0] upd_issue_edge,
+    output reg                 upd_valid,
+    output reg  [   COL_W-1:0] upd_col,
+    output reg  [ SHIFT_W-1:0] upd_shift,
+    output reg  [         1:0] upd_mode,
+    output wire [   LAYER_W:0] cn_rd_addr,
+    output wire                cn_wr_en,
+    output wire [   LAYER_W:0] cn_wr_addr,
+    output reg                 first_iter,
+    output wire [OFFSET_W-1:0] min_offset,
+    output wire [         1:0] slot_idle,
+    output wire [         1:0] slot_done,
+    output wire [         3:0] slot_mode,
+    output wire [2*ITER_W-1:0] slot_iter,
+    output wire [         1:0] slot_pass
+);
+
+  localparam integer SLOTS = 2;
+  localparam [2:0] ST_IDLE = 3'd0;
+  localparam [2:0] ST_LOAD = 3'd1;
+  localparam [2:0] ST_DECODE = 3'd2;
+  localparam [2:0] ST_CHECK = 3'd3;
+  localparam [2:0] ST_DONE = 3'd4;
+
+  // slot contexts, registers inside g_slot
+  wire [2:0] state_reg[0:SLOTS-1];
+  wire [1:0] rate_reg[0:SLOTS-1];
+  wire [1:0] zsel_reg[0:SLOTS-1];
+  wire [OFFSET_W-1:0] offset_reg[0:SLOTS-1];
+  wire [LAYER_W-1:0] layer_reg[0:SLOTS-1];
+  wire [ITER_W-1:0] iter_reg[0:SLOTS-1];
+  wire pending_reg[0:SLOTS-1];
+
+  // window roles latched at the window start
+  reg act_min_reg;
+  reg act_upd_reg;
+  reg [EDGE_W-1:0] deg_min_reg;
+  reg [EDGE_W-1:0] deg_upd_reg;
+
+  wire min_slot = win_parity;
+  wire upd_slot = ~win_parity;
+
+  function [LAYER_W-1:0] last_layer;
+    input [1:0] rate;
+    begin
+      case (rate)
+        2'd0: last_layer = 4'd11;
+        2'd1: last_layer = 4'd7;
+        2'd2: last_layer = 4'd5;
+        default: last_layer = 4'd3;
+      endcase
+    end
+  endfunction
+
+  function [SHIFT_W-1:0] reduce_shift;
+    input [SHIFT_W-1:0] shift;
+    input [1:0] zsel;
+    begin
+      case (zsel)
+        2'd0: reduce_shift = {2'b00, shift[4:0]};
+        2'd1: reduce_shift = {1'b0, shift[5:0]};
+        default: reduce_shift = shift;
+      endcase
+    end
+  endfunction
+
+  // roles of this window
+  wire act_min_now = ((state_reg[min_slot] == ST_DECODE) && !pending_reg[min_slot]) ||
+      (state_reg[min_slot] == ST_CHECK);
+  wire act_upd_now = (state_reg[upd_slot] == ST_DECODE) && pending_reg[upd_slot];
+
+  // edge issue
+  wire [EDGE_W-1:0] edge_index = win_count[EDGE_W-1:0] - 1'b1;
+  wire count_nonzero = (win_count != {COUNT_W{1'b0}});
+  wire min_issue = act_min_reg && count_nonzero && (win_count <= {1'b0, deg_min_reg});
+  assign upd_issue = act_upd_reg && count_nonzero && (win_count <= {1'b0, deg_upd_reg});
+  assign upd_issue_edge = edge_index;
+
+  wire [  COL_W-1:0] min_rom_col;
+  wire [SHIFT_W-1:0] min_rom_shift;
+  wire [ EDGE_W-1:0] min_rom_degree;
+  wire [  COL_W-1:0] upd_rom_col;
+  wire [SHIFT_W-1:0] upd_rom_shift;
+  wire [ EDGE_W-1:0] upd_rom_degree;
+
+  hhb_ldpc_rom u_min_rom (
+      .rate      (rate_reg[min_slot]),
+      .layer     (layer_reg[min_slot]),
+      .edge_index(edge_index),
+      .column    (min_rom_col),
+      .shift     (min_rom_shift),
+      .degree    (min_rom_degree)
+  );
+
+  hhb_ldpc_rom u_upd_rom (
+      .rate      (rate_reg[upd_slot]),
+      .layer     (layer_reg[upd_slot]),
+      .edge_index(edge_index),
+      .column    (upd_rom_col),
+      .shift     (upd_rom_shift),
+      .degree    (upd_rom_degree)
+  );
+
+  wire [EDGE_W-1:0] deg_min_now = act_min_now ? min_rom_degree : {EDGE_W{1'b0}};
+  wire [EDGE_W-1:0] deg_upd_now = act_upd_now ? upd_rom_degree : {EDGE_W{1'b0}};
+  assign degree_max = (deg_min_now > deg_upd_now) ? deg_min_now : deg_upd_now;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      act_min_reg <= 1'b0;
+      act_upd_reg <= 1'b0;
+      deg_min_reg <= {EDGE_W{1'b0}};
+      deg_upd_reg <= {EDGE_W{1'b0}};
+      first_iter  <= 1'b0;
+      min_valid   <= 1'b0;
+      upd_valid   <= 1'b0;
+    end else begin
+      if (win_start) begin
+        act_min_reg <= act_min_now;
+        act_upd_reg <= act_upd_now;
+        deg_min_reg <= deg_min_now;
+        deg_upd_reg <= deg_upd_now;
+        first_iter  <= (iter_reg[min_slot] == {ITER_W{1'b0}});
+      end
+      min_valid <= min_issue;
+      upd_valid <= upd_issue;
+    end
+  end
+
+  // stage 1 addresses
+  always @(posedge clk) begin
+    min_edge  <= edge_index;
+    min_col   <= min_rom_col;
+    min_shift <= reduce_shift(min_rom_shift, zsel_reg[min_slot]);
+    min_mode  <= act_min_reg ? zsel_reg[min_slot] : 2'd0;
+    upd_col   <= upd_rom_col;
+    upd_shift <= reduce_shift(upd_rom_shift, zsel_reg[upd_slot]);
+    upd_mode  <= act_upd_reg ? zsel_reg[upd_slot] : 2'd0;
+  end
+
+  // check-message memory
+  assign cn_rd_addr = {min_slot, layer_reg[min_slot]};
+  assign cn_wr_en   = win_end && act_min_reg && (state_reg[min_slot] == ST_DECODE);
+  assign cn_wr_addr = {min_slot, layer_reg[min_slot]};
+  assign min_offset = offset_reg[min_slot];
+
+  genvar slot;
+  generate
+    for (slot = 0; slot < SLOTS; slot = slot + 1) begin : g_slot
+      reg [2:0] slot_state_reg;
+      reg [1:0] slot_rate_reg;
+      reg [1:0] slot_zsel_reg;
+      reg [ITER_W-1:0] slot_max_iter_reg;
+      reg [OFFSET_W-1:0] slot_offset_reg;
+      reg [LAYER_W-1:0] slot_layer_reg;
+      reg [ITER_W-1:0] slot_iter_reg;
+      reg slot_pending_reg;
+      reg slot_parity_ok_reg;
+      reg slot_changed_reg;
+      reg slot_pass_reg;
+
+      wire is_min = (min_slot == slot);
+      wire searched = win_end && is_min && act_min_reg;
+      wire updated = win_end && !is_min && act_upd_reg;
+      wire at_last = (slot_layer_reg == last_layer(slot_rate_reg));
+      wire [ITER_W-1:0] iter_next = slot_iter_reg + 1'b1;
+
+      assign ok[slot] = (slot_state_reg == ST_CHECK) ? (slot_parity_ok_reg && parity_zero) :
+          (slot_parity_ok_reg && !slot_changed_reg && !changed_any);
+
+      always @(posedge clk) begin
+        if (rst) begin
+          slot_state_reg     <= ST_IDLE;
+          slot_layer_reg     <= {LAYER_W{1'b0}};
+          slot_iter_reg      <= {ITER_W{1'b0}};
+          slot_pending_reg   <= 1'b0;
+          slot_parity_ok_reg <= 1'b1;
+          slot_changed_reg   <= 1'b0;
+          slot_pass_reg      <= 1'b0;
+        end else if (load_start && (load_slot == slot)) begin
+          slot_state_reg     <= ST_LOAD;
+          slot_layer_reg     <= {LAYER_W{1'b0}};
+          slot_iter_reg      <= {ITER_W{1'b0}};
+          slot_pending_reg   <= 1'b0;
+          slot_parity_ok_reg <= 1'b1;
+          slot_changed_reg   <= 1'b0;
+          slot_pass_reg      <= 1'b0;
+        end else if (load_done && (done_slot == slot)) begin
+          slot_state_reg <= ST_DECODE;
+        end else if (free_start && (free_slot == slot)) begin
+          slot_state_reg <= ST_IDLE;
+        end else if (searched && (slot_state_reg == ST_DECODE)) begin
+          slot_pending_reg   <= 1'b1;
+          slot_parity_ok_reg <= slot_parity_ok_reg && parity_zero;
+        end else if (searched) begin
+          // final check pass, reads only
+          slot_parity_ok_reg <= slot_parity_ok_reg && parity_zero;
+          if (at_last) begin
+            slot_state_reg <= ST_DONE;
+            slot_pass_reg  <= comb_ok[slot];
+          end else begin
+            slot_layer_reg <= slot_layer_reg + 1'b1;
+          end
+        end else if (updated) begin
+          slot_pending_reg <= 1'b0;
+          if (at_last) begin
+            slot_iter_reg      <= iter_next;
+            slot_layer_reg     <= {LAYER_W{1'b0}};
+            slot_parity_ok_reg <= 1'b1;
+            slot_changed_reg   <= 1'b0;
+            if (comb_ok[slot]) begin
+              slot_state_reg <= ST_DONE;
+              slot_pass_reg  <= 1'b1;
+            end else if (iter_next >= slot_max_iter_reg) begin
+              slot_state_reg <= ST_CHECK;
+            end
+          end else begin
+            slot_layer_reg   <= slot_layer_reg + 1'b1;
+            slot_changed_reg <= slot_changed_reg || changed_any;
+          end
+        end
+      end
+
+      // codeword parameters
+      always @(posedge clk) begin
+        if (load_start && (load_slot == slot)) begin
+          slot_rate_reg     <= load_rate;
+          slot_zsel_reg     <= load_zsel;
+          slot_max_iter_reg <= load_max_iter;
+          slot_offset_reg   <= load_offset;
+        end
+      end
+
+      assign state_reg[slot] = slot_state_reg;
+      assign rate_reg[slot] = slot_rate_reg;
+      assign zsel_reg[slot] = slot_zsel_reg;
+      assign offset_reg[slot] = slot_offset_reg;
+      assign layer_reg[slot] = slot_layer_reg;
+      assign iter_reg[slot] = slot_iter_reg;
+      assign pending_reg[slot] = slot_pending_reg;
+
+      assign slot_idle[slot] = (slot_state_reg == ST_IDLE);
+      assign slot_done[slot] = (slot_state_reg == ST_DONE);
+      assign slot_mode[slot*2+:2] = slot_zsel_reg;
+      assign slot_iter[slot*ITER_W+:ITER_W] = slot_iter_reg;
+      assign slot_pass[slot] = slot_pass_reg;
+    end
+  endgenerate
+
+endmodule
