@@ -341,7 +341,7 @@ module hhb_trk (
   wire [KIND_W-1:0] head_kind = out_head[OUT_W-1:LLR_BEAT_W];
   wire              head_eob = (head_kind == `HHB_KIND_EOB);
 
-  assign m_llr_tvalid = out_valid && !(head_eob && m_job_valid_reg);
+  assign m_llr_tvalid = out_valid && !(head_eob && m_job_valid_reg) && !rst;
   assign m_llr_tdata  = out_head[LLR_BEAT_W-1:0];
   assign m_llr_tkind  = head_kind;
   assign out_pop      = m_llr_tvalid && m_llr_tready;
@@ -378,7 +378,7 @@ module hhb_trk (
     end
   end
 
-  assign m_job_valid = m_job_valid_reg;
+  assign m_job_valid = m_job_valid_reg && !rst;
   assign m_job_data = m_job_data_reg;
   assign eob_pending = eob_pending_reg || eob_admit;
 

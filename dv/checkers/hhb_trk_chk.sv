@@ -1,0 +1,235 @@
+`include "hhb_defs.vh"
+
+module hhb_trk_chk (
+    input wire                       clk,
+    input wire                       rst_n,
+    input wire                       soft_rst,
+    input wire                       s_sym_tvalid,
+    input wire                       s_sym_tready,
+    input wire [      `HHB_IQ_W-1:0] s_sym_tdata,
+    input wire [    `HHB_KIND_W-1:0] s_sym_tkind,
+    input wire                       s_job_valid,
+    input wire                       s_job_ready,
+    input wire [     `HHB_JOB_W-1:0] s_job_data,
+    input wire                       m_job_valid,
+    input wire                       m_job_ready,
+    input wire [     `HHB_JOB_W-1:0] m_job_data,
+    input wire                       m_llr_tvalid,
+    input wire                       m_llr_tready,
+    input wire [`HHB_LLR_BEAT_W-1:0] m_llr_tdata,
+    input wire [    `HHB_KIND_W-1:0] m_llr_tkind,
+    input wire                       busy,
+    input wire                       job_valid,
+    input wire                       job_pop,
+    // only a few job fields are checked
+    /* verilator lint_off UNUSEDSIGNAL */
+    input wire [     `HHB_JOB_W-1:0] work_job,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input wire                       out_push,
+    input wire                       out_fifo_ready,
+    input wire [                5:0] credit,
+    input wire                       take_symbol,
+    input wire                       take_sob,
+    input wire                       pll_ahead,
+    input wire                       pll_a_loop,
+    input wire                       pll_b_loop,
+    input wire                       pll_c_loop
+);
+
+  localparam [5:0] CREDIT_MAX = 6'd32;
+  localparam [5:0] LLR_MOST_NEGATIVE = 6'b100000;
+
+  wire rst = !rst_n || soft_rst;
+
+  wire llr_take = m_llr_tvalid && m_llr_tready;
+  wire is_sob = (m_llr_tkind == `HHB_KIND_SOB);
+  wire is_eob = (m_llr_tkind == `HHB_KIND_EOB);
+  wire is_data = (m_llr_tkind == `HHB_KIND_DATA);
+
+  // data symbols a burst must carry, which reads only a few job fields
+  /* verilator lint_off UNUSEDSIGNAL */
+  function [19:0] burst_symbols;
+    input [`HHB_JOB_W-1:0] job;
+    reg [19:0] per_codeword;
+    begin
+      case (job[`HHB_JOB_MOD])
+        `HHB_MOD_8PSK: per_codeword = 20'd256;
+        `HHB_MOD_16APSK: per_codeword = 20'd192;
+        default: per_codeword = 20'd384;
+      endcase
+      per_codeword = per_codeword << job[`HHB_JOB_ZSEL];
+      if (job[`HHB_JOB_NO_UW] || job[`HHB_JOB_LATE]) begin
+        burst_symbols = 20'd0;
+      end else begin
+        burst_symbols = per_codeword * job[`HHB_JOB_NCW];
+      end
+    end
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // output burst framing
+  reg        in_burst_reg;
+  reg [19:0] data_count_reg;
+  reg [19:0] eob_count_reg;
+  reg [15:0] sob_tag_reg;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      in_burst_reg   <= 1'b0;
+      data_count_reg <= 20'd0;
+    end else if (llr_take) begin
+      if (is_sob) begin
+        in_burst_reg   <= 1'b1;
+        data_count_reg <= 20'd0;
+        sob_tag_reg    <= m_llr_tdata[15:0];
+      end else if (is_eob) begin
+        in_burst_reg  <= 1'b0;
+        eob_count_reg <= data_count_reg;
+      end else begin
+        data_count_reg <= data_count_reg + 20'd1;
+      end
+    end
+  end
+
+  // handshakes
+  assert property (@(posedge clk) disable iff (rst)
+    m_llr_tvalid && !m_llr_tready |=> m_llr_tvalid && $stable(
+      m_llr_tdata
+  ) && $stable(
+      m_llr_tkind
+  ))
+  else $error("m_llr beat changed before it was taken");
+
+  assert property (@(posedge clk) disable iff (rst)
+    m_job_valid && !m_job_ready |=> m_job_valid && $stable(
+      m_job_data
+  ))
+  else $error("m_job changed before it was taken");
+
+  assert property (@(posedge clk) disable iff (rst)
+    s_sym_tvalid && !s_sym_tready |=> s_sym_tvalid && $stable(
+      s_sym_tdata
+  ) && $stable(
+      s_sym_tkind
+  ))
+  else $error("s_sym beat changed before it was taken");
+
+  assert property (@(posedge clk) disable iff (rst)
+    s_job_valid && !s_job_ready |=> s_job_valid && $stable(
+      s_job_data
+  ))
+  else $error("s_job changed before it was taken");
+
+  assert property (@(posedge clk) rst |-> !s_sym_tready && !s_job_ready && !m_llr_tvalid && !m_job_valid)
+  else $error("handshake active during reset");
+
+  // output framing and contents
+  assert property (@(posedge clk) disable iff (rst) llr_take && is_sob |-> !in_burst_reg)
+  else $error("SOB inside a burst");
+
+  assert property (@(posedge clk) disable iff (rst) llr_take && !is_sob |-> in_burst_reg)
+  else $error("beat outside a burst");
+
+  assert property (@(posedge clk) disable iff (rst) m_llr_tvalid |-> is_sob || is_eob || is_data)
+  else $error("illegal beat kind on m_llr");
+
+  assert property (@(posedge clk) disable iff (rst)
+    m_llr_tvalid && !is_data |-> m_llr_tdata[`HHB_LLR_BEAT_W-1:16] == 0)
+  else $error("marker with data bits");
+
+  assert property (@(posedge clk) disable iff (rst)
+    llr_take && is_eob |-> m_llr_tdata[15:0] == sob_tag_reg)
+  else $error("EOB tag differs from its SOB");
+
+  assert property (@(posedge clk) disable iff (rst)
+    m_llr_tvalid && is_data |-> m_llr_tdata[5:0] != LLR_MOST_NEGATIVE &&
+      m_llr_tdata[11:6] != LLR_MOST_NEGATIVE && m_llr_tdata[17:12] != LLR_MOST_NEGATIVE &&
+      m_llr_tdata[23:18] != LLR_MOST_NEGATIVE)
+  else $error("LLR outside -31..31");
+
+  assert property (@(posedge clk) disable iff (rst)
+    m_llr_tvalid && is_data && work_job[`HHB_JOB_MOD] == `HHB_MOD_QPSK |-> m_llr_tdata[23:12] == 0)
+  else $error("unused QPSK lanes not zero");
+
+  assert property (@(posedge clk) disable iff (rst)
+    m_llr_tvalid && is_data && work_job[`HHB_JOB_MOD] == `HHB_MOD_8PSK |-> m_llr_tdata[23:18] == 0)
+  else $error("unused 8PSK lane not zero");
+
+  // the job leaves with the EOB and carries the beat count of its burst
+  assert property (@(posedge clk) disable iff (rst)
+    llr_take && is_eob |=> m_job_valid && eob_count_reg == burst_symbols(
+      m_job_data
+  ))
+  else $error("data beats of the burst differ from NCW x N / m");
+
+  assert property (@(posedge clk) disable iff (rst)
+    llr_take && is_eob |=> m_job_data[15:0] == sob_tag_reg)
+  else $error("outgoing job tag differs from the burst");
+
+  // input side
+  assert property (@(posedge clk) disable iff (rst) take_symbol |=> !take_symbol)
+  else $error("two symbols in consecutive clocks");
+
+  assert property (@(posedge clk) disable iff (rst)
+    take_sob |-> s_sym_tdata[15:0] == work_job[`HHB_JOB_TAG])
+  else $error("SOB tag differs from the head job");
+
+  // output queue and admission credit
+  assert property (@(posedge clk) disable iff (rst) out_push |-> out_fifo_ready)
+  else $error("output queue overflow");
+
+  assert property (@(posedge clk) disable iff (rst) credit <= CREDIT_MAX)
+  else $error("admission credit above the output queue depth");
+
+  // a pending nco update never coexists with a younger loop symbol
+  assert property (@(posedge clk) disable iff (rst) pll_ahead |-> !pll_a_loop && !pll_b_loop && !pll_c_loop)
+  else $error("pll phase hold with a younger symbol in flight");
+
+  assert property (@(posedge clk) disable iff (rst) job_valid || m_job_valid || m_llr_tvalid |-> busy)
+  else $error("busy low while a job or beat is held");
+
+  assert property (@(posedge clk) disable iff (rst) job_pop |-> job_valid)
+  else $error("job popped from an empty queue");
+
+  // cover points
+  cover property (@(posedge clk) disable iff (rst)
+    llr_take && is_eob && eob_count_reg == 20'd0 && data_count_reg == 20'd0);
+  cover property (@(posedge clk) disable iff (rst) m_job_valid && m_job_data[`HHB_JOB_TRUNC]);
+  cover property (@(posedge clk) disable iff (rst) m_llr_tvalid && is_eob && m_job_valid);
+  cover property (@(posedge clk) disable iff (rst) pll_ahead);
+  cover property (@(posedge clk) disable iff (rst) credit == CREDIT_MAX);
+
+endmodule
+
+bind hhb_trk hhb_trk_chk u_trk_chk (
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .soft_rst      (soft_rst),
+    .s_sym_tvalid  (s_sym_tvalid),
+    .s_sym_tready  (s_sym_tready),
+    .s_sym_tdata   (s_sym_tdata),
+    .s_sym_tkind   (s_sym_tkind),
+    .s_job_valid   (s_job_valid),
+    .s_job_ready   (s_job_ready),
+    .s_job_data    (s_job_data),
+    .m_job_valid   (m_job_valid),
+    .m_job_ready   (m_job_ready),
+    .m_job_data    (m_job_data),
+    .m_llr_tvalid  (m_llr_tvalid),
+    .m_llr_tready  (m_llr_tready),
+    .m_llr_tdata   (m_llr_tdata),
+    .m_llr_tkind   (m_llr_tkind),
+    .busy          (busy),
+    .job_valid     (job_valid),
+    .job_pop       (job_pop),
+    .work_job      (work_job_reg),
+    .out_push      (out_push),
+    .out_fifo_ready(out_fifo_ready),
+    .credit        (credit_reg),
+    .take_symbol   (u_ctrl.take_symbol),
+    .take_sob      (u_ctrl.take_sob),
+    .pll_ahead     (u_pll.ahead_reg),
+    .pll_a_loop    (u_pll.a_loop_reg),
+    .pll_b_loop    (u_pll.b_loop_reg),
+    .pll_c_loop    (u_pll.c_loop_reg)
+);
