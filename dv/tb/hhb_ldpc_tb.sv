@@ -2,13 +2,15 @@
 
 module hhb_ldpc_tb;
 
+  // the decoder exists in the hub build only
+  parameter integer BUILD = 1;
+
   localparam real CLK_HALF = 6.25;
   localparam integer RESET_CYCLES = 16;
   localparam integer JOB_W = 640;
   localparam integer CW_W = 768;
   localparam integer DEC_W = 128;
   localparam integer KIND_W = 3;
-  localparam integer MAX_JOBS = 4096;
   localparam [KIND_W-1:0] KIND_DATA = 3'd0;
   localparam [KIND_W-1:0] KIND_CWE = 3'd4;
   localparam integer CWE_PASS = 8;

@@ -31,7 +31,14 @@ def file_list(build):
 
 def compile_bench(sim, build, bench, out_dir):
     top, tb_files = BENCHES[bench]
-    sources = file_list(build) + tb_files
+    if bench == "ldpc":
+        wrappers = [f for f in file_list(build) if f != "rtl/hhb_top.v" and "/hhb_ldpc" not in f
+                    and f.split("/")[-1] in ("hhb_fifo.v", "hhb_ram_1p.v", "hhb_ram_2p.v")]
+        units = sorted(os.path.relpath(p, ROOT)
+                       for p in glob.glob(os.path.join(ROOT, "rtl", "hhb_ldpc*.v")))
+        sources = wrappers + units + tb_files
+    else:
+        sources = file_list(build) + tb_files
     os.makedirs(out_dir, exist_ok=True)
     log = os.path.join(out_dir, "compile.log")
     if sim == "icarus":
