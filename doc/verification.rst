@@ -1,0 +1,252 @@
+Verification
+============
+
+The design is verified against one reference model, written from this
+specification in Python under ``dv/model/hhb_model``. Its bit-accurate part
+(the ``fx_*`` modules) reproduces every unit boundary stream and job bit for
+bit. Its floating-point part (the ``fl_*`` modules) is the reference for the
+numerical targets. Every expected value in a test comes from the model, never
+from the design.
+
+Each bit-accurate unit model is a function ``run(jobs, stream_in)`` over a
+whole sequence of bursts, returning the jobs and the stream that leave the
+unit. A stream is a list of ``(kind, data)`` beats with the kind codes of
+`Interface` (section Internal streams), and a job is a dictionary of the job
+record fields, packed and unpacked by ``job.py`` from the positions in
+``rtl/hhb_defs.vh``.
+
+Model
+-----
+
+.. list-table::
+   :header-rows: 1
+
+   * - Module
+     - Contents
+   * - ``codes.py``
+     - base matrices read from ``rtl/gen/hhb_ldpc_codes.txt``, H, syndrome and a systematic encoder that solves the dual-diagonal parity
+   * - ``tx.py``
+     - information bits, encoding, row-column interleaving, labels of `Tracking and demapping`, unique word and pilot framing
+   * - ``channel.py``
+     - channelizer model, RRC bursts with clock, carrier and timing offsets and noise, 12-bit samples
+   * - ``fx_ctl.py``
+     - loop gain arithmetic, descriptor words and legality, the issue steps of `Control` (section Burst issue) cycle by cycle, and the input-stream strobes
+   * - ``fx_rsmp.py`` to ``fx_trk.py``, ``fx_front.py``
+     - front end, timing, acquisition and tracking
+   * - ``fx_dil.py``
+     - the index mapping of `Deinterleaver`
+   * - ``fx_ldpc.py``
+     - the layered offset min-sum arithmetic and stopping rule of `Decoder`, batched over codewords
+   * - ``fx_out.py``
+     - m_axis words and the status record
+   * - ``fl_ldpc.py``
+     - the same layered schedule in double precision, the reference of the FER target
+   * - ``demap.py``
+     - the demapper metrics of `Tracking and demapping`, for the channel LLRs of the decoder tests
+   * - ``vectors.py``, ``top.py``
+     - vector files of the decoder bench and of the top-level bench from a case description
+
+``fx_ldpc.py`` checks every codeword that it reports as passing against H and
+raises an error otherwise, so a passing word in any expected file satisfies
+every parity check.
+
+Top-level testbench
+-------------------
+
+``dv/tb/hhb_tb.sv`` instantiates ``hhb_top`` with parameter ``BUILD``, drives
+an 80 MHz clock and holds ``rst_n`` low for 16 cycles. Its parts are listed
+below.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Module
+     - Function
+   * - ``hhb_tb_apb``
+     - APB4 master that runs ``apb.txt``
+   * - ``hhb_tb_src``
+     - drives ``s_axis_tdata``, ``s_axis_tvalid`` and ``sync`` from ``samples.txt``, one line per cycle, the 12-bit components sign-extended
+   * - ``hhb_tb_sink``
+     - ``m_axis_tready`` from a seeded ``$urandom``, with optional periodic long stalls
+   * - ``hhb_tb_mon``
+     - compares every transfer of one stream, in order, with its expected file
+
+One monitor watches each internal boundary of ``hhb_top`` by hierarchical
+reference, and one watches ``m_axis``. The first mismatch of a stream prints
+the stream, the beat index, and the expected and observed beat. A test fails on
+any mismatch, on a missing or extra beat, on an APB response that differs from
+its command, on a watchdog time-out, and on a failed assertion of a bound
+checker. It ends with one line, ``PASS <test>`` or ``FAIL <test>``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - File
+     - Signals compared
+     - Data
+   * - ``in.txt``
+     - ``in_*``, every cycle with a sample or a strobe
+     - {eob, sob, valid, sample or zero}
+   * - ``rsmp.txt``, ``mf.txt``, ``sym.txt``, ``llr.txt``, ``cw.txt``, ``dec.txt``
+     - the streams of `Interface`
+     - tdata, with the kind
+   * - ``uw.txt``
+     - UW answer
+     - {found, pos, frac}
+   * - ``ctl_job.txt`` to ``dec_job.txt``
+     - the seven job ports
+     - 640-bit job
+   * - ``out.txt``
+     - ``m_axis``
+     - {tuser, tlast, tdata}
+
+Every line of a stream file is ``kind data`` in hexadecimal. The decoded stream
+and ``dec_job`` are compared in the hub build only, because in the soft build
+``dec_job`` is ``dil_job``.
+
+A line of ``apb.txt`` holds five hexadecimal fields, ``op addr value mask
+error``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - op
+     - Action
+   * - 0
+     - write ``value`` to ``addr``, expect PSLVERR = ``error``
+   * - 1
+     - read ``addr``, expect ``(data & mask) = (value & mask)`` and PSLVERR = ``error``
+   * - 2
+     - wait ``addr`` cycles
+   * - 3
+     - read ``addr`` until ``(data & mask) = (value & mask)``, at most 100,000 reads
+   * - 4
+     - wait until ``addr`` samples have been driven
+   * - 5
+     - start driving ``samples.txt``
+
+The command files read ``ID``, wait for ``STATUS.GAIN_BUSY`` to fall, read the
+five gain registers, push every descriptor of the case, start the samples, and
+after ``STATUS.IDLE`` read the event counters. A descriptor pushed at a given
+sample reaches the model 24 samples later, which is the length of its ten
+staging writes and the push. Cases place such pushes where a few samples more
+or less change nothing.
+
+Plusargs are ``vec`` (vector folder), ``test`` (name on the result line),
+``timeout`` (cycles, default 2,000,000), ``drain`` (cycles after completion in
+which an extra beat still fails the test, default 2,000), ``ready_pct``
+(probability of ``m_axis_tready`` in percent, default 100), ``stall_every`` and
+``stall_len`` (a stall of ``stall_len`` cycles every ``stall_every`` cycles) and
+``seed``.
+
+Decoder testbench
+-----------------
+
+``dv/tb/hhb_ldpc_tb.sv`` drives the ports of ``hhb_ldpc`` directly. Codewords
+of channel LLRs come from ``cw.txt`` with random gaps (``valid_pct``), jobs from
+``dil_job.txt``, and both outputs see random backpressure (``ready_pct``).
+``dec.txt`` and ``dec_job.txt`` hold the expected output of ``fx_ldpc``. The
+bench also compares the decoded bits with the transmitted information bits of
+``info.txt`` and prints one line
+``FER frames F errors E syndrome_fails S undetected U iterations I cycles C``.
+
+The channel LLRs are QPSK over AWGN, quantized to 1.0 at 2^12 and passed
+through the demapper arithmetic with ``SNR`` = round(256 Es/N0). Codeword bits
+2k and 2k + 1 form symbol k, because the decoder bench has no interleaver.
+
+Runner
+------
+
+``make test`` runs ``dv/tests/run.py``. For every case in
+``dv/tests/cases/*.json`` with ``"suite"`` absent or ``"test"``, and for every
+build and simulator it lists, the runner writes the vectors into the build
+folder, compiles each bench once per simulator and build, runs it and prints a
+``PASS`` or ``FAIL`` line per test and ``N passed, N failed`` at the end. A
+missing tool, file, build or vector is a failure. ``--case`` (a name pattern),
+``--sim`` and ``--build`` select a subset.
+
+Icarus is run with ``-g2012``. Verilator is run with ``--binary --timing
+--assert`` and compiles every ``dv/checkers/*.sv``. Icarus cannot parse the
+concurrent assertions or the ``bind`` statements of the checkers, so they are
+left out of its builds.
+
+Case files
+----------
+
+A case names its bench (``top`` by default, or ``ldpc``), its builds (default
+hub and soft), its simulators, its seed and plusargs, optional register values
+and its bursts. A top-level burst gives the descriptor fields by their job
+names, the symbol rate, the start sample (or none, to start where the previous
+burst ends), the lead in symbols ahead of the unique word, the channel
+parameters of ``channel.Burst`` and an optional ``push_at`` sample. ``LEN``
+covers the lead, the burst and 8 symbols of tail unless the case gives it.
+Later tests add case files only.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Builds
+     - Covers
+   * - ``main_qpsk``
+     - hub, soft
+     - one burst at 2.5 Msym/s, QPSK rate 1/2, Z = 128, depth 4, 64-symbol UW, pilots 4 every 256, 14 dB Es/N0
+   * - ``soft_qpsk``
+     - soft
+     - the same path with other offsets, packed LLRs on m_axis
+   * - ``back_to_back``
+     - hub, soft
+     - three bursts without gaps at 2.5, 10 and 2.5 Msym/s, Z = 128, 32 and 64, depths 4, 2 and 8
+   * - ``late_descriptor``
+     - hub, soft
+     - a descriptor pushed after its start time during an active burst, then a burst pushed in time behind it
+   * - ``backpressure``
+     - hub, soft
+     - two bursts with 30 % ready and 1,500-cycle stalls on m_axis
+   * - ``ldpc_short``
+     - hub
+     - decoder bench, every rate and Z, iteration exhaustion, limits 4 and 40, offsets 0 to 2, an empty burst, gaps and backpressure
+
+Code checks
+-----------
+
+``dv/tests/check_codes.py`` uses galois to confirm over GF(2) that H has rank J
+Z at every rate and Z, and that 20 random words from the model's encoder
+satisfy H and carry their information bits unchanged.
+
+FER target
+----------
+
+``make fer`` runs ``dv/tests/fer.py``. At Es/N0 of 1.25, 1.5, 1.75, 2.0 and
+2.25 dB it sends 2,000 single-codeword bursts of QPSK rate 1/2 at Z = 128,
+iteration limit 16 and offset 1 through the decoder bench in Verilator, and
+decodes the same channel realizations with ``fl_ldpc`` on the unquantized
+max-log LLRs with an offset of 0.5, which is one LLR LSB in natural units. The
+required Es/N0 at FER 1e-2 is interpolated on log10 FER for both, and the run
+passes when the bench is bit exact at every point and its required Es/N0 is at
+most 0.3 dB above that of the floating-point decoder.
+
+Cover points
+------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Point
+     - Case
+   * - burst started on the sample counter, ended by its length
+     - ``main_qpsk``
+   * - burst cut by the next start, EOB and SOB in one cycle
+     - ``back_to_back``
+   * - late pop while a burst is active, status in push order
+     - ``late_descriptor``
+   * - m_axis stalled for longer than a burst's output
+     - ``backpressure``
+   * - codeword at the iteration limit with a failing syndrome
+     - ``ldpc_short``
+   * - iteration limit above 32 taken as 32
+     - ``ldpc_short``
+   * - codewords of every Z in one stream, both slots busy
+     - ``ldpc_short``
+   * - empty burst through the decoder
+     - ``ldpc_short``
