@@ -132,9 +132,9 @@ def verilog_text(tables):
     ]
     taps = tables["halfband"]
     for index in range(0, (HB_TAPS - 1) // 2, 2):
-        lines.append(
-            f"localparam signed [15:0] RSMP_HB_C{index // 2} = 16'sd{taps[index]};"
-        )
+        value = taps[index]
+        literal = f"-16'sd{-value}" if value < 0 else f"16'sd{value}"
+        lines.append(f"localparam signed [15:0] RSMP_HB_C{index // 2} = {literal};")
     lines.append("")
     return "\n".join(lines)
 

@@ -121,7 +121,7 @@ function [15:0] rsmp_droop_coef;
 endfunction
 
 localparam signed [15:0] RSMP_HB_C0 = 16'sd143;
-localparam signed [15:0] RSMP_HB_C1 = 16'sd-667;
+localparam signed [15:0] RSMP_HB_C1 = -16'sd667;
 localparam signed [15:0] RSMP_HB_C2 = 16'sd2040;
-localparam signed [15:0] RSMP_HB_C3 = 16'sd-5422;
+localparam signed [15:0] RSMP_HB_C3 = -16'sd5422;
 localparam signed [15:0] RSMP_HB_C4 = 16'sd20290;

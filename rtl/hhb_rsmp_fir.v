@@ -1,0 +1,118 @@
+module hhb_rsmp_fir (
+    input  wire        clk,
+    input  wire        rst,
+    input  wire [63:0] coef,
+    input  wire        s_valid,
+    input  wire [31:0] s_data,
+    output wire        m_valid,
+    output wire [31:0] m_data
+);
+
+  localparam integer SMP_W = 16;
+  localparam integer TAPS = 7;
+  localparam integer UNIQUE = 4;
+  localparam integer PAIR_W = SMP_W + 1;
+  localparam integer COEF_W = 16;
+  localparam integer PROD_W = PAIR_W + COEF_W;
+  localparam integer SUM_W = PROD_W + 2;
+  localparam integer OUT_SHIFT = 14;
+  localparam integer LATENCY = 5;
+  localparam integer SCALED_W = SUM_W - OUT_SHIFT;
+  localparam signed [SUM_W-1:0] ROUND = 35'sd8192;
+  localparam signed [SCALED_W-1:0] SAT_MAX = 21'sh007fff;
+  localparam signed [SCALED_W-1:0] SAT_MIN = -21'sh008000;
+
+  reg [LATENCY-1:0] valid_pipe_reg;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      valid_pipe_reg <= {LATENCY{1'b0}};
+    end else begin
+      valid_pipe_reg <= {valid_pipe_reg[LATENCY-2:0], s_valid};
+    end
+  end
+
+  assign m_valid = valid_pipe_reg[LATENCY-1];
+
+  genvar part;
+  genvar index;
+  generate
+    for (part = 0; part < 2; part = part + 1) begin : g_part
+      // tap k holds v[j - k] for the newest index j
+      reg signed [SMP_W-1:0] tap_reg[0:TAPS-1];
+      reg signed [SMP_W-1:0] tap_next[0:TAPS-1];
+      reg signed [PAIR_W-1:0] pair_reg[0:UNIQUE-1];
+      reg signed [PROD_W-1:0] prod_reg[0:UNIQUE-1];
+      reg signed [SUM_W-1:0] partial_reg[0:1];
+      // the low bits only round
+      /* verilator lint_off UNUSEDSIGNAL */
+      reg signed [SUM_W-1:0] total_reg;
+      /* verilator lint_on UNUSEDSIGNAL */
+      reg signed [SMP_W-1:0] out_reg;
+
+      integer k;
+
+      always @(*) begin
+        tap_next[0] = s_data[part*SMP_W+:SMP_W];
+        for (k = 1; k < TAPS; k = k + 1) begin
+          tap_next[k] = tap_reg[k-1];
+        end
+      end
+
+      always @(posedge clk) begin
+        if (rst) begin
+          for (k = 0; k < TAPS; k = k + 1) begin
+            tap_reg[k] <= {SMP_W{1'b0}};
+          end
+        end else if (s_valid) begin
+          for (k = 0; k < TAPS; k = k + 1) begin
+            tap_reg[k] <= tap_next[k];
+          end
+        end
+      end
+
+      // symmetric pre-add, the centre tap stands alone
+      always @(posedge clk) begin
+        if (s_valid) begin
+          for (k = 0; k < UNIQUE - 1; k = k + 1) begin
+            pair_reg[k] <= tap_next[k] + tap_next[TAPS-1-k];
+          end
+          pair_reg[UNIQUE-1] <= {tap_next[UNIQUE-1][SMP_W-1], tap_next[UNIQUE-1]};
+        end
+      end
+
+      always @(posedge clk) begin
+        for (k = 0; k < UNIQUE; k = k + 1) begin
+          prod_reg[k] <= pair_reg[k] * $signed(coef[k*COEF_W+:COEF_W]);
+        end
+      end
+
+      wire signed [SUM_W-1:0] prod_ext[0:UNIQUE-1];
+
+      for (index = 0; index < UNIQUE; index = index + 1) begin : g_ext
+        assign prod_ext[index] = {{(SUM_W - PROD_W) {prod_reg[index][PROD_W-1]}}, prod_reg[index]};
+      end
+
+      always @(posedge clk) begin
+        partial_reg[0] <= prod_ext[0] + prod_ext[1];
+        partial_reg[1] <= prod_ext[2] + prod_ext[3] + ROUND;
+        total_reg <= partial_reg[0] + partial_reg[1];
+      end
+
+      wire signed [SCALED_W-1:0] scaled = total_reg[SUM_W-1:OUT_SHIFT];
+
+      always @(posedge clk) begin
+        if (scaled > SAT_MAX) begin
+          out_reg <= SAT_MAX[SMP_W-1:0];
+        end else if (scaled < SAT_MIN) begin
+          out_reg <= SAT_MIN[SMP_W-1:0];
+        end else begin
+          out_reg <= scaled[SMP_W-1:0];
+        end
+      end
+
+      assign m_data[part*SMP_W+:SMP_W] = out_reg;
+    end
+  endgenerate
+
+endmodule
