@@ -29,6 +29,13 @@ def file_list(build):
     return [w for w in words if not w.startswith("+")]
 
 
+def include_dirs(build):
+    name = "rtl/hhb_hub.f" if build == 1 else "rtl/hhb_soft.f"
+    with open(os.path.join(ROOT, name)) as handle:
+        words = handle.read().split()
+    return ["-I" + w[len("+incdir+"):] for w in words if w.startswith("+incdir+")] or ["-Irtl"]
+
+
 def compile_bench(sim, build, bench, out_dir):
     top, tb_files = BENCHES[bench]
     if bench == "ldpc":
@@ -43,17 +50,19 @@ def compile_bench(sim, build, bench, out_dir):
     log = os.path.join(out_dir, "compile.log")
     if sim == "icarus":
         exe = os.path.join(out_dir, top + ".vvp")
-        cmd = ["iverilog", "-g2012", "-Irtl", "-s", top, "-P%s.BUILD=%d" % (top, build), "-o", exe]
-        cmd += sources
+        cmd = ["iverilog", "-g2012", "-s", top, "-P%s.BUILD=%d" % (top, build), "-o", exe]
+        cmd += include_dirs(build) + sources
     else:
         # bound checkers carry concurrent assertions, which only Verilator runs
+        pattern = "hhb_ldpc*.sv" if bench == "ldpc" else "*.sv"
         checkers = sorted(os.path.relpath(p, ROOT)
-                          for p in glob.glob(os.path.join(ROOT, "dv", "checkers", "*.sv")))
+                          for p in glob.glob(os.path.join(ROOT, "dv", "checkers", pattern))
+                          if build == 1 or "hhb_ldpc" not in p)
         exe = os.path.join(out_dir, "obj", top)
         cmd = ["verilator", "--binary", "--timing", "--assert", "--timescale", "1ns/1ps",
-               "-Wno-fatal", "-Irtl", "-j", "0", "--top-module", top, "-GBUILD=%d" % build,
+               "-Wno-fatal", "-j", "0", "--top-module", top, "-GBUILD=%d" % build,
                "-Mdir", os.path.join(out_dir, "obj"), "-o", top]
-        cmd += sources + checkers
+        cmd += include_dirs(build) + sources + checkers
     with open(log, "w") as handle:
         result = subprocess.run(cmd, cwd=ROOT, stdout=handle, stderr=subprocess.STDOUT)
     if result.returncode != 0 or not os.path.exists(exe):

@@ -170,9 +170,6 @@ def write(case, out_dir, build_id=1):
     streams, jobs, apb, cycles = build(case, build_id)
     os.makedirs(out_dir, exist_ok=True)
     for name, beats in streams.items():
-        if name == "uw":
-            beats = [(0, int(found) << 32 | (pos & 0xFFFF) << 16 | (frac & 0xFFFF))
-                     for found, pos, frac in beats]
         write_stream(os.path.join(out_dir, name + ".txt"), beats)
     for name, values in jobs.items():
         write_jobs(os.path.join(out_dir, name + ".txt"), values)
