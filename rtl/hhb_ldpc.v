@@ -41,8 +41,9 @@ module hhb_ldpc (
   localparam [1:0] RQ_CW = 2'd1;
   localparam [1:0] RQ_EOB = 2'd2;
   localparam integer RQ_W = 25;
-  localparam integer RQ_DEPTH = 16;
-  localparam integer RQ_LEVEL_W = 5;
+  localparam integer RQ_DEPTH = 32;
+  localparam integer RQ_LEVEL_W = 6;
+  localparam integer JOBQ_ADDR_W = 4;
 
   // retirement states
   localparam [1:0] RS_HEAD = 2'd0;
@@ -60,7 +61,7 @@ module hhb_ldpc (
   wire job_held_valid;
   wire job_held_ready;
   wire [JOB_W-1:0] job_held_data;
-  wire [1:0] job_held_level;
+  wire job_held_busy;
   wire job_held_pop;
 
   // retirement queue
@@ -343,22 +344,20 @@ module hhb_ldpc (
       .level  (rq_level)
   );
 
-  hhb_fifo #(
-      .WIDTH  (JOB_W),
-      .DEPTH  (2),
-      .LEVEL_W(2)
+  hhb_ldpc_jobq #(
+      .WIDTH (JOB_W),
+      .ADDR_W(JOBQ_ADDR_W)
   ) u_job_held (
-      .clk    (clk),
-      .rst    (rst),
-      .s_valid(accept_sob),
-      .s_ready(job_held_ready),
-      .s_data (job_in_data),
-      .m_valid(job_held_valid),
-      .m_ready(job_held_pop),
-      .m_data (job_held_data),
-      .level  (job_held_level)
+      .clk      (clk),
+      .rst      (rst),
+      .s_valid  (accept_sob),
+      .s_ready  (job_held_ready),
+      .s_data   (job_in_data),
+      .m_valid  (job_held_valid),
+      .m_ready  (job_held_pop),
+      .m_data   (job_held_data),
+      .not_empty(job_held_busy)
   );
-
   //--------------------------------------------------------------------------
   // retirement in load order
   reg out_valid_reg;
@@ -496,7 +495,7 @@ module hhb_ldpc (
   assign m_job_valid = job_out;
   assign m_job_data = job_result;
 
-  assign busy = (job_in_level != 2'd0) || (job_held_level != 2'd0) ||
+  assign busy = (job_in_level != 2'd0) || job_held_busy ||
       (rq_level != {RQ_LEVEL_W{1'b0}}) || loading_reg || wr_valid_reg || out_valid_reg ||
       !(&slot_idle);
 
