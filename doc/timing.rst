@@ -204,7 +204,7 @@ interpolants run from j = -14 with
 
   q_{-14} = T - 4 S (2L + 14)
 
-  q_{j+1} = q_j + w(floor(j/2))
+  q_{j+1} = q_j + w(floor((j + 1)/2))
 
 so the positions are preset on the nominal grid, and the on-time interpolants of
 symbols 0 to L fall at pass-1 positions tau - 2L to tau until the loop's first
@@ -308,17 +308,26 @@ at 0):
 where clamp(x, b) limits x to [-b, b]. The integral bound is 0.5 % of the
 symbol rate. The bound on v is 0.5, which neither the proportional term nor the
 noise reaches at any supported BnTs (0.002 to 0.02), so only the integral term
-is ever limited. The correction takes effect D = ``HHB_TIM_LOOP_DELAY`` (8)
-symbols later:
+is ever limited. With D = ``HHB_TIM_LOOP_DELAY`` (8) the step is
 
-  w(s) = 4 S    for s < D
+  w(s) = 4 S    for s < D + 6
 
-  w(s) = 4 S + rnd(S rnd(v_{s-D}, 14), 22)    for s >= D
+  w(s) = 4 S + rnd(S rnd(v_{s-D-6}, 14), 22)    for s >= D + 6
 
-with 24 fractional bits, which is rf (1 + v). The correction computed from
-symbol k's error therefore first moves the midpoint of symbol k + D and every
-interpolant after it. The delay is the same at every rate, and the gain
-calculator's delay correction uses exactly D.
+with 24 fractional bits, which is rf (1 + v). The step w(s) leads into the
+on-time interpolant of symbol s, so the correction computed from symbol k's
+error first moves the on-time interpolant of symbol k + D + 6. The
+matched-filter output of symbol k + D is the first output that the correction
+changes, which is how the delay of D symbols is counted. The delay is the same
+at every rate. For the gain calculator's delay correction the loop is modelled
+exactly by these equations, in which a correction reaches the detector through
+the matched filter's taps between symbols k + D and k + D + 12.
+
+The delay is counted at the matched-filter output, not at the interpolant,
+because e_k is available only after interpolant 2k + 12. Counted at the
+interpolant, a delay of 8 symbols would leave 4 interpolants for the whole
+interpolator, filter and loop pipeline, and pass 2 would run at about one
+eighth of an interpolant per clock.
 
 The rate offset of a burst is sat16(rnd(I, 18)) (signed, LSB 2^-20), taken
 after the update of the last forwarded symbol. It is known only at the end of
@@ -370,11 +379,14 @@ Throughput
 ----------
 
 Pass 1 requests up to one interpolant per clock and pass 2 reads up to one
-buffered sample per clock. In pass 2 the step of symbol s needs v_{s-D}, which
-needs interpolant 2(s - D) + 12, so the read engine waits for the loop when
-the loop's pipeline latency exceeds 2D - 12 interpolants. The waiting changes
-no value. ``m_mf`` backpressure stops the read engine through a 64-beat output
-FIFO, and the buffer keeps accepting input.
+buffered sample per clock. In pass 2 the step of symbol s needs v_{s-D-6},
+which needs interpolant 2(s - D - 6) + 12, so the read engine waits for the
+loop when its pipeline latency (25 clocks from interpolant request to step)
+exceeds the 15 interpolants in between. Pass 2 therefore requests at most
+about 0.6 interpolants per clock, which is 0.6 buffered samples per clock at
+rf = 1 and 1.0 at rf of 1.7 and above. The waiting changes no value. ``m_mf``
+backpressure stops the read engine through a 64-beat output FIFO, and the
+buffer keeps accepting input.
 
 Resets
 ------

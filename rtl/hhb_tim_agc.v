@@ -10,9 +10,9 @@ module hhb_tim_agc #(
     input  wire [15:0] agc_k,
     input  wire [15:0] target,
     input  wire [15:0] floor_power,
-    output reg         m_valid,
-    output reg         m_ontime,
-    output reg  [31:0] m_data
+    output wire        m_valid,
+    output wire        m_ontime,
+    output wire [31:0] m_data
 );
 
   localparam integer SMP_W = 16;
@@ -159,15 +159,9 @@ module hhb_tim_agc #(
     c_gain_reg <= b_gain_reg;
   end
 
-  always @(posedge clk) begin
-    if (rst || clear) begin
-      m_valid <= 1'b0;
-    end else begin
-      m_valid <= c_valid_reg;
-    end
-    m_ontime <= c_ontime_reg;
-    m_data   <= {c_q_reg, c_i_reg};
-  end
+  assign m_valid  = c_valid_reg;
+  assign m_ontime = c_ontime_reg;
+  assign m_data   = {c_q_reg, c_i_reg};
 
   // stage 4: scaled power products and hold decision
   wire signed [SQUARE_W-1:0] scaled_ii = c_i_reg * c_i_reg;

@@ -23,7 +23,7 @@ module hhb_tim_farrow #(
   localparam integer MU_W = 16;
   localparam integer HORNER_W = BRANCH_W + MU_W + 1;
   localparam integer OUT_SHIFT = 2;
-  localparam integer LATENCY = 11;
+  localparam integer LATENCY = 10;
 
   // valid and side delay line
   reg [LATENCY-1:0] valid_pipe_reg;
@@ -49,11 +49,11 @@ module hhb_tim_farrow #(
   assign m_side  = side_pipe_reg[LATENCY-1];
 
   // mu delay line for the Horner steps
-  reg [MU_W-1:0] mu_pipe_reg[0:7];
+  reg [MU_W-1:0] mu_pipe_reg[0:6];
 
   always @(posedge clk) begin
     mu_pipe_reg[0] <= s_mu;
-    for (stage = 1; stage < 8; stage = stage + 1) begin
+    for (stage = 1; stage < 7; stage = stage + 1) begin
       mu_pipe_reg[stage] <= mu_pipe_reg[stage-1];
     end
   end
@@ -61,8 +61,6 @@ module hhb_tim_farrow #(
   genvar part;
   generate
     for (part = 0; part < 2; part = part + 1) begin : g_part
-      // window sample i is tap i, oldest first
-      reg signed [SMP_W-1:0] tap_reg[0:FARROW_TAPS-1];
       reg signed [PROD_W-1:0] prod_reg[0:ORDER-1][0:FARROW_TAPS-1];
       reg signed [SUM_W-1:0] half_reg[0:ORDER-1][0:1];
       reg signed [BRANCH_W-1:0] branch_reg[0:ORDER-1];
@@ -83,24 +81,17 @@ module hhb_tim_farrow #(
       reg signed [SUM_W-1:0] sum_high;
       reg signed [SUM_W:0] branch_full;
 
-      // stage 1: window capture
-      always @(posedge clk) begin
-        for (i = 0; i < FARROW_TAPS; i = i + 1) begin
-          tap_reg[i] <= s_window[(i*32)+(part*SMP_W)+:SMP_W];
-        end
-      end
-
-      // stage 2: branch products
+      // stage 1: branch products, the token register holds the window
       always @(posedge clk) begin
         for (p = 0; p < ORDER; p = p + 1) begin
           for (i = 0; i < FARROW_TAPS; i = i + 1) begin
-            prod_reg[p][i] <= tap_reg[i] *
+            prod_reg[p][i] <= $signed(s_window[(i*32)+(part*SMP_W)+:SMP_W]) *
                 $signed(FARROW_COEF[((p*FARROW_TAPS)+i)*FARROW_COEF_W+:FARROW_COEF_W]);
           end
         end
       end
 
-      // stage 3: half sums
+      // stage 2: half sums
       always @(posedge clk) begin
         for (p = 0; p < ORDER; p = p + 1) begin
           sum_low  = {SUM_W{1'b0}};
@@ -114,7 +105,7 @@ module hhb_tim_farrow #(
         end
       end
 
-      // stage 4: branch outputs
+      // stage 3: branch outputs
       always @(posedge clk) begin
         for (p = 0; p < ORDER; p = p + 1) begin
           branch_full = half_reg[p][0] + half_reg[p][1] + (1 <<< (BRANCH_SHIFT - 1));
@@ -136,13 +127,13 @@ module hhb_tim_farrow #(
         end
       end
 
-      // stages 5 to 10: Horner in mu
+      // stages 4 to 9: Horner in mu
       always @(posedge clk) begin
-        mul3_reg <= branch_reg[3] * $signed({1'b0, mu_pipe_reg[3]});
+        mul3_reg <= branch_reg[3] * $signed({1'b0, mu_pipe_reg[2]});
         acc2_reg <= horner_add(v2_pipe_reg[0], mul3_reg);
-        mul2_reg <= acc2_reg * $signed({1'b0, mu_pipe_reg[5]});
+        mul2_reg <= acc2_reg * $signed({1'b0, mu_pipe_reg[4]});
         acc1_reg <= horner_add(v1_pipe_reg[2], mul2_reg);
-        mul1_reg <= acc1_reg * $signed({1'b0, mu_pipe_reg[7]});
+        mul1_reg <= acc1_reg * $signed({1'b0, mu_pipe_reg[6]});
         acc0_reg <= horner_add(v0_pipe_reg[4], mul1_reg);
         out_reg  <= sat_out(acc0_reg);
       end

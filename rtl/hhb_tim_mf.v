@@ -24,7 +24,7 @@ module hhb_tim_mf #(
   localparam integer SUM_W = PROD_W + 4;
   localparam integer OUT_SHIFT = 17;
   localparam integer GROUPS = 4;
-  localparam integer LATENCY = 6;
+  localparam integer LATENCY = 5;
 
   wire [KIND_W-1:0] in_kind = s_side[KIND_LSB+:KIND_W];
   wire shift = s_valid && (in_kind == `HHB_KIND_DATA);
@@ -60,7 +60,6 @@ module hhb_tim_mf #(
       reg signed [PAIR_W-1:0] pair_reg[0:MF_HALF];
       reg signed [PROD_W-1:0] prod_reg[0:MF_HALF];
       reg signed [SUM_W-1:0] group_reg[0:GROUPS-1];
-      reg signed [SUM_W-1:0] total_reg;
       reg signed [SMP_W-1:0] out_reg;
 
       integer i;
@@ -98,7 +97,7 @@ module hhb_tim_mf #(
       // adder tree
       always @(posedge clk) begin
         for (i = 0; i < GROUPS; i = i + 1) begin
-          group_sum = {SUM_W{1'b0}};
+          group_sum = (i == 0) ? (1 <<< (OUT_SHIFT - 1)) : {SUM_W{1'b0}};
           for (d = i; d <= MF_HALF; d = d + GROUPS) begin
             group_sum = group_sum + prod_reg[d];
           end
@@ -106,12 +105,9 @@ module hhb_tim_mf #(
         end
       end
 
+      // the rounding constant is in group 0
       always @(posedge clk) begin
-        total_reg <= group_reg[0] + group_reg[1] + group_reg[2] + group_reg[3];
-      end
-
-      always @(posedge clk) begin
-        rounded = (total_reg + (1 <<< (OUT_SHIFT - 1))) >>> OUT_SHIFT;
+        rounded = (group_reg[0] + group_reg[1] + group_reg[2] + group_reg[3]) >>> OUT_SHIFT;
         if (rounded > $signed((1 <<< (SMP_W - 1)) - 1)) begin
           out_reg <= {1'b0, {(SMP_W - 1) {1'b1}}};
         end else if (rounded < -$signed(1 <<< (SMP_W - 1))) begin

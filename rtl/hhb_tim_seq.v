@@ -72,7 +72,7 @@ module hhb_tim_seq #(
   localparam [TOKEN_COUNT_W-1:0] PASS1_FIRST = 12;
   localparam [TOKEN_COUNT_W-1:0] PASS2_LOOP = 24;
   localparam [TOKEN_COUNT_W-1:0] PASS2_EMIT = 26;
-  localparam [TOKEN_COUNT_W-1:0] PASS2_LOOP_STEP = 14 + 2 * LOOP_DELAY;
+  localparam [TOKEN_COUNT_W-1:0] PASS2_LOOP_STEP = 2 * LOOP_DELAY + 25;
   localparam [TOKEN_COUNT_W-1:0] PASS2_PAYLOAD = 14 + 2 * LEAD;
   localparam [TOKEN_COUNT_W-1:0] COUNT_MAX = {TOKEN_COUNT_W{1'b1}};
   localparam [3:0] PASS1_TAIL = 4'd11;
@@ -187,9 +187,9 @@ module hhb_tim_seq #(
   reg [STEP_W-1:0] symbol_step_reg;
 
   wire base_beyond = window_reg[BASE_TAP][PREFETCH_W-1];
-  wire loop_step = pass2_reg && !parity_reg && (count_reg >= PASS2_LOOP_STEP);
+  wire loop_step = pass2_reg && parity_reg && (count_reg >= PASS2_LOOP_STEP);
   wire [STEP_W-1:0] step_use = !pass2_reg ? nominal_step :
-      parity_reg ? symbol_step_reg : loop_step ? next_step_reg : nominal_step;
+      !parity_reg ? symbol_step_reg : loop_step ? next_step_reg : nominal_step;
   wire step_ok = !loop_step || next_step_ready_reg;
   wire uw_take = s_uw_valid && s_uw_ready;
   wire issue = running && (diff_reg == {DIFF_W{1'b0}}) && credit && step_ok && !uw_take;
@@ -207,7 +207,7 @@ module hhb_tim_seq #(
   wire loop_use = pass2_reg && (count_reg >= PASS2_LOOP);
 
   assign pf_ready = shift;
-  assign s_step_ready = !next_step_ready_reg;
+  assign s_step_ready = !next_step_ready_reg || (issue && loop_step);
   assign s_uw_ready = running ? !pass2_reg : (state_reg == ST_WAIT);
 
   // token issue
@@ -287,6 +287,7 @@ module hhb_tim_seq #(
       tail_reg <= 4'd0;
       past_end_reg <= 1'b0;
       next_step_ready_reg <= 1'b0;
+      symbol_step_reg <= nominal_step;
       if (first_negative) begin
         neg_reg  <= first_neg_count[NEG_W-1:0];
         read_reg <= base_reg;
@@ -317,7 +318,7 @@ module hhb_tim_seq #(
         if (count_reg != COUNT_MAX) begin
           count_reg <= count_reg + 1'b1;
         end
-        if (!parity_reg) begin
+        if (parity_reg) begin
           symbol_step_reg <= step_use;
         end
         if (end_hit) begin

@@ -14,8 +14,7 @@ module hhb_tim_ted (
 );
 
   localparam integer SMP_W = 16;
-  localparam integer DIFF_W = SMP_W + 1;
-  localparam integer PROD_W = DIFF_W + SMP_W;
+  localparam integer PROD_W = 2 * SMP_W;
   localparam integer ERROR_SHIFT = 14;
   localparam integer ERROR_W = 20;
   localparam integer GAIN_PROD_W = ERROR_W + 17;
@@ -37,6 +36,8 @@ module hhb_tim_ted (
   reg signed [SMP_W-1:0] last_q_reg;
   reg signed [SMP_W-1:0] mid_i_reg;
   reg signed [SMP_W-1:0] mid_q_reg;
+  reg signed [PROD_W-1:0] last_mid_i_reg;
+  reg signed [PROD_W-1:0] last_mid_q_reg;
   reg seen_reg;
   wire signed [SMP_W-1:0] in_i = s_data[SMP_W-1:0];
   wire signed [SMP_W-1:0] in_q = s_data[2*SMP_W-1:SMP_W];
@@ -49,6 +50,7 @@ module hhb_tim_ted (
     end
   end
 
+  // the product of the previous on-time input and the midpoint is formed early
   always @(posedge clk) begin
     if (s_valid && s_ontime) begin
       last_i_reg <= in_i;
@@ -57,48 +59,36 @@ module hhb_tim_ted (
     if (s_valid && !s_ontime) begin
       mid_i_reg <= in_i;
       mid_q_reg <= in_q;
+      last_mid_i_reg <= last_i_reg * in_i;
+      last_mid_q_reg <= last_q_reg * in_q;
     end
   end
 
-  // stage 1: differences, the first on-time input only fills the history
-  reg a_valid_reg;
-  reg signed [DIFF_W-1:0] a_diff_i_reg;
-  reg signed [DIFF_W-1:0] a_diff_q_reg;
-  reg signed [SMP_W-1:0] a_mid_i_reg;
-  reg signed [SMP_W-1:0] a_mid_q_reg;
-
-  always @(posedge clk) begin
-    if (rst || clear) begin
-      a_valid_reg <= 1'b0;
-    end else begin
-      a_valid_reg <= s_valid && s_ontime && seen_reg;
-    end
-    a_diff_i_reg <= last_i_reg - in_i;
-    a_diff_q_reg <= last_q_reg - in_q;
-    a_mid_i_reg  <= mid_i_reg;
-    a_mid_q_reg  <= mid_q_reg;
-  end
-
-  // stage 2: products
+  // stage 1: products with the new on-time input
   reg b_valid_reg;
-  reg signed [PROD_W-1:0] b_i_reg;
-  reg signed [PROD_W-1:0] b_q_reg;
+  reg signed [PROD_W-1:0] b_last_i_reg;
+  reg signed [PROD_W-1:0] b_last_q_reg;
+  reg signed [PROD_W-1:0] b_new_i_reg;
+  reg signed [PROD_W-1:0] b_new_q_reg;
 
   always @(posedge clk) begin
     if (rst || clear) begin
       b_valid_reg <= 1'b0;
     end else begin
-      b_valid_reg <= a_valid_reg;
+      b_valid_reg <= s_valid && s_ontime && seen_reg;
     end
-    b_i_reg <= a_diff_i_reg * a_mid_i_reg;
-    b_q_reg <= a_diff_q_reg * a_mid_q_reg;
+    b_last_i_reg <= last_mid_i_reg;
+    b_last_q_reg <= last_mid_q_reg;
+    b_new_i_reg  <= in_i * mid_i_reg;
+    b_new_q_reg  <= in_q * mid_q_reg;
   end
 
-  // stage 3: detector output
+  // stage 2: detector output
   reg c_valid_reg;
   reg signed [ERROR_W-1:0] c_error_reg;
-  wire signed [PROD_W+1:0] error_sum = b_i_reg + b_q_reg + (1 <<< (ERROR_SHIFT - 1));
-  wire signed [PROD_W+1:0] error_rounded = error_sum >>> ERROR_SHIFT;
+  wire signed [PROD_W+2:0] error_sum = b_last_i_reg - b_new_i_reg + b_last_q_reg - b_new_q_reg +
+      (1 <<< (ERROR_SHIFT - 1));
+  wire signed [PROD_W+2:0] error_rounded = error_sum >>> ERROR_SHIFT;
 
   always @(posedge clk) begin
     if (rst || clear) begin
@@ -109,7 +99,7 @@ module hhb_tim_ted (
     c_error_reg <= error_rounded[ERROR_W-1:0];
   end
 
-  // stage 4: loop gains
+  // stage 3: loop gains
   reg d_valid_reg;
   reg signed [GAIN_PROD_W-1:0] d_prop_reg;
   reg signed [GAIN_PROD_W-1:0] d_int_reg;
@@ -124,7 +114,7 @@ module hhb_tim_ted (
     d_int_reg  <= c_error_reg * $signed({1'b0, k2});
   end
 
-  // stage 5: PI output, the integral alone is clamped
+  // stage 4: PI output, the integral alone is clamped
   reg e_valid_reg;
   reg signed [RATE_W-1:0] e_sum_reg;
   reg signed [INT_W-1:0] integral_reg;
@@ -149,7 +139,7 @@ module hhb_tim_ted (
     e_sum_reg <= (d_prop_reg <<< PROP_SHIFT) + integral_reg;
   end
 
-  // stage 6: clamp and rounding to the step LSB
+  // stage 5: clamp and rounding to the step LSB
   reg f_valid_reg;
   reg signed [FINE_W-1:0] f_fine_reg;
   wire signed [RATE_W-1:0] rate_clamped = (e_sum_reg > RATE_MAX) ? RATE_MAX :
@@ -165,7 +155,7 @@ module hhb_tim_ted (
     f_fine_reg <= rate_rounded[FINE_W-1:0];
   end
 
-  // stage 7: ratio times correction
+  // stage 6: ratio times correction
   reg g_valid_reg;
   reg signed [CORR_W-1:0] g_corr_reg;
 
@@ -178,12 +168,16 @@ module hhb_tim_ted (
     g_corr_reg <= f_fine_reg * $signed({1'b0, ratio});
   end
 
-  // stage 8: step
+  // stage 7: step
   wire signed [CORR_W:0] corr_rounded = (g_corr_reg + (1 <<< (CORR_SHIFT - 1))) >>> CORR_SHIFT;
   wire signed [STEP_W:0] step_sum = $signed({1'b0, ratio, 2'b00}) + corr_rounded[STEP_W:0];
   wire step_in_ready;
   wire [4:0] step_level;
+  wire queued_valid;
+  wire [STEP_W-1:0] queued_data;
+  wire bypass = g_valid_reg && !queued_valid && m_step_ready;
 
+  // a step goes straight to the read engine when nothing is queued
   hhb_fifo #(
       .WIDTH  (STEP_W),
       .DEPTH  (FIFO_DEPTH),
@@ -191,13 +185,16 @@ module hhb_tim_ted (
   ) u_step_fifo (
       .clk    (clk),
       .rst    (rst || clear),
-      .s_valid(g_valid_reg),
+      .s_valid(g_valid_reg && !bypass),
       .s_ready(step_in_ready),
       .s_data (step_sum[STEP_W-1:0]),
-      .m_valid(m_step_valid),
+      .m_valid(queued_valid),
       .m_ready(m_step_ready),
-      .m_data (m_step_data),
+      .m_data (queued_data),
       .level  (step_level)
   );
+
+  assign m_step_valid = queued_valid || g_valid_reg;
+  assign m_step_data  = queued_valid ? queued_data : step_sum[STEP_W-1:0];
 
 endmodule
