@@ -248,7 +248,11 @@ sampled at two samples per symbol) returns k / 128. The position is then
 
    base = n_p - 2(L-1)
    if num >= 0 or corr == 0:  pos = base,     frac = corr
+   elif base == 0:            pos = 0,        frac = 0
    else:                      pos = base - 1, frac = 65536 - corr
+
+A position before the first pass-1 sample is clamped to sample 0, because a
+unique word cannot start ahead of its burst.
 
 Search results
 --------------

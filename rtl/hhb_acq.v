@@ -44,7 +44,7 @@ module hhb_acq (
   localparam [2:0] IN_PASS1 = 3'd1;
   localparam [2:0] IN_DRAIN = 3'd2;
   localparam [2:0] IN_PASS2 = 3'd3;
-  localparam [2:0] IN_ESTIMATE = 3'd4;
+  localparam [2:0] IN_FINISH = 3'd4;
   localparam [2:0] IN_CLOSE = 3'd5;
 
   localparam [1:0] OUT_JOB = 2'd0;
@@ -89,6 +89,8 @@ module hhb_acq (
   reg  [ 2:0] in_state_reg;
   reg         had_data_reg;
   reg         eob_pending_reg;
+  reg         fields_written_reg;
+  reg         job_pushed_reg;
   reg  [ 7:0] beat_count_reg;
 
   wire [ 6:0] uw_last = job_reg[`HHB_JOB_UW_LEN];
@@ -143,19 +145,33 @@ module hhb_acq (
   wire drained = !corr_busy && !peak_busy && (peak_open || peak_answered);
   wire close_eob = (in_state_reg == IN_CLOSE) && eob_pending_reg;
   wire close_job = (in_state_reg == IN_CLOSE) && !eob_pending_reg;
+  wire in_replay = (in_state_reg == IN_PASS2) || (in_state_reg == IN_FINISH);
+  wire write_fields = in_replay && est_done && !fields_written_reg;
+  wire replay_job = in_replay && fields_written_reg && !job_pushed_reg;
+  wire job_push = close_job || replay_job;
 
   always @(posedge clk) begin
     if (reset) begin
-      in_state_reg    <= IN_IDLE;
-      had_data_reg    <= 1'b0;
-      eob_pending_reg <= 1'b0;
-      beat_count_reg  <= 8'd0;
+      in_state_reg       <= IN_IDLE;
+      had_data_reg       <= 1'b0;
+      eob_pending_reg    <= 1'b0;
+      beat_count_reg     <= 8'd0;
+      fields_written_reg <= 1'b0;
+      job_pushed_reg     <= 1'b0;
     end else begin
+      if (write_fields) begin
+        fields_written_reg <= 1'b1;
+      end
+      if (replay_job && jobq_s_ready) begin
+        job_pushed_reg <= 1'b1;
+      end
       case (in_state_reg)
         IN_IDLE: begin
           if (burst_start) begin
-            in_state_reg <= IN_PASS1;
-            had_data_reg <= 1'b0;
+            in_state_reg       <= IN_PASS1;
+            had_data_reg       <= 1'b0;
+            fields_written_reg <= 1'b0;
+            job_pushed_reg     <= 1'b0;
           end
         end
         IN_PASS1: begin
@@ -180,12 +196,12 @@ module hhb_acq (
             beat_count_reg <= beat_count_reg + 8'd1;
           end
           if (pass2_eob) begin
-            in_state_reg <= IN_ESTIMATE;
+            in_state_reg <= IN_FINISH;
           end
         end
-        IN_ESTIMATE: begin
-          if (est_done) begin
-            in_state_reg <= IN_CLOSE;
+        IN_FINISH: begin
+          if (job_pushed_reg) begin
+            in_state_reg <= IN_IDLE;
           end
         end
         default: begin
@@ -206,7 +222,7 @@ module hhb_acq (
       job_valid_reg <= 1'b0;
     end else if (job_take) begin
       job_valid_reg <= 1'b1;
-    end else if (close_job && jobq_s_ready) begin
+    end else if ((close_job && jobq_s_ready) || (in_state_reg == IN_FINISH && job_pushed_reg)) begin
       job_valid_reg <= 1'b0;
     end
   end
@@ -225,7 +241,7 @@ module hhb_acq (
         job_reg[`HHB_JOB_UW_POS]    <= peak_position;
         job_reg[`HHB_JOB_UW_FRAC]   <= peak_fraction;
       end
-      if (in_state_reg == IN_ESTIMATE && est_done) begin
+      if (write_fields) begin
         job_reg[`HHB_JOB_NO_UW]       <= 1'b0;
         job_reg[`HHB_JOB_UW_METRIC]   <= peak_metric;
         job_reg[`HHB_JOB_UW_POS]      <= peak_position;
@@ -351,7 +367,7 @@ module hhb_acq (
   ) u_job_queue (
       .clk    (clk),
       .rst    (reset),
-      .s_valid(close_job),
+      .s_valid(job_push),
       .s_ready(jobq_s_ready),
       .s_data (job_reg),
       .m_valid(jobq_m_valid),

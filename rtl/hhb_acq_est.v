@@ -606,6 +606,6 @@ module hhb_acq_est (
   assign amp = amp_reg;
   assign inv_amp = inv_amp_reg;
   assign snr = snr_reg;
-  assign busy = (state_reg != ST_IDLE) || intake_busy;
+  assign busy = (state_reg != ST_IDLE && state_reg != ST_DONE) || intake_busy;
 
 endmodule

@@ -324,6 +324,9 @@ module hhb_acq_peak (
         if (!num_reg[MC_W] || correction == 16'd0) begin
           position_reg <= base_index;
           fraction_reg <= correction;
+        end else if (base_index == 16'd0) begin
+          position_reg <= 16'd0;
+          fraction_reg <= 16'd0;
         end else begin
           position_reg <= base_index - 16'd1;
           fraction_reg <= 16'd0 - correction;
