@@ -125,8 +125,8 @@ Register values
      - 0x00000148
      - BnTs 328 / 2^16
    * - ``AGC_LEVEL``
-     - 0x01000400
-     - target 1024, floor 256
+     - 0x00104000
+     - target 0.25 (LSB 2^-16), floor 2^-20 (LSB 2^-24)
    * - ``UW_THRESHOLD``
      - 0x00008000
      - 0.5
@@ -335,8 +335,9 @@ programmed bandwidth.
 Fixed-point steps
 ~~~~~~~~~~~~~~~~~
 
-Every operation is on non-negative integers. Every shift right is a floor and
-every division is floor(N / D). sat16(x) is min(x, 65535), and a division by 0
+Every operation is on non-negative integers. Every shift right is a floor.
+floor(N / D) is the integer quotient and round(N / D) is floor((2 N + D) / (2 D)),
+which rounds halves up. sat16(x) is min(x, 65535), and a quotient with D = 0
 gives 65535. For a second-order loop with BnTs b (``*_LOOP`` [15:0]), damping
 z (``*_LOOP`` [31:16]), detector gain kd and correction table T:
 
@@ -368,64 +369,65 @@ z (``*_LOOP`` [31:16]), detector gain kd and correction table T:
      - den = 2^24 + 2 zt + t2
      - 1 + 2 z theta + theta^2, LSB 2^-24
    * - 8
-     - c = T[min(b >> 7, 31)]
+     - c = T[32 r + min(b >> 7, 31)] with r = min(max(z >> 10, 8), 15) - 8
      - correction, LSB 2^-15
    * - 9
      - dk = den kd
      - LSB 2^-36
    * - 10
-     - K1 = sat16(floor(zt c 2^15 / dk))
+     - K1 = sat16(round(zt c 2^15 / dk))
      - LSB 2^-16
    * - 11
-     - K2 = sat16(floor(t2 c 2^21 / dk))
+     - K2 = sat16(round(t2 c 2^21 / dk))
      - LSB 2^-22
 
-The AGC is a first-order loop, gain(k+1) = gain(k) + K Kd e(k), whose closed
-loop has Bn Ts = alpha / (2 (2 - alpha)) for alpha = K Kd. Its gain is therefore
-K = 4 BnTs / ((1 + 2 BnTs) Kd). With b = ``AGC_LOOP`` [15:0]:
+The AGC is a first-order loop on the logarithm of its gain. A first-order loop
+with loop gain alpha has Bn Ts = alpha / (2 (2 - alpha)), so alpha = 4 BnTs /
+(1 + 2 BnTs). `Timing recovery` (section AGC) gives the loop gain as
+2 K_agc 2^-30 T for ``AGC_K`` = K_agc and target T = ``AGC_LEVEL`` [15:0]. With
+b = ``AGC_LOOP`` [15:0]:
 
 .. code-block:: text
 
-   AGC_K = sat16(floor(b 2^30 / ((2^16 + 2 b) kd_agc)))      LSB 2^-16
+   AGC_K = sat16(round(b 2^31 / ((2^16 + 2 b) T)))
 
 Detector gains
 ~~~~~~~~~~~~~~
 
-Each detector gain is a 16-bit unsigned value with LSB 2^-12. The timing and
-AGC detector gains scale with the AGC target t = ``AGC_LEVEL`` [15:0], and the
-PLL detector gain is fixed.
+Each detector gain kd is a 16-bit unsigned value with LSB 2^-12. The Gardner
+detector has Kd = 0.6093 T 2^-16 at AGC lock (`Timing recovery`, section
+Gardner detector), and the PLL detector has Kd = 1 (`Tracking`, section Loop
+filter and NCO).
 
 .. list-table::
    :header-rows: 1
 
    * - Loop
      - kd
-     - Constant
    * - timing
-     - sat16((t TIM_KD_SCALE) >> 16)
-     - TIM_KD_SCALE = 65536
-   * - AGC
-     - sat16((t AGC_KD_SCALE) >> 16)
-     - AGC_KD_SCALE = 131072
+     - sat16((T 2496) >> 16)
    * - PLL
-     - PLL_KD
-     - PLL_KD = 4096
+     - 4096
 
 Correction tables
 ~~~~~~~~~~~~~~~~~
 
-Each table has 32 entries, unsigned with LSB 2^-15, indexed by BnTs >> 7 so
-that one entry covers 128 BnTs LSBs (about 0.002). ``rtl/gen/gen_gain_table.py``
-computes entry i at the bin centre BnTs = (128 i + 64) 2^-16 and damping 0.707
-as the factor on both zero-delay gains that makes the model above reach the
-programmed bandwidth, rounded to the nearest LSB. Its function
-``correction_table(delay)`` returns the table of a loop as a list of integers,
-and it writes ``rtl/hhb_ctl_gain_table.vh``. A bin in which no factor down to
-1/64 reaches the bandwidth gets 512 (1/64).
+Each table has 256 entries, unsigned with LSB 2^-15, in 8 rows of 32. Column i
+covers the BnTs codes 128 i to 128 i + 127 (about 0.002 wide), and row r covers
+the damping codes from 1024 (r + 8) to 1024 (r + 8) + 1023 (0.0625 wide, from
+0.5). ``rtl/gen/gen_gain_table.py`` computes each entry at the centre of its
+bin as the factor on both zero-delay gains that makes the model above reach the
+programmed bandwidth, rounded to the nearest LSB. A bin in which no factor down
+to 1/64 reaches the bandwidth gets 512 (1/64). The script writes
+``rtl/hhb_ctl_gain_table.vh``. The model imports ``correction_table(delay)``
+from it, which returns a table as a list of integers, and ``table_index(b, z)``,
+which returns the entry used for the register codes b and z.
 
-The supported range is BnTs from 0.002 to 0.03 for the timing loop and from
-0.002 to 0.06 for the PLL and the AGC, with damping from 0.5 to 1.0. Outside it
-the arithmetic is the same, but the bandwidth is not held within 10 %.
+The supported range is BnTs from 0.002 to 0.02 for the timing loop and from
+0.002 to 0.06 for the PLL and the AGC, with damping from 0.5 to 1.0. Over it the
+model bandwidth of the computed gains is within 8 % of the programmed BnTs for
+the timing loop and within 3 % for the PLL. Outside it the arithmetic is the
+same, but the bandwidth is not held.
 
 Soft reset
 ----------

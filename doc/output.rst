@@ -61,12 +61,30 @@ Burst sequence
 
 A burst opens with its SOB marker. The tag in the marker's ``tdata[15:0]`` is
 sent in ``m_axis_tuser[15:0]`` on every word of the burst and in status word 0.
-The marker's ``tdata[17:16]`` carries ``ZSEL`` of the burst, which sets how
-many bits or LLRs of each data beat are used. Data beats are then packed as
-below until the EOB marker. After the EOB, ``hhb_out`` takes the next job from
-``s_job_*`` (the job is passed on by the unit upstream when that EOB leaves it,
-so it may arrive in the same cycle or later) and sends the status record. A
-burst with no data beats between SOB and EOB sends its status only.
+Data beats are then packed as below until the EOB marker, and the status record
+follows.
+
+The unit holds one job at a time. It takes a job from ``s_job_*`` whenever it
+holds none and is not sending a status record, and the job is released when the
+status record of its burst begins. The two builds receive the job at different
+points, because each unit upstream passes it on at a different point:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Build
+     - Job arrives
+     - ``ZSEL`` of the burst taken from
+   * - hub
+     - after the EOB has left ``hhb_ldpc``
+     - bits [17:16] of the SOB marker
+   * - soft
+     - before the SOB leaves ``hhb_dil``
+     - the job
+
+In the soft build the SOB waits until the job is held. In both builds the
+status record waits, after the EOB, until the job is held. A burst with no data
+beats between SOB and EOB sends its status only.
 
 Hub build
 ~~~~~~~~~

@@ -17,8 +17,9 @@ module hhb_ctl_gain (
   `include "hhb_ctl_gain_table.vh"
 
   localparam integer ENTRIES = 32;
-  localparam integer TIM_KD_SCALE = 65536;
-  localparam integer AGC_KD_SCALE = 131072;
+  localparam integer ROWS = 8;
+  // Gardner slope 0.6093 T 2^-16 with LSB 2^-12, and the PLL phase detector gain 1
+  localparam integer TIM_KD_SCALE = 2496;
   localparam integer PLL_KD = 4096;
 
   wire        tim_busy;
@@ -39,6 +40,7 @@ module hhb_ctl_gain (
 
   hhb_ctl_gain_pi #(
       .ENTRIES   (ENTRIES),
+      .ROWS      (ROWS),
       .CORRECTION(TIM_CORRECTION),
       .USE_TARGET(1),
       .KD_SCALE  (TIM_KD_SCALE),
@@ -57,6 +59,7 @@ module hhb_ctl_gain (
 
   hhb_ctl_gain_pi #(
       .ENTRIES   (ENTRIES),
+      .ROWS      (ROWS),
       .CORRECTION(PLL_CORRECTION),
       .USE_TARGET(0),
       .KD_SCALE  (0),
@@ -73,9 +76,7 @@ module hhb_ctl_gain (
       .k2     (pll_k2_calc)
   );
 
-  hhb_ctl_gain_agc #(
-      .KD_SCALE(AGC_KD_SCALE)
-  ) u_agc (
+  hhb_ctl_gain_agc u_agc (
       .clk   (clk),
       .rst_n (rst_n),
       .start (start),

@@ -1,6 +1,4 @@
-module hhb_ctl_gain_agc #(
-    parameter integer KD_SCALE = 131072
-) (
+module hhb_ctl_gain_agc (
     input  wire        clk,
     input  wire        rst_n,
     input  wire        start,
@@ -16,26 +14,24 @@ module hhb_ctl_gain_agc #(
   localparam integer N_W = 64;
   localparam integer D_W = 48;
   localparam integer COUNT_W = 5;
-  localparam [GAIN_W-1:0] GAIN_MAX = {GAIN_W{1'b1}};
 
   localparam [1:0] ST_IDLE = 2'd0;
-  localparam [1:0] ST_KD = 2'd1;
-  localparam [1:0] ST_DEN = 2'd2;
-  localparam [1:0] ST_GAIN = 2'd3;
+  localparam [1:0] ST_DEN = 2'd1;
+  localparam [1:0] ST_GAIN = 2'd2;
 
   localparam [COUNT_W-1:0] STEPS_MUL16 = 5'd8;
   localparam [COUNT_W-1:0] STEPS_DIV16 = 5'd16;
-  localparam [31:0] KD_SCALE_WORD = KD_SCALE;
-  localparam [A_W-1:0] KD_SCALE_A = KD_SCALE_WORD[A_W-1:0];
 
   reg  [        1:0] state_reg;
   reg                issued_reg;
-  reg  [ GAIN_W-1:0] kd_reg;
   reg  [       33:0] den_reg;
   reg  [ GAIN_W-1:0] gain_reg;
 
   wire               op_done;
+  // the AGC products and quotients are narrower than the shared unit
+  /* verilator lint_off UNUSEDSIGNAL */
   wire [    N_W-1:0] op_result;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // 1 + 2 BnTs, LSB 2^-16
   wire [       17:0] one_plus = (18'd1 << 16) + {1'b0, bnts, 1'b0};
@@ -54,19 +50,16 @@ module hhb_ctl_gain_agc #(
     op_n      = {N_W{1'b0}};
     op_d      = {D_W{1'b0}};
     case (state_reg)
-      ST_KD: begin
-        op_a = KD_SCALE_A;
-        op_b = {8'd0, target};
-      end
       ST_DEN: begin
         op_a = {10'd0, one_plus};
-        op_b = {8'd0, kd_reg};
+        op_b = {8'd0, target};
       end
       ST_GAIN: begin
+        // round to nearest as floor((2 N + D) / (2 D))
         op_divide = 1'b1;
         op_steps  = STEPS_DIV16;
-        op_n      = {18'd0, bnts, 30'd0};
-        op_d      = {14'd0, den_reg};
+        op_n      = {16'd0, bnts, 32'd0} + {30'd0, den_reg};
+        op_d      = {13'd0, den_reg, 1'b0};
       end
       default: begin
         op_divide = 1'b0;
@@ -97,8 +90,6 @@ module hhb_ctl_gain_agc #(
       .result(op_result)
   );
 
-  wire [GAIN_W-1:0] kd_product = (op_result[N_W-1:32] != 0) ? GAIN_MAX : op_result[31:16];
-
   assign busy = (state_reg != ST_IDLE);
   assign gain = gain_reg;
 
@@ -106,11 +97,10 @@ module hhb_ctl_gain_agc #(
     if (!rst_n) begin
       state_reg  <= ST_IDLE;
       issued_reg <= 1'b0;
-      kd_reg     <= {GAIN_W{1'b0}};
       den_reg    <= 34'd0;
       gain_reg   <= {GAIN_W{1'b0}};
     end else if (start) begin
-      state_reg  <= ST_KD;
+      state_reg  <= ST_DEN;
       issued_reg <= 1'b0;
     end else if (state_reg != ST_IDLE) begin
       if (op_start) begin
@@ -119,10 +109,6 @@ module hhb_ctl_gain_agc #(
       if (op_done && issued_reg) begin
         issued_reg <= 1'b0;
         case (state_reg)
-          ST_KD: begin
-            kd_reg    <= kd_product;
-            state_reg <= ST_DEN;
-          end
           ST_DEN: begin
             den_reg   <= op_result[33:0];
             state_reg <= ST_GAIN;

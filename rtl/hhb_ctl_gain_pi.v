@@ -1,9 +1,10 @@
 module hhb_ctl_gain_pi #(
-    parameter integer             ENTRIES    = 32,
-    parameter         [32*16-1:0] CORRECTION = {(32 * 16) {1'b0}},
-    parameter integer             USE_TARGET = 1,
-    parameter integer             KD_SCALE   = 65536,
-    parameter integer             KD_FIXED   = 4096
+    parameter integer                       ENTRIES    = 32,
+    parameter integer                       ROWS       = 8,
+    parameter         [ENTRIES*ROWS*16-1:0] CORRECTION = {(ENTRIES * ROWS * 16) {1'b0}},
+    parameter integer                       USE_TARGET = 1,
+    parameter integer                       KD_SCALE   = 65536,
+    parameter integer                       KD_FIXED   = 4096
 ) (
     input  wire        clk,
     input  wire        rst_n,
@@ -24,6 +25,10 @@ module hhb_ctl_gain_pi #(
   localparam integer COUNT_W = 5;
   localparam integer INDEX_W = 5;
   localparam integer INDEX_SHIFT = 7;
+  localparam integer DAMPING_SHIFT = 10;
+  localparam [5:0] FIRST_ROW = 6'd8;
+  localparam [5:0] LAST_ROW = 6'd15;
+  localparam [2:0] LAST_ROW_INDEX = 3'd7;
   localparam integer LAST = ENTRIES - 1;
   localparam [8:0] LAST_INDEX = LAST[8:0];
   localparam [GAIN_W-1:0] GAIN_MAX = {GAIN_W{1'b1}};
@@ -51,38 +56,41 @@ module hhb_ctl_gain_pi #(
   localparam [31:0] KD_FIXED_WORD = KD_FIXED;
   localparam [GAIN_W-1:0] KD_FIXED_W = KD_FIXED_WORD[GAIN_W-1:0];
 
-  reg  [        3:0] state_reg;
-  reg                issued_reg;
-  reg  [ GAIN_W-1:0] kd_reg;
-  reg  [       31:0] zz_reg;
-  reg  [       31:0] nt_reg;
-  reg  [       23:0] theta_reg;
-  reg  [       23:0] t2_reg;
-  reg  [       25:0] zt_reg;
-  reg  [       43:0] dk_reg;
-  reg  [       41:0] n1_reg;
-  reg  [       39:0] n2_reg;
-  reg  [ GAIN_W-1:0] k1_reg;
-  reg  [ GAIN_W-1:0] k2_reg;
+  reg [3:0] state_reg;
+  reg issued_reg;
+  reg [GAIN_W-1:0] kd_reg;
+  reg [31:0] zz_reg;
+  reg [31:0] nt_reg;
+  reg [23:0] theta_reg;
+  reg [23:0] t2_reg;
+  reg [25:0] zt_reg;
+  reg [43:0] dk_reg;
+  reg [41:0] n1_reg;
+  reg [39:0] n2_reg;
+  reg [GAIN_W-1:0] k1_reg;
+  reg [GAIN_W-1:0] k2_reg;
 
-  wire               op_done;
-  wire [    N_W-1:0] op_result;
+  wire op_done;
+  wire [N_W-1:0] op_result;
 
-  // correction factor of the bandwidth bin
-  wire [        8:0] bin = bnts[15:INDEX_SHIFT];
+  // correction factor of the bandwidth and damping bin
+  wire [8:0] bin = bnts[15:INDEX_SHIFT];
   wire [INDEX_W-1:0] index = (bin > LAST_INDEX) ? LAST_INDEX[INDEX_W-1:0] : bin[INDEX_W-1:0];
-  wire [ GAIN_W-1:0] factor = CORRECTION[index*GAIN_W+:GAIN_W];
+  wire [5:0] damping_bin = damping[15:DAMPING_SHIFT];
+  wire [        2:0] row = (damping_bin < FIRST_ROW) ? 3'd0 :
+      (damping_bin > LAST_ROW) ? LAST_ROW_INDEX : damping_bin[2:0];
+  wire [GAIN_W-1:0] factor = CORRECTION[{row, index}*GAIN_W+:GAIN_W];
 
-  wire [       34:0] theta_den = {1'b0, zz_reg, 2'b00} + (35'd1 << 28);
-  wire [       27:0] loop_den = (28'd1 << 24) + {1'b0, zt_reg, 1'b0} + {4'd0, t2_reg};
+  wire [34:0] theta_den = {1'b0, zz_reg, 2'b00} + (35'd1 << 28);
+  wire [27:0] loop_den = (28'd1 << 24) + {1'b0, zt_reg, 1'b0} + {4'd0, t2_reg};
 
   // operands of the current step
-  reg                op_divide;
-  reg  [COUNT_W-1:0] op_steps;
-  reg  [    A_W-1:0] op_a;
-  reg  [    B_W-1:0] op_b;
-  reg  [    N_W-1:0] op_n;
-  reg  [    D_W-1:0] op_d;
+  reg op_divide;
+  reg [COUNT_W-1:0] op_steps;
+  reg [A_W-1:0] op_a;
+  reg [B_W-1:0] op_b;
+  reg [N_W-1:0] op_n;
+  reg [D_W-1:0] op_d;
   always @(*) begin
     op_divide = 1'b0;
     op_steps  = STEPS_MUL16;
@@ -133,14 +141,14 @@ module hhb_ctl_gain_pi #(
       ST_K1: begin
         op_divide = 1'b1;
         op_steps  = STEPS_DIV16;
-        op_n      = {7'd0, n1_reg, 15'd0};
-        op_d      = {4'd0, dk_reg};
+        op_n      = {6'd0, n1_reg, 16'd0} + {20'd0, dk_reg};
+        op_d      = {3'd0, dk_reg, 1'b0};
       end
       ST_K2: begin
         op_divide = 1'b1;
         op_steps  = STEPS_DIV16;
-        op_n      = {3'd0, n2_reg, 21'd0};
-        op_d      = {4'd0, dk_reg};
+        op_n      = {2'd0, n2_reg, 22'd0} + {20'd0, dk_reg};
+        op_d      = {3'd0, dk_reg, 1'b0};
       end
       default: begin
         op_divide = 1'b0;

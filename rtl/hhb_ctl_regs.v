@@ -114,7 +114,7 @@ module hhb_ctl_regs #(
   localparam [WORD_W-1:0] EVENT_MASK = 32'h0000_01FF;
   localparam [WORD_W-1:0] LOOP_RESET = 32'h2D3F_028F;
   localparam [WORD_W-1:0] AGC_LOOP_RESET = 32'h0000_0148;
-  localparam [WORD_W-1:0] AGC_LEVEL_RESET = 32'h0100_0400;
+  localparam [WORD_W-1:0] AGC_LEVEL_RESET = 32'h0010_4000;
   localparam [WORD_W-1:0] UW_THRESHOLD_RESET = 32'h0000_8000;
   localparam [WORD_W-1:0] APSK_RING_RESET = 32'h0000_5B33;
   localparam [WORD_W-1:0] DECODER_RESET = 32'h0000_0110;

@@ -54,6 +54,8 @@ module hhb_out #(
   reg  [        1:0] zsel_reg;
   reg  [        7:0] cw_count_reg;
   reg                abort_reg;
+  reg                have_job_reg;
+  reg  [        1:0] job_zsel_reg;
   reg  [        2:0] word_index_reg;
 
   // status fields kept from the job
@@ -139,8 +141,12 @@ module hhb_out #(
     end
   endgenerate
 
-  // markers: SOB opens a burst in idle, EOB closes it
-  wire sob_take = (state_reg == ST_IDLE) && !pack_marker_eob;
+  // markers: SOB opens a burst in idle, EOB closes it. The soft build gets its
+  // job before the SOB and takes ZSEL from it, the hub build gets it after the
+  // EOB and takes ZSEL from the SOB marker.
+  wire job_first = (BUILD != `HHB_BUILD_HUB);
+  wire sob_take = (state_reg == ST_IDLE) && !pack_marker_eob && (have_job_reg || !job_first);
+  wire [1:0] sob_zsel = job_first ? job_zsel_reg : pack_marker_data[17:16];
   wire eob_take = in_data && pack_marker_eob;
   wire stray_eob = (state_reg == ST_IDLE) && pack_marker_eob;
   // a SOB without the EOB before it closes the open burst but stays queued
@@ -148,9 +154,9 @@ module hhb_out #(
 
   assign pack_marker_ready = sob_take || eob_take || stray_eob;
   assign pack_word_ready = entry_ready;
-  assign s_job_ready = soft_rst || (state_reg == ST_JOB);
+  assign s_job_ready = soft_rst || (!have_job_reg && (state_reg != ST_STATUS));
 
-  wire job_take = (state_reg == ST_JOB) && s_job_valid && !soft_rst;
+  wire job_take = s_job_valid && s_job_ready && !soft_rst;
   wire status_word = (state_reg == ST_STATUS);
 
   // status words
@@ -186,7 +192,7 @@ module hhb_out #(
         ST_IDLE: begin
           if (pack_marker_valid && sob_take) begin
             tag_reg      <= pack_marker_data[TAG_W-1:0];
-            zsel_reg     <= pack_marker_data[17:16];
+            zsel_reg     <= sob_zsel;
             cw_count_reg <= 8'd0;
             abort_reg    <= 1'b0;
             state_reg    <= ST_DATA;
@@ -209,7 +215,7 @@ module hhb_out #(
             abort_reg      <= 1'b1;
             word_index_reg <= 3'd0;
             state_reg      <= ST_STATUS;
-          end else if (job_take) begin
+          end else if (have_job_reg) begin
             word_index_reg <= 3'd0;
             state_reg      <= ST_STATUS;
           end
@@ -223,6 +229,19 @@ module hhb_out #(
           end
         end
       endcase
+    end
+  end
+
+  // one job is held per burst, from its transfer until the status begins
+  always @(posedge clk) begin
+    if (!rst_n || soft_rst) begin
+      have_job_reg <= 1'b0;
+      job_zsel_reg <= 2'd0;
+    end else if (job_take) begin
+      have_job_reg <= 1'b1;
+      job_zsel_reg <= s_job_data[`HHB_JOB_ZSEL];
+    end else if (state_reg == ST_JOB && have_job_reg) begin
+      have_job_reg <= 1'b0;
     end
   end
 
