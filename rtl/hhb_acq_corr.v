@@ -125,6 +125,8 @@ module hhb_acq_corr #(
   reg [15:0] index3_reg;
   reg signed [DIFF_W-1:0] diff_re_reg;
   reg signed [DIFF_W-1:0] diff_im_reg;
+  reg signed [DIFF_W-1:0] neg_re_reg;
+  reg signed [DIFF_W-1:0] neg_im_reg;
   reg [POWER_W-1:0] power_reg;
 
   always @(posedge clk) begin
@@ -140,6 +142,8 @@ module hhb_acq_corr #(
       index3_reg  <= index2_reg;
       diff_re_reg <= diff_re_shift[DIFF_W-1:0];
       diff_im_reg <= diff_im_shift[DIFF_W-1:0];
+      neg_re_reg  <= -diff_re_shift[DIFF_W-1:0];
+      neg_im_reg  <= -diff_im_shift[DIFF_W-1:0];
       power_reg   <= power_shift[POWER_W-1:0];
     end
   end
@@ -151,6 +155,8 @@ module hhb_acq_corr #(
   wire signed [CORR_W-1:0] diff_im_wide = {
     {(CORR_W - DIFF_W) {diff_im_reg[DIFF_W-1]}}, diff_im_reg
   };
+  wire signed [CORR_W-1:0] neg_re_wide = {{(CORR_W - DIFF_W) {neg_re_reg[DIFF_W-1]}}, neg_re_reg};
+  wire signed [CORR_W-1:0] neg_im_wide = {{(CORR_W - DIFF_W) {neg_im_reg[DIFF_W-1]}}, neg_im_reg};
   wire signed [CORR_W-1:0] chain_re[0:TAPS];
   wire signed [CORR_W-1:0] chain_im[0:TAPS];
 
@@ -165,8 +171,8 @@ module hhb_acq_corr #(
       reg signed  [CORR_W-1:0] far_re_reg;
       reg signed  [CORR_W-1:0] far_im_reg;
 
-      wire signed [CORR_W-1:0] term_re = tap_sign[tap] ? -diff_re_wide : diff_re_wide;
-      wire signed [CORR_W-1:0] term_im = tap_sign[tap] ? -diff_im_wide : diff_im_wide;
+      wire signed [CORR_W-1:0] term_re = tap_sign[tap] ? neg_re_wide : diff_re_wide;
+      wire signed [CORR_W-1:0] term_im = tap_sign[tap] ? neg_im_wide : diff_im_wide;
 
       always @(posedge clk) begin
         if (rst || clear) begin

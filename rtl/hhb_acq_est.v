@@ -222,13 +222,34 @@ module hhb_acq_est (
   wire signed [LR_TERM_W-1:0] lr_re_term = lr_re[LR_SUM_W-1:8];
   wire signed [LR_TERM_W-1:0] lr_im_term = lr_im[LR_SUM_W-1:8];
 
+  reg valid5_reg;
+  reg use5_reg;
+  reg signed [LR_TERM_W-1:0] term_re_reg;
+  reg signed [LR_TERM_W-1:0] term_im_reg;
+
+  always @(posedge clk) begin
+    if (rst || clear) begin
+      valid5_reg <= 1'b0;
+    end else begin
+      valid5_reg <= valid4_reg;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (valid4_reg) begin
+      use5_reg    <= use4_reg;
+      term_re_reg <= lr_re_term;
+      term_im_reg <= lr_im_term;
+    end
+  end
+
   always @(posedge clk) begin
     if (rst || clear) begin
       sum_re_reg <= {S_W{1'b0}};
       sum_im_reg <= {S_W{1'b0}};
-    end else if (valid4_reg && use4_reg) begin
-      sum_re_reg <= sum_re_reg + {{(S_W - LR_TERM_W) {lr_re_term[LR_TERM_W-1]}}, lr_re_term};
-      sum_im_reg <= sum_im_reg + {{(S_W - LR_TERM_W) {lr_im_term[LR_TERM_W-1]}}, lr_im_term};
+    end else if (valid5_reg && use5_reg) begin
+      sum_re_reg <= sum_re_reg + {{(S_W - LR_TERM_W) {term_re_reg[LR_TERM_W-1]}}, term_re_reg};
+      sum_im_reg <= sum_im_reg + {{(S_W - LR_TERM_W) {term_im_reg[LR_TERM_W-1]}}, term_im_reg};
     end
   end
 
@@ -471,7 +492,7 @@ module hhb_acq_est (
   );
 
   // sequencer
-  wire intake_busy = valid1_reg || valid2_reg || valid3_reg || valid4_reg;
+  wire intake_busy = valid1_reg || valid2_reg || valid3_reg || valid4_reg || valid5_reg;
   wire sweep_busy = valid_s1_reg || valid_s2_reg || valid_s3_reg || valid_s4_reg;
 
   always @(posedge clk) begin
