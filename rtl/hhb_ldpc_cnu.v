@@ -13,6 +13,7 @@ module hhb_ldpc_cnu #(
     input  wire                   first_iter,
     input  wire [   OFFSET_W-1:0] offset,
     input  wire                   min_valid,
+    input  wire [     EDGE_W-1:0] msg_edge,
     input  wire [     EDGE_W-1:0] min_edge,
     input  wire                   min_slot,
     input  wire [  LANES*P_W-1:0] min_data,
@@ -56,7 +57,6 @@ module hhb_ldpc_cnu #(
 
   // update path
   reg u_valid_reg;
-  reg [EDGE_W-1:0] u_edge_reg;
   reg [LANES*P_W-1:0] out_data_reg;
   reg out_changed_reg;
   reg changed_reg;
@@ -93,10 +93,18 @@ module hhb_ldpc_cnu #(
       wire [MAX_DEG-1:0] old_signs = old_lane[REC_T+:MAX_DEG];
       wire [MAX_DEG-1:0] upd_signs = upd_lane[REC_T+:MAX_DEG];
 
-      // old message and q
-      wire [MAG_W-1:0] old_mag = (min_edge == old_lane[REC_IDX+:EDGE_W]) ?
-          old_lane[REC_M2+:MAG_W] : old_lane[REC_M1+:MAG_W];
-      wire old_neg = old_lane[REC_S] ^ old_signs[min_edge];
+      // old message, one stage ahead of q
+      reg [MAG_W-1:0] old_mag_reg;
+      reg old_neg_reg;
+
+      always @(posedge clk) begin
+        old_mag_reg <= (msg_edge == old_lane[REC_IDX+:EDGE_W]) ? old_lane[REC_M2+:MAG_W] :
+            old_lane[REC_M1+:MAG_W];
+        old_neg_reg <= old_lane[REC_S] ^ old_signs[msg_edge];
+      end
+
+      wire [MAG_W-1:0] old_mag = old_mag_reg;
+      wire old_neg = old_neg_reg;
       wire signed [SUM_W-1:0] p_value = {min_data[lane*P_W+P_W-1], min_data[lane*P_W+:P_W]};
       wire signed [SUM_W-1:0] old_msg = old_neg ? -$signed(
           {2'b00, old_mag}
@@ -153,9 +161,18 @@ module hhb_ldpc_cnu #(
 
       // update: new posterior from q and the new message
       wire [Q_W-1:0] qbuf_lane = qbuf_rd_data[lane*Q_W+:Q_W];
-      wire [MAG_W-1:0] new_mag = (u_edge_reg == upd_lane[REC_IDX+:EDGE_W]) ?
-          upd_lane[REC_M2+:MAG_W] : upd_lane[REC_M1+:MAG_W];
-      wire new_neg = upd_lane[REC_S] ^ upd_signs[u_edge_reg];
+      reg [MAG_W-1:0] new_mag_reg;
+      reg new_neg_reg;
+
+      // new message, built while the q buffer is read
+      always @(posedge clk) begin
+        new_mag_reg <= (upd_edge == upd_lane[REC_IDX+:EDGE_W]) ? upd_lane[REC_M2+:MAG_W] :
+            upd_lane[REC_M1+:MAG_W];
+        new_neg_reg <= upd_lane[REC_S] ^ upd_signs[upd_edge];
+      end
+
+      wire [MAG_W-1:0] new_mag = new_mag_reg;
+      wire new_neg = new_neg_reg;
       wire signed [SUM_W-1:0] q_value = {qbuf_lane[P_W-1], qbuf_lane[P_W-1:0]};
       wire signed [SUM_W-1:0] new_msg = new_neg ? -$signed(
           {2'b00, new_mag}
@@ -176,7 +193,6 @@ module hhb_ldpc_cnu #(
     d_slot_reg <= min_slot;
     d_q_reg <= d_q_next;
     d_h_reg <= d_h_next;
-    u_edge_reg <= upd_edge;
     out_data_reg <= upd_next;
   end
 

@@ -297,6 +297,7 @@ module hhb_ldpc_core #(
           .first_iter (first_iter),
           .offset     (min_offset),
           .min_valid  (min_valid_pipe[2]),
+          .msg_edge   (edge_c_reg),
           .min_edge   (edge_d_reg),
           .min_slot   (parity_reg),
           .min_data   (rot_out[group*GROUP_W+:GROUP_W]),
