@@ -36,8 +36,9 @@ module hhb_rsmp (
   localparam integer STATE_W = 230;
   localparam integer TOKEN_W = 3;
   localparam integer ENTRY_W = TOKEN_W + 1 + ITEM_W;
-  localparam integer DATA_DEPTH = 64;
-  localparam integer DATA_LEVEL_W = 7;
+  localparam integer DATA_DEPTH = 128;
+  localparam integer DATA_ADDR_W = 7;
+  localparam integer DATA_LEVEL_W = 8;
   localparam integer SHADOW_DEPTH = 8;
   localparam integer SHADOW_LEVEL_W = 4;
   localparam integer JOBS = 4;
@@ -48,7 +49,7 @@ module hhb_rsmp (
   localparam [JOB_LEVEL_W-1:0] JOB_FULL = 3'd4;
 
   // ready thresholds, see the front end chapter
-  localparam [DATA_LEVEL_W-1:0] DATA_ROOM = 7'd8;
+  localparam [DATA_LEVEL_W-1:0] DATA_ROOM = 8'd8;
   localparam [SHADOW_LEVEL_W-1:0] SHADOW_ROOM = 4'd4;
 
   // tokens in the sample queue
@@ -57,6 +58,7 @@ module hhb_rsmp (
   localparam [TOKEN_W-1:0] TOKEN_SWITCH = 3'd2;
   localparam [TOKEN_W-1:0] TOKEN_END = 3'd3;
   localparam [TOKEN_W-1:0] TOKEN_EMPTY = 3'd4;
+  localparam [TOKEN_W-1:0] TOKEN_END_SHADOW = 3'd5;
 
   // output sequencer states
   localparam [2:0] SEQ_IDLE = 3'd0;
@@ -82,6 +84,13 @@ module hhb_rsmp (
   wire own_sample = active_reg && s_smp_tvalid && !s_smp_eob && !start;
   wire old_unit = (ratio_reg == 5'd1);
 
+  // a burst that ends by its length uses the shadow when it is free and
+  // otherwise flushes in place, which holds off the next start
+  reg [LEFT_W-1:0] shadow_left_reg;
+  wire [SHADOW_LEVEL_W-1:0] shadow_level;
+  wire shadow_free = (shadow_left_reg == {LEFT_W{1'b0}}) && (shadow_level <= SHADOW_ROOM);
+  wire end_in_place = end_alone && !old_unit && !shadow_free;
+
   always @(posedge clk) begin
     if (rst) begin
       active_reg <= 1'b0;
@@ -104,7 +113,7 @@ module hhb_rsmp (
       flush_left_reg  <= {LEFT_W{1'b0}};
       end_pending_reg <= 1'b0;
     end else begin
-      if (end_alone && !old_unit) begin
+      if (end_in_place) begin
         flush_left_reg <= {ratio_reg[3:0], 2'b00} - 1'b1;
       end else if (flush_step) begin
         flush_left_reg <= flush_left_reg - 1'b1;
@@ -136,10 +145,9 @@ module hhb_rsmp (
   );
 
   // shadow CIC, finishes the outgoing burst after a switch
-  reg [LEFT_W-1:0] shadow_left_reg;
   reg [4:0] shadow_ratio_reg;
   reg shadow_last_reg;
-  wire shadow_load = switch_burst && !old_unit;
+  wire shadow_load = (switch_burst || (end_alone && shadow_free)) && !old_unit;
   wire shadow_step = (shadow_left_reg != {LEFT_W{1'b0}});
   wire shadow_valid;
   wire [ITEM_W-1:0] shadow_data;
@@ -234,6 +242,9 @@ module hhb_rsmp (
       end else if (end_alone && old_unit) begin
         token_valid_reg <= 1'b1;
         token_reg <= TOKEN_END;
+      end else if (end_alone && shadow_free) begin
+        token_valid_reg <= 1'b1;
+        token_reg <= TOKEN_END_SHADOW;
       end else if (end_pending_reg) begin
         token_valid_reg <= 1'b1;
         token_reg <= TOKEN_END;
@@ -258,9 +269,10 @@ module hhb_rsmp (
   wire data_room;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  hhb_fifo #(
+  hhb_rsmp_queue #(
       .WIDTH  (ENTRY_W),
       .DEPTH  (DATA_DEPTH),
+      .ADDR_W (DATA_ADDR_W),
       .LEVEL_W(DATA_LEVEL_W)
   ) u_data_fifo (
       .clk    (clk),
@@ -277,7 +289,6 @@ module hhb_rsmp (
   wire shadow_head_valid;
   wire shadow_pop;
   wire [ITEM_W:0] shadow_head;
-  wire [SHADOW_LEVEL_W-1:0] shadow_level;
   // never full by construction, the bound checker reads the flag
   /* verilator lint_off UNUSEDSIGNAL */
   wire shadow_room;
@@ -346,13 +357,16 @@ module hhb_rsmp (
       .level  (job_level)
   );
 
+  // a start that cuts a burst needs the shadow, any other start does not
+  wire burst_next = start || (active_reg && !s_smp_eob);
+  wire shadow_free_next = shadow_free && !shadow_load;
+
   always @(posedge clk) begin
     if (rst) begin
       job_ready_reg <= 1'b0;
     end else begin
-      job_ready_reg <= (job_level < JOB_FULL) && !job_take && !end_alone && !flush_step &&
-          !end_pending_reg && !shadow_step && (shadow_level <= SHADOW_ROOM) &&
-          (data_level <= DATA_ROOM);
+      job_ready_reg <= (job_level < JOB_FULL) && !job_take && !end_in_place && !flush_step &&
+          !end_pending_reg && (data_level <= DATA_ROOM) && (!burst_next || shadow_free_next);
     end
   end
 
@@ -427,7 +441,11 @@ module hhb_rsmp (
           if (token_now) begin
             next_sob_reg <= (head_token == TOKEN_SWITCH);
             empty_reg <= 1'b0;
-            seq_reg <= (head_token == TOKEN_SWITCH && !unit_reg) ? SEQ_SHADOW : SEQ_ZERO;
+            if ((head_token == TOKEN_SWITCH || head_token == TOKEN_END_SHADOW) && !unit_reg) begin
+              seq_reg <= SEQ_SHADOW;
+            end else begin
+              seq_reg <= SEQ_ZERO;
+            end
           end
         end
         SEQ_SHADOW: begin
