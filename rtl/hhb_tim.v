@@ -87,7 +87,10 @@ module hhb_tim (
   wire job_ready;
   wire job_in_ready;
   wire [JOB_W-1:0] job_data;
+  // verilator lint_off UNUSEDSIGNAL
+  // the level is for the checker only
   wire [2:0] job_level;
+  // verilator lint_on UNUSEDSIGNAL
 
   hhb_fifo #(
       .WIDTH  (JOB_W),
@@ -260,7 +263,10 @@ module hhb_tim (
   // output FIFO
   wire out_valid;
   wire out_ready;
+  // verilator lint_off UNUSEDSIGNAL
+  // the read engine's credit keeps the FIFO from refusing a beat
   wire out_in_ready;
+  // verilator lint_on UNUSEDSIGNAL
   wire [OUT_W-1:0] out_data;
   wire [31:0] beat_data = mf_marker ? {16'd0, mf_side[SIDE_TAG+:TAG_W]} : mf_data;
 

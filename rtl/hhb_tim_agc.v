@@ -22,19 +22,21 @@ module hhb_tim_agc #(
   localparam [GAIN_W-1:0] GAIN_MIN = 20'h00100;
   localparam [GAIN_W-1:0] GAIN_MAX = 20'hfffff;
   localparam integer SCALED_W = SMP_W + GAIN_W + 1;
+  localparam [SCALED_W-1:0] SCALED_ROUND = 1 << (GAIN_SHIFT - 1);
   localparam integer SQUARE_W = 2 * SMP_W;
-  localparam integer POWER_W = SQUARE_W + 1;
+  localparam integer POWER_W = SQUARE_W;
   localparam integer POWER_SHIFT = 14;
   localparam integer FLOOR_SHIFT = 6;
   localparam integer ERROR_W = 19;
-  localparam integer NORM_PROD_W = ERROR_W + 17;
+  localparam integer NORM_PROD_W = ERROR_W + 16;
   localparam integer NORM_SHIFT = 14;
   localparam integer NORM_W = 21;
-  localparam integer GAIN_PROD_W = NORM_W + GAIN_W + 1;
+  localparam integer GAIN_PROD_W = NORM_W + GAIN_W;
   localparam integer STEP_SHIFT = 16;
   localparam integer STEP_W = 26;
   localparam integer COUNT_W = 5;
-  localparam [COUNT_W-1:0] UPDATE_START = DELAY + 2;
+  localparam integer UPDATE_AT = DELAY + 2;
+  localparam [COUNT_W-1:0] UPDATE_START = UPDATE_AT[COUNT_W-1:0];
   localparam integer FIFO_DEPTH = 16;
 
   // gain changes queued until they are due
@@ -43,8 +45,11 @@ module hhb_tim_agc #(
   wire step_push;
   wire [STEP_W-1:0] step_push_data;
   wire step_pop;
+  // verilator lint_off UNUSEDSIGNAL
+  // the queue holds at most DELAY + 1 changes, the checker watches its level
   wire step_in_ready;
   wire [4:0] step_level;
+  // verilator lint_on UNUSEDSIGNAL
 
   hhb_fifo #(
       .WIDTH  (STEP_W),
@@ -66,7 +71,9 @@ module hhb_tim_agc #(
   reg [GAIN_W-1:0] gain_reg;
   reg [COUNT_W-1:0] ontime_count_reg;
   wire due = s_valid && s_ontime && (ontime_count_reg == UPDATE_START);
-  wire signed [GAIN_W+STEP_W:0] gain_sum = $signed({1'b0, gain_reg}) + $signed(step_data);
+  wire [STEP_W:0] gain_sum = {{(STEP_W - GAIN_W + 1) {1'b0}}, gain_reg} + {step_data[STEP_W-1], step_data};
+  wire gain_low = gain_sum[STEP_W] || (gain_sum[STEP_W-1:8] == {(STEP_W - 8) {1'b0}});
+  wire gain_high = !gain_sum[STEP_W] && (gain_sum[STEP_W-1:GAIN_W] != {(STEP_W - GAIN_W) {1'b0}});
 
   assign step_pop = due && step_valid;
 
@@ -79,9 +86,9 @@ module hhb_tim_agc #(
         ontime_count_reg <= ontime_count_reg + 1'b1;
       end
       if (due) begin
-        if (gain_sum < $signed({1'b0, GAIN_MIN})) begin
+        if (gain_low) begin
           gain_reg <= GAIN_MIN;
-        end else if (gain_sum > $signed({1'b0, GAIN_MAX})) begin
+        end else if (gain_high) begin
           gain_reg <= GAIN_MAX;
         end else begin
           gain_reg <= gain_sum[GAIN_W-1:0];
@@ -137,12 +144,16 @@ module hhb_tim_agc #(
   end
 
   // stage 3: detector input
+  // verilator lint_off UNUSEDSIGNAL
+  // the floor compares whole units of its own LSB
+  wire [POWER_W-1:0] input_power = b_ii_reg + b_qq_reg;
+  // verilator lint_on UNUSEDSIGNAL
   reg c_valid_reg;
   reg c_ontime_reg;
   reg c_measure_reg;
   reg signed [SMP_W-1:0] c_i_reg;
   reg signed [SMP_W-1:0] c_q_reg;
-  reg [POWER_W-1:0] c_input_power_reg;
+  reg [POWER_W-FLOOR_SHIFT-1:0] c_input_power_reg;
   reg [GAIN_W-1:0] c_gain_reg;
 
   always @(posedge clk) begin
@@ -155,7 +166,7 @@ module hhb_tim_agc #(
     c_measure_reg <= b_measure_reg;
     c_i_reg <= sat_scaled(b_i_reg);
     c_q_reg <= sat_scaled(b_q_reg);
-    c_input_power_reg <= b_ii_reg + b_qq_reg;
+    c_input_power_reg <= input_power[POWER_W-1:FLOOR_SHIFT];
     c_gain_reg <= b_gain_reg;
   end
 
@@ -178,7 +189,7 @@ module hhb_tim_agc #(
     end else begin
       d_valid_reg <= c_valid_reg && c_measure_reg;
     end
-    d_hold_reg <= (c_input_power_reg >> FLOOR_SHIFT) < {{(POWER_W - 16) {1'b0}}, floor_power};
+    d_hold_reg <= c_input_power_reg < {{(POWER_W - FLOOR_SHIFT - 16) {1'b0}}, floor_power};
     d_ii_reg   <= scaled_ii[SQUARE_W-1:0];
     d_qq_reg   <= scaled_qq[SQUARE_W-1:0];
     d_gain_reg <= c_gain_reg;
@@ -188,8 +199,12 @@ module hhb_tim_agc #(
   reg e_valid_reg;
   reg e_hold_reg;
   reg [POWER_W-POWER_SHIFT-1:0] e_power_reg;
-  reg [GAIN_W-1:0] e_gain_reg;
-  wire [POWER_W-1:0] power_sum = d_ii_reg + d_qq_reg + (1 << (POWER_SHIFT - 1));
+  localparam [POWER_W-1:0] POWER_ROUND = 1 << (POWER_SHIFT - 1);
+  reg  [ GAIN_W-1:0] e_gain_reg;
+  // verilator lint_off UNUSEDSIGNAL
+  // the low bits are dropped by the rounding shift
+  wire [POWER_W-1:0] power_sum = d_ii_reg + d_qq_reg + POWER_ROUND;
+  // verilator lint_on UNUSEDSIGNAL
 
   always @(posedge clk) begin
     if (rst || clear) begin
@@ -215,7 +230,7 @@ module hhb_tim_agc #(
       f_valid_reg <= e_valid_reg;
     end
     f_hold_reg  <= e_hold_reg;
-    f_error_reg <= $signed({3'b000, target}) - $signed({1'b0, e_power_reg});
+    f_error_reg <= $signed({{(ERROR_W - 16) {1'b0}}, target}) - $signed({1'b0, e_power_reg});
     f_gain_reg  <= e_gain_reg;
   end
 
@@ -241,8 +256,11 @@ module hhb_tim_agc #(
   reg h_hold_reg;
   reg signed [NORM_W-1:0] h_norm_reg;
   reg [GAIN_W-1:0] h_gain_reg;
-  wire signed [NORM_PROD_W:0] norm_rounded =
-      (g_norm_prod_reg + (1 <<< (NORM_SHIFT - 1))) >>> NORM_SHIFT;
+  localparam [NORM_PROD_W-1:0] NORM_ROUND = 1 << (NORM_SHIFT - 1);
+  // verilator lint_off UNUSEDSIGNAL
+  // the low bits are dropped by the rounding shift
+  wire signed [NORM_PROD_W-1:0] norm_sum = g_norm_prod_reg + $signed(NORM_ROUND);
+  // verilator lint_on UNUSEDSIGNAL
 
   always @(posedge clk) begin
     if (rst || clear) begin
@@ -251,7 +269,7 @@ module hhb_tim_agc #(
       h_valid_reg <= g_valid_reg;
     end
     h_hold_reg <= g_hold_reg;
-    h_norm_reg <= norm_rounded[NORM_W-1:0];
+    h_norm_reg <= norm_sum[NORM_PROD_W-1:NORM_SHIFT];
     h_gain_reg <= g_gain_reg;
   end
 
@@ -271,23 +289,28 @@ module hhb_tim_agc #(
   end
 
   // stage 10: gain change
-  wire signed [GAIN_PROD_W:0] change_rounded =
-      (i_prod_reg + (1 <<< (STEP_SHIFT - 1))) >>> STEP_SHIFT;
+  localparam [GAIN_PROD_W-1:0] CHANGE_ROUND = 1 << (STEP_SHIFT - 1);
+  // verilator lint_off UNUSEDSIGNAL
+  // the low bits are dropped by the rounding shift
+  wire signed [GAIN_PROD_W-1:0] change_sum = i_prod_reg + $signed(CHANGE_ROUND);
+  // verilator lint_on UNUSEDSIGNAL
 
   assign step_push = i_valid_reg;
-  assign step_push_data = i_hold_reg ? {STEP_W{1'b0}} : change_rounded[STEP_W-1:0];
+  assign step_push_data = i_hold_reg ? {STEP_W{1'b0}} :
+      {change_sum[GAIN_PROD_W-1], change_sum[GAIN_PROD_W-1:STEP_SHIFT]};
 
   function signed [SMP_W-1:0] sat_scaled;
     input signed [SCALED_W-1:0] value;
-    reg signed [SCALED_W:0] rounded;
+    reg signed [SCALED_W-1:0] rounded;
+    reg [SCALED_W-GAIN_SHIFT-SMP_W:0] top;
     begin
-      rounded = (value + (1 <<< (GAIN_SHIFT - 1))) >>> GAIN_SHIFT;
-      if (rounded > $signed((1 <<< (SMP_W - 1)) - 1)) begin
-        sat_scaled = {1'b0, {(SMP_W - 1) {1'b1}}};
-      end else if (rounded < -$signed(1 <<< (SMP_W - 1))) begin
-        sat_scaled = {1'b1, {(SMP_W - 1) {1'b0}}};
+      rounded = value + $signed(SCALED_ROUND);
+      top = rounded[SCALED_W-1:GAIN_SHIFT+SMP_W-1];
+      if (top == {(SCALED_W - GAIN_SHIFT - SMP_W + 1) {1'b0}} ||
+          top == {(SCALED_W - GAIN_SHIFT - SMP_W + 1) {1'b1}}) begin
+        sat_scaled = rounded[GAIN_SHIFT+SMP_W-1:GAIN_SHIFT];
       end else begin
-        sat_scaled = rounded[SMP_W-1:0];
+        sat_scaled = {rounded[SCALED_W-1], {(SMP_W - 1) {!rounded[SCALED_W-1]}}};
       end
     end
   endfunction

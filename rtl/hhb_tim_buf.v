@@ -40,8 +40,11 @@ module hhb_tim_buf #(
   wire write = is_data && in_burst_reg && room;
   wire drop = is_data && in_burst_reg && !room;
 
+  // verilator lint_off UNUSEDSIGNAL
+  // markers are never refused in operation, the checker watches the queue
   wire mark_in_ready;
   wire [MARK_LEVEL_W-1:0] mark_level;
+  // verilator lint_on UNUSEDSIGNAL
   wire [MARK_W-1:0] mark_in = {is_end, s_smp_tdata[TAG_W-1:0], write_count_reg, ovf_reg};
 
   always @(posedge clk) begin

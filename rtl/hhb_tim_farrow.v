@@ -12,9 +12,10 @@ module hhb_tim_farrow #(
     output wire [SIDE_W-1:0] m_side
 );
 
-  `include "gen/hhb_tim_tables.vh"
+  `include "gen/hhb_tim_farrow_coef.vh"
 
   localparam integer ORDER = 4;
+  localparam integer HALF_TAPS = FARROW_TAPS / 2;
   localparam integer SMP_W = 16;
   localparam integer PROD_W = SMP_W + FARROW_COEF_W;
   localparam integer SUM_W = PROD_W + 3;
@@ -24,10 +25,15 @@ module hhb_tim_farrow #(
   localparam integer HORNER_W = BRANCH_W + MU_W + 1;
   localparam integer OUT_SHIFT = 2;
   localparam integer LATENCY = 10;
+  localparam integer MU_STAGES = 7;
+  localparam [SUM_W-1:0] BRANCH_ROUND = 1 << (BRANCH_SHIFT - 1);
+  localparam [HORNER_W-1:0] HORNER_ROUND = 1 << (MU_W - 1);
+  localparam [BRANCH_W-1:0] OUT_ROUND = 1 << (OUT_SHIFT - 1);
 
   // valid and side delay line
   reg [LATENCY-1:0] valid_pipe_reg;
   reg [SIDE_W-1:0] side_pipe_reg[0:LATENCY-1];
+  reg [MU_W-1:0] mu_pipe_reg[0:MU_STAGES-1];
   integer stage;
 
   always @(posedge clk) begin
@@ -45,18 +51,15 @@ module hhb_tim_farrow #(
     end
   end
 
-  assign m_valid = valid_pipe_reg[LATENCY-1];
-  assign m_side  = side_pipe_reg[LATENCY-1];
-
-  // mu delay line for the Horner steps
-  reg [MU_W-1:0] mu_pipe_reg[0:6];
-
   always @(posedge clk) begin
     mu_pipe_reg[0] <= s_mu;
-    for (stage = 1; stage < 7; stage = stage + 1) begin
+    for (stage = 1; stage < MU_STAGES; stage = stage + 1) begin
       mu_pipe_reg[stage] <= mu_pipe_reg[stage-1];
     end
   end
+
+  assign m_valid = valid_pipe_reg[LATENCY-1];
+  assign m_side  = side_pipe_reg[LATENCY-1];
 
   genvar part;
   generate
@@ -65,8 +68,8 @@ module hhb_tim_farrow #(
       reg signed [SUM_W-1:0] half_reg[0:ORDER-1][0:1];
       reg signed [BRANCH_W-1:0] branch_reg[0:ORDER-1];
       reg signed [BRANCH_W-1:0] v0_pipe_reg[0:4];
-      reg signed [BRANCH_W-1:0] v1_pipe_reg[0:3];
-      reg signed [BRANCH_W-1:0] v2_pipe_reg[0:1];
+      reg signed [BRANCH_W-1:0] v1_pipe_reg[0:2];
+      reg signed [BRANCH_W-1:0] v2_pipe_reg;
       reg signed [HORNER_W-1:0] mul3_reg;
       reg signed [BRANCH_W-1:0] acc2_reg;
       reg signed [HORNER_W-1:0] mul2_reg;
@@ -74,12 +77,10 @@ module hhb_tim_farrow #(
       reg signed [HORNER_W-1:0] mul1_reg;
       reg signed [BRANCH_W-1:0] acc0_reg;
       reg signed [SMP_W-1:0] out_reg;
+      reg signed [SUM_W-1:0] half_sum[0:ORDER-1][0:1];
 
       integer p;
       integer i;
-      reg signed [SUM_W-1:0] sum_low;
-      reg signed [SUM_W-1:0] sum_high;
-      reg signed [SUM_W:0] branch_full;
 
       // stage 1: branch products, the token register holds the window
       always @(posedge clk) begin
@@ -92,34 +93,39 @@ module hhb_tim_farrow #(
       end
 
       // stage 2: half sums
+      always @(*) begin
+        for (p = 0; p < ORDER; p = p + 1) begin
+          half_sum[p][0] = {SUM_W{1'b0}};
+          half_sum[p][1] = {SUM_W{1'b0}};
+          for (i = 0; i < HALF_TAPS; i = i + 1) begin
+            half_sum[p][0] = half_sum[p][0] + {{(SUM_W - PROD_W) {prod_reg[p][i][PROD_W-1]}},
+                                               prod_reg[p][i]};
+            half_sum[p][1] = half_sum[p][1] +
+                {{(SUM_W - PROD_W) {prod_reg[p][i+HALF_TAPS][PROD_W-1]}}, prod_reg[p][i+HALF_TAPS]};
+          end
+        end
+      end
+
       always @(posedge clk) begin
         for (p = 0; p < ORDER; p = p + 1) begin
-          sum_low  = {SUM_W{1'b0}};
-          sum_high = {SUM_W{1'b0}};
-          for (i = 0; i < FARROW_TAPS / 2; i = i + 1) begin
-            sum_low  = sum_low + prod_reg[p][i];
-            sum_high = sum_high + prod_reg[p][i+(FARROW_TAPS/2)];
-          end
-          half_reg[p][0] <= sum_low;
-          half_reg[p][1] <= sum_high;
+          half_reg[p][0] <= half_sum[p][0];
+          half_reg[p][1] <= half_sum[p][1] + $signed(BRANCH_ROUND);
         end
       end
 
       // stage 3: branch outputs
       always @(posedge clk) begin
         for (p = 0; p < ORDER; p = p + 1) begin
-          branch_full = half_reg[p][0] + half_reg[p][1] + (1 <<< (BRANCH_SHIFT - 1));
-          branch_reg[p] <= sat_branch(branch_full >>> BRANCH_SHIFT);
+          branch_reg[p] <= sat_branch(half_reg[p][0] + half_reg[p][1]);
         end
       end
 
       // branch delay lines for Horner
       always @(posedge clk) begin
-        v2_pipe_reg[0] <= branch_reg[2];
-        v2_pipe_reg[1] <= v2_pipe_reg[0];
+        v2_pipe_reg <= branch_reg[2];
         v1_pipe_reg[0] <= branch_reg[1];
         v0_pipe_reg[0] <= branch_reg[0];
-        for (i = 1; i < 4; i = i + 1) begin
+        for (i = 1; i < 3; i = i + 1) begin
           v1_pipe_reg[i] <= v1_pipe_reg[i-1];
         end
         for (i = 1; i < 5; i = i + 1) begin
@@ -130,7 +136,7 @@ module hhb_tim_farrow #(
       // stages 4 to 9: Horner in mu
       always @(posedge clk) begin
         mul3_reg <= branch_reg[3] * $signed({1'b0, mu_pipe_reg[2]});
-        acc2_reg <= horner_add(v2_pipe_reg[0], mul3_reg);
+        acc2_reg <= horner_add(v2_pipe_reg, mul3_reg);
         mul2_reg <= acc2_reg * $signed({1'b0, mu_pipe_reg[4]});
         acc1_reg <= horner_add(v1_pipe_reg[2], mul2_reg);
         mul1_reg <= acc1_reg * $signed({1'b0, mu_pipe_reg[6]});
@@ -142,48 +148,57 @@ module hhb_tim_farrow #(
     end
   endgenerate
 
+  // the rounding constant is already in the sum
+  // verilator lint_off UNUSEDSIGNAL
+  // the low bits are dropped by the rounding shift
   function signed [BRANCH_W-1:0] sat_branch;
-    input signed [SUM_W:0] value;
+    input signed [SUM_W-1:0] sum;
+    reg signed [SUM_W-BRANCH_SHIFT-1:0] value;
     begin
-      if (value > $signed((1 <<< (BRANCH_W - 1)) - 1)) begin
-        sat_branch = {1'b0, {(BRANCH_W - 1) {1'b1}}};
-      end else if (value < -$signed(1 <<< (BRANCH_W - 1))) begin
-        sat_branch = {1'b1, {(BRANCH_W - 1) {1'b0}}};
-      end else begin
+      value = sum[SUM_W-1:BRANCH_SHIFT];
+      if (value[SUM_W-BRANCH_SHIFT-1:BRANCH_W-1] == {(SUM_W - BRANCH_SHIFT - BRANCH_W + 1) {1'b0}} ||
+          value[SUM_W-BRANCH_SHIFT-1:BRANCH_W-1] == {(SUM_W - BRANCH_SHIFT - BRANCH_W + 1) {1'b1}}) begin
         sat_branch = value[BRANCH_W-1:0];
+      end else begin
+        sat_branch = {value[SUM_W-BRANCH_SHIFT-1], {(BRANCH_W - 1) {!value[SUM_W-BRANCH_SHIFT-1]}}};
       end
     end
   endfunction
+  // verilator lint_on UNUSEDSIGNAL
 
   function signed [BRANCH_W-1:0] horner_add;
     input signed [BRANCH_W-1:0] branch;
     input signed [HORNER_W-1:0] product;
-    reg signed [HORNER_W:0] rounded;
-    reg signed [HORNER_W:0] total;
+    reg signed [HORNER_W-1:0] rounded;
+    reg signed [HORNER_W-MU_W:0] total;
     begin
-      rounded = (product + (1 <<< (MU_W - 1))) >>> MU_W;
-      total   = rounded + branch;
-      if (total > $signed((1 <<< (BRANCH_W - 1)) - 1)) begin
-        horner_add = {1'b0, {(BRANCH_W - 1) {1'b1}}};
-      end else if (total < -$signed(1 <<< (BRANCH_W - 1))) begin
-        horner_add = {1'b1, {(BRANCH_W - 1) {1'b0}}};
-      end else begin
+      rounded = product + $signed(HORNER_ROUND);
+      total = {rounded[HORNER_W-1], rounded[HORNER_W-1:MU_W]} +
+          {{(HORNER_W - MU_W - BRANCH_W + 1) {branch[BRANCH_W-1]}}, branch};
+      if (total[HORNER_W-MU_W:BRANCH_W-1] == {(HORNER_W - MU_W - BRANCH_W + 2) {1'b0}} ||
+          total[HORNER_W-MU_W:BRANCH_W-1] == {(HORNER_W - MU_W - BRANCH_W + 2) {1'b1}}) begin
         horner_add = total[BRANCH_W-1:0];
+      end else begin
+        horner_add = {total[HORNER_W-MU_W], {(BRANCH_W - 1) {!total[HORNER_W-MU_W]}}};
       end
     end
   endfunction
 
   function signed [SMP_W-1:0] sat_out;
     input signed [BRANCH_W-1:0] value;
-    reg signed [BRANCH_W:0] rounded;
+    reg signed [BRANCH_W-1:0] rounded;
+    reg signed [BRANCH_W-OUT_SHIFT:0] shifted;
     begin
-      rounded = (value + (1 <<< (OUT_SHIFT - 1))) >>> OUT_SHIFT;
-      if (rounded > $signed((1 <<< (SMP_W - 1)) - 1)) begin
-        sat_out = {1'b0, {(SMP_W - 1) {1'b1}}};
-      end else if (rounded < -$signed(1 <<< (SMP_W - 1))) begin
-        sat_out = {1'b1, {(SMP_W - 1) {1'b0}}};
+      rounded = value + $signed(OUT_ROUND);
+      // an overflow of the rounding add is only possible at the positive limit
+      shifted = (!value[BRANCH_W-1] && rounded[BRANCH_W-1]) ?
+          {1'b0, {(BRANCH_W - OUT_SHIFT) {1'b1}}} :
+          {rounded[BRANCH_W-1], rounded[BRANCH_W-1:OUT_SHIFT]};
+      if (shifted[BRANCH_W-OUT_SHIFT:SMP_W-1] == {(BRANCH_W - OUT_SHIFT - SMP_W + 2) {1'b0}} ||
+          shifted[BRANCH_W-OUT_SHIFT:SMP_W-1] == {(BRANCH_W - OUT_SHIFT - SMP_W + 2) {1'b1}}) begin
+        sat_out = shifted[SMP_W-1:0];
       end else begin
-        sat_out = rounded[SMP_W-1:0];
+        sat_out = {shifted[BRANCH_W-OUT_SHIFT], {(SMP_W - 1) {!shifted[BRANCH_W-OUT_SHIFT]}}};
       end
     end
   endfunction

@@ -14,7 +14,7 @@ module hhb_tim_mf #(
     output wire [SIDE_W-1:0] m_side
 );
 
-  `include "gen/hhb_tim_tables.vh"
+  `include "gen/hhb_tim_mf_coef.vh"
 
   localparam integer KIND_W = `HHB_KIND_W;
   localparam integer SMP_W = 16;
@@ -52,6 +52,8 @@ module hhb_tim_mf #(
   assign m_valid = valid_pipe_reg[LATENCY-1];
   assign m_side  = side_pipe_reg[LATENCY-1];
 
+  localparam [SUM_W-1:0] OUT_ROUND = 1 << (OUT_SHIFT - 1);
+
   genvar part;
   generate
     for (part = 0; part < 2; part = part + 1) begin : g_part
@@ -60,12 +62,13 @@ module hhb_tim_mf #(
       reg signed [PAIR_W-1:0] pair_reg[0:MF_HALF];
       reg signed [PROD_W-1:0] prod_reg[0:MF_HALF];
       reg signed [SUM_W-1:0] group_reg[0:GROUPS-1];
+      reg signed [SUM_W-1:0] group_sum[0:GROUPS-1];
       reg signed [SMP_W-1:0] out_reg;
+      wire signed [SUM_W-1:0] total = group_reg[0] + group_reg[1] + group_reg[2] + group_reg[3];
+      wire [SUM_W-OUT_SHIFT-SMP_W:0] total_top = total[SUM_W-1:OUT_SHIFT+SMP_W-1];
 
       integer i;
       integer d;
-      reg signed [SUM_W-1:0] group_sum;
-      reg signed [SUM_W:0] rounded;
 
       always @(posedge clk) begin
         if (rst) begin
@@ -84,7 +87,8 @@ module hhb_tim_mf #(
       always @(posedge clk) begin
         pair_reg[0] <= {line_reg[MF_HALF][SMP_W-1], line_reg[MF_HALF]};
         for (d = 1; d <= MF_HALF; d = d + 1) begin
-          pair_reg[d] <= line_reg[MF_HALF-d] + line_reg[MF_HALF+d];
+          pair_reg[d] <= {line_reg[MF_HALF-d][SMP_W-1], line_reg[MF_HALF-d]} +
+              {line_reg[MF_HALF+d][SMP_W-1], line_reg[MF_HALF+d]};
         end
       end
 
@@ -94,26 +98,28 @@ module hhb_tim_mf #(
         end
       end
 
-      // adder tree
-      always @(posedge clk) begin
+      // adder tree, the rounding constant is in group 0
+      always @(*) begin
         for (i = 0; i < GROUPS; i = i + 1) begin
-          group_sum = (i == 0) ? (1 <<< (OUT_SHIFT - 1)) : {SUM_W{1'b0}};
+          group_sum[i] = (i == 0) ? $signed(OUT_ROUND) : {SUM_W{1'b0}};
           for (d = i; d <= MF_HALF; d = d + GROUPS) begin
-            group_sum = group_sum + prod_reg[d];
+            group_sum[i] = group_sum[i] + {{(SUM_W - PROD_W) {prod_reg[d][PROD_W-1]}}, prod_reg[d]};
           end
-          group_reg[i] <= group_sum;
         end
       end
 
-      // the rounding constant is in group 0
       always @(posedge clk) begin
-        rounded = (group_reg[0] + group_reg[1] + group_reg[2] + group_reg[3]) >>> OUT_SHIFT;
-        if (rounded > $signed((1 <<< (SMP_W - 1)) - 1)) begin
-          out_reg <= {1'b0, {(SMP_W - 1) {1'b1}}};
-        end else if (rounded < -$signed(1 <<< (SMP_W - 1))) begin
-          out_reg <= {1'b1, {(SMP_W - 1) {1'b0}}};
+        for (i = 0; i < GROUPS; i = i + 1) begin
+          group_reg[i] <= group_sum[i];
+        end
+      end
+
+      always @(posedge clk) begin
+        if (total_top == {(SUM_W - OUT_SHIFT - SMP_W + 1) {1'b0}} ||
+            total_top == {(SUM_W - OUT_SHIFT - SMP_W + 1) {1'b1}}) begin
+          out_reg <= total[OUT_SHIFT+SMP_W-1:OUT_SHIFT];
         end else begin
-          out_reg <= rounded[SMP_W-1:0];
+          out_reg <= {total[SUM_W-1], {(SMP_W - 1) {!total[SUM_W-1]}}};
         end
       end
 

@@ -72,8 +72,10 @@ module hhb_tim_seq #(
   localparam [TOKEN_COUNT_W-1:0] PASS1_FIRST = 12;
   localparam [TOKEN_COUNT_W-1:0] PASS2_LOOP = 24;
   localparam [TOKEN_COUNT_W-1:0] PASS2_EMIT = 26;
-  localparam [TOKEN_COUNT_W-1:0] PASS2_LOOP_STEP = 2 * LOOP_DELAY + 25;
-  localparam [TOKEN_COUNT_W-1:0] PASS2_PAYLOAD = 14 + 2 * LEAD;
+  localparam integer LOOP_STEP_AT = 2 * LOOP_DELAY + 25;
+  localparam integer PAYLOAD_AT = 2 * LEAD + 14;
+  localparam [TOKEN_COUNT_W-1:0] PASS2_LOOP_STEP = LOOP_STEP_AT[TOKEN_COUNT_W-1:0];
+  localparam [TOKEN_COUNT_W-1:0] PASS2_PAYLOAD = PAYLOAD_AT[TOKEN_COUNT_W-1:0];
   localparam [TOKEN_COUNT_W-1:0] COUNT_MAX = {TOKEN_COUNT_W{1'b1}};
   localparam [3:0] PASS1_TAIL = 4'd11;
   localparam [3:0] PASS2_TAIL = 4'd10;
@@ -124,13 +126,20 @@ module hhb_tim_seq #(
 
   // output credit, every token holds one place until its beat is in the FIFO
   reg [INFLIGHT_W-1:0] inflight_reg;
-  wire credit = ({1'b0, out_level} + {1'b0, inflight_reg}) < (OUT_DEPTH - 2);
+  localparam integer CREDIT_LIMIT = OUT_DEPTH - 2;
+  localparam [OUT_LEVEL_W:0] CREDITS = CREDIT_LIMIT[OUT_LEVEL_W:0];
+  wire [OUT_LEVEL_W:0] committed = {1'b0, out_level} + {1'b0, inflight_reg};
+  wire credit = committed < CREDITS;
 
   // sample prefetch
   wire pf_valid;
   wire pf_ready;
   wire [PREFETCH_W-1:0] pf_data;
   wire [2:0] pf_level;
+  // verilator lint_off UNUSEDSIGNAL
+  // the fetch is limited by the level, so the prefetch queue never refuses
+  wire pf_in_ready;
+  // verilator lint_on UNUSEDSIGNAL
   reg fetch_valid_reg;
   reg fetch_real_reg;
   reg fetch_beyond_reg;
@@ -166,7 +175,7 @@ module hhb_tim_seq #(
       .clk    (clk),
       .rst    (rst || pass_start),
       .s_valid(fetch_valid_reg),
-      .s_ready(),
+      .s_ready(pf_in_ready),
       .s_data ({fetch_beyond_reg, fetch_real_reg, fetch_real_reg ? rd_data : 32'd0}),
       .m_valid(pf_valid),
       .m_ready(pf_ready),
@@ -193,7 +202,7 @@ module hhb_tim_seq #(
   wire step_ok = !loop_step || next_step_ready_reg;
   wire uw_take = s_uw_valid && s_uw_ready;
   wire issue = running && (diff_reg == {DIFF_W{1'b0}}) && credit && step_ok && !uw_take;
-  wire [FRAC_W+1:0] frac_sum = {2'b00, frac_reg} + {1'b0, step_use};
+  wire [STEP_W-1:0] frac_sum = {2'b00, frac_reg} + step_use;
   wire [1:0] carry = frac_sum[FRAC_W+1:FRAC_W];
   wire signed [DIFF_W-1:0] diff_after = diff_reg + (issue ? $signed({3'b000, carry}) : 0);
   wire shift = running && (diff_after > 0) && pf_valid;
@@ -262,9 +271,9 @@ module hhb_tim_seq #(
   end
 
   wire signed [POS_W-FRAC_W-1:0] start_base = start_reg[POS_W-1:FRAC_W];
-  wire signed [POS_W-FRAC_W-1:0] first_fetch = start_base - BASE_TAP;
+  wire signed [POS_W-FRAC_W-1:0] first_fetch = start_base - BASE_TAP[POS_W-FRAC_W-1:0];
   wire first_negative = first_fetch[POS_W-FRAC_W-1];
-  wire [POS_W-FRAC_W-1:0] first_neg_count = -first_fetch;
+  wire [NEG_W-1:0] first_neg_count = -first_fetch[NEG_W-1:0];
 
   always @(posedge clk) begin
     if (rst) begin
@@ -289,7 +298,7 @@ module hhb_tim_seq #(
       next_step_ready_reg <= 1'b0;
       symbol_step_reg <= nominal_step;
       if (first_negative) begin
-        neg_reg  <= first_neg_count[NEG_W-1:0];
+        neg_reg  <= first_neg_count;
         read_reg <= base_reg;
       end else begin
         neg_reg  <= {NEG_W{1'b0}};

@@ -15,19 +15,25 @@ module hhb_tim_ted (
 
   localparam integer SMP_W = 16;
   localparam integer PROD_W = 2 * SMP_W;
+  localparam integer SUM_W = PROD_W + 3;
   localparam integer ERROR_SHIFT = 14;
+  localparam [SUM_W-1:0] ERROR_ROUND = 1 << (ERROR_SHIFT - 1);
   localparam integer ERROR_W = 20;
   localparam integer GAIN_PROD_W = ERROR_W + 17;
   localparam integer PROP_SHIFT = 6;
   localparam integer INT_W = 33;
   localparam integer RATE_W = 44;
-  localparam signed [INT_W-1:0] INT_MAX = 33'sd1374389535;
-  localparam signed [RATE_W-1:0] RATE_MAX = 44'sh20_0000_0000;
+  localparam signed [GAIN_PROD_W:0] INT_HI = 38'sd1374389535;
+  localparam signed [GAIN_PROD_W:0] INT_LO = -38'sd1374389535;
+  localparam signed [RATE_W-1:0] RATE_ROUND = 44'sd8192;
+  localparam signed [RATE_W-15:0] FINE_HI = 30'sd8388608;
+  localparam signed [RATE_W-15:0] FINE_LO = -30'sd8388608;
   localparam integer RATE_SHIFT = 14;
   localparam integer FINE_W = 25;
   localparam integer RATIO_W = 24;
   localparam integer CORR_W = FINE_W + RATIO_W + 1;
   localparam integer CORR_SHIFT = 22;
+  localparam [CORR_W-1:0] CORR_ROUND = 1 << (CORR_SHIFT - 1);
   localparam integer STEP_W = 26;
   localparam integer FIFO_DEPTH = 16;
 
@@ -86,9 +92,20 @@ module hhb_tim_ted (
   // stage 2: detector output
   reg c_valid_reg;
   reg signed [ERROR_W-1:0] c_error_reg;
-  wire signed [PROD_W+2:0] error_sum = b_last_i_reg - b_new_i_reg + b_last_q_reg - b_new_q_reg +
-      (1 <<< (ERROR_SHIFT - 1));
-  wire signed [PROD_W+2:0] error_rounded = error_sum >>> ERROR_SHIFT;
+  // verilator lint_off UNUSEDSIGNAL
+  // the detector output never needs the top bit, and the low bits are dropped by the rounding shift
+  wire signed [SUM_W-1:0] error_sum = wide(
+      b_last_i_reg
+  ) - wide(
+      b_new_i_reg
+  ) + wide(
+      b_last_q_reg
+  ) - wide(
+      b_new_q_reg
+  ) + $signed(
+      ERROR_ROUND
+  );
+  // verilator lint_on UNUSEDSIGNAL
 
   always @(posedge clk) begin
     if (rst || clear) begin
@@ -96,7 +113,7 @@ module hhb_tim_ted (
     end else begin
       c_valid_reg <= b_valid_reg;
     end
-    c_error_reg <= error_rounded[ERROR_W-1:0];
+    c_error_reg <= error_sum[ERROR_SHIFT+ERROR_W-1:ERROR_SHIFT];
   end
 
   // stage 3: loop gains
@@ -114,11 +131,15 @@ module hhb_tim_ted (
     d_int_reg  <= c_error_reg * $signed({1'b0, k2});
   end
 
-  // stage 4: PI output, the integral alone is clamped
+  // stage 4: PI output with the rounding constant of the step LSB, the integral alone is clamped
   reg e_valid_reg;
+  // verilator lint_off UNUSEDSIGNAL
+  // the low bits are dropped by the rounding shift
   reg signed [RATE_W-1:0] e_sum_reg;
+  // verilator lint_on UNUSEDSIGNAL
   reg signed [INT_W-1:0] integral_reg;
-  wire signed [GAIN_PROD_W:0] integral_sum = integral_reg + d_int_reg;
+  wire signed [GAIN_PROD_W:0] integral_sum = {{(GAIN_PROD_W - INT_W + 1) {integral_reg[INT_W-1]}}, integral_reg} +
+      {d_int_reg[GAIN_PROD_W-1], d_int_reg};
 
   always @(posedge clk) begin
     if (rst || clear) begin
@@ -127,24 +148,28 @@ module hhb_tim_ted (
     end else begin
       e_valid_reg <= d_valid_reg;
       if (d_valid_reg) begin
-        if (integral_sum > INT_MAX) begin
-          integral_reg <= INT_MAX;
-        end else if (integral_sum < -INT_MAX) begin
-          integral_reg <= -INT_MAX;
+        if (integral_sum > INT_HI) begin
+          integral_reg <= INT_HI[INT_W-1:0];
+        end else if (integral_sum < INT_LO) begin
+          integral_reg <= INT_LO[INT_W-1:0];
         end else begin
           integral_reg <= integral_sum[INT_W-1:0];
         end
       end
     end
-    e_sum_reg <= (d_prop_reg <<< PROP_SHIFT) + integral_reg;
+    e_sum_reg <= {d_prop_reg[GAIN_PROD_W-1], d_prop_reg, {PROP_SHIFT{1'b0}}} + {{(RATE_W - INT_W) {integral_reg[INT_W-1]}}, integral_reg} +
+        RATE_ROUND;
   end
 
-  // stage 5: clamp and rounding to the step LSB
+  // stage 5: clamp at the step LSB, equal to clamping before the rounding because the bound is on the grid
   reg f_valid_reg;
   reg signed [FINE_W-1:0] f_fine_reg;
-  wire signed [RATE_W-1:0] rate_clamped = (e_sum_reg > RATE_MAX) ? RATE_MAX :
-      (e_sum_reg < -RATE_MAX) ? -RATE_MAX : e_sum_reg;
-  wire signed [RATE_W:0] rate_rounded = (rate_clamped + (1 <<< (RATE_SHIFT - 1))) >>> RATE_SHIFT;
+  wire signed [RATE_W-RATE_SHIFT-1:0] rate_shifted = e_sum_reg[RATE_W-1:RATE_SHIFT];
+  // verilator lint_off UNUSEDSIGNAL
+  // the clamped value fits in the step correction width
+  wire signed [RATE_W-RATE_SHIFT-1:0] rate_clamped = (rate_shifted > FINE_HI) ? FINE_HI :
+      (rate_shifted < FINE_LO) ? FINE_LO : rate_shifted;
+  // verilator lint_on UNUSEDSIGNAL
 
   always @(posedge clk) begin
     if (rst || clear) begin
@@ -152,7 +177,7 @@ module hhb_tim_ted (
     end else begin
       f_valid_reg <= e_valid_reg;
     end
-    f_fine_reg <= rate_rounded[FINE_W-1:0];
+    f_fine_reg <= rate_clamped[FINE_W-1:0];
   end
 
   // stage 6: ratio times correction
@@ -169,10 +194,16 @@ module hhb_tim_ted (
   end
 
   // stage 7: step
-  wire signed [CORR_W:0] corr_rounded = (g_corr_reg + (1 <<< (CORR_SHIFT - 1))) >>> CORR_SHIFT;
-  wire signed [STEP_W:0] step_sum = $signed({1'b0, ratio, 2'b00}) + corr_rounded[STEP_W:0];
+  // verilator lint_off UNUSEDSIGNAL
+  // the correction is below half the step, and the low bits are dropped by the rounding shift
+  wire [CORR_W-1:0] corr_sum = g_corr_reg + CORR_ROUND;
+  // verilator lint_on UNUSEDSIGNAL
+  wire [STEP_W-1:0] step_sum = {ratio, 2'b00} + corr_sum[CORR_SHIFT+STEP_W-1:CORR_SHIFT];
+  // verilator lint_off UNUSEDSIGNAL
+  // the read engine takes one step per symbol, the checker watches the level
   wire step_in_ready;
   wire [4:0] step_level;
+  // verilator lint_on UNUSEDSIGNAL
   wire queued_valid;
   wire [STEP_W-1:0] queued_data;
   wire bypass = g_valid_reg && !queued_valid && m_step_ready;
@@ -187,7 +218,7 @@ module hhb_tim_ted (
       .rst    (rst || clear),
       .s_valid(g_valid_reg && !bypass),
       .s_ready(step_in_ready),
-      .s_data (step_sum[STEP_W-1:0]),
+      .s_data (step_sum),
       .m_valid(queued_valid),
       .m_ready(m_step_ready),
       .m_data (queued_data),
@@ -195,6 +226,13 @@ module hhb_tim_ted (
   );
 
   assign m_step_valid = queued_valid || g_valid_reg;
-  assign m_step_data  = queued_valid ? queued_data : step_sum[STEP_W-1:0];
+  assign m_step_data  = queued_valid ? queued_data : step_sum;
+
+  function signed [SUM_W-1:0] wide;
+    input signed [PROD_W-1:0] value;
+    begin
+      wide = {{(SUM_W - PROD_W) {value[PROD_W-1]}}, value};
+    end
+  endfunction
 
 endmodule
