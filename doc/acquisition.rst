@@ -392,10 +392,12 @@ Flow control
 
 The input side takes one beat per clock during pass 1. In pass 2, data symbols
 and the EOB wait for room in the symbol FIFO, which holds 512 entries (data
-symbols and one end entry per burst). The next SOB is taken only when the
-previous burst's estimation has ended and its job has entered the queue of
-finished jobs, which holds two jobs. Stalls on either side never change a
-value.
+symbols and one end entry per burst). The job of a replayed burst enters the
+queue of finished jobs, which holds two jobs, as soon as its estimation ends.
+Its data symbols can therefore leave before its EOB arrives, and a full FIFO
+never waits on its own burst, since at most 300 symbols arrive during the
+estimation. The next SOB is taken only when the previous burst's job has
+entered the queue. Stalls on either side never change a value.
 
 Reset
 -----
