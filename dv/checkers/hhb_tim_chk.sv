@@ -1,0 +1,171 @@
+module hhb_tim_chk (
+    input logic         clk,
+    input logic         rst_n,
+    input logic         soft_rst,
+    input logic         s_smp_tvalid,
+    input logic [  2:0] s_smp_tkind,
+    input logic         s_job_ready,
+    input logic         m_job_valid,
+    input logic         m_job_ready,
+    input logic [639:0] m_job_data,
+    input logic         m_mf_tvalid,
+    input logic         m_mf_tready,
+    input logic [ 31:0] m_mf_tdata,
+    input logic [  2:0] m_mf_tkind,
+    input logic         s_uw_valid,
+    input logic         s_uw_ready,
+    input logic         busy,
+    input logic         mark_in_ready,
+    input logic [ 10:0] held,
+    input logic         job_take,
+    input logic [ 15:0] job_tag,
+    input logic [ 15:0] mark_tag,
+    input logic         out_push,
+    input logic         out_in_ready,
+    input logic         fetch_push,
+    input logic         prefetch_in_ready,
+    input logic         agc_due,
+    input logic         agc_change_valid,
+    input logic         agc_change_push,
+    input logic         agc_change_in_ready,
+    input logic         ted_push,
+    input logic         ted_in_ready
+);
+
+  localparam logic [2:0] KIND_DATA = 3'd0;
+  localparam logic [2:0] KIND_SOB = 3'd1;
+  localparam logic [2:0] KIND_EOB = 3'd2;
+  localparam logic [2:0] KIND_SOR = 3'd3;
+
+  logic rst;
+  assign rst = !rst_n || soft_rst;
+
+  default clocking cb @(posedge clk);
+  endclocking
+  default disable iff (rst);
+
+  // handshakes hold until taken
+  mf_stable :
+  assert property (m_mf_tvalid && !m_mf_tready |=> m_mf_tvalid && $stable(
+      m_mf_tdata
+  ) && $stable(
+      m_mf_tkind
+  ));
+  job_stable :
+  assert property (m_job_valid && !m_job_ready |=> m_job_valid && $stable(m_job_data));
+
+  // nothing is offered or accepted in reset
+  reset_quiet :
+  assert property (@(posedge clk) disable iff (1'b0) rst |-> !m_mf_tvalid && !m_job_valid && !s_job_ready && !s_uw_ready);
+
+  // markers carry the tag alone, and the stream kinds are legal
+  marker_data :
+  assert property (m_mf_tvalid && (m_mf_tkind != KIND_DATA) |-> m_mf_tdata[31:16] == 16'd0);
+  kind_legal :
+  assert property (m_mf_tvalid |-> m_mf_tkind <= KIND_SOR);
+
+  // queues never refuse an entry
+  marker_room :
+  assert property (s_smp_tvalid && ((s_smp_tkind == KIND_SOB) || (s_smp_tkind == KIND_EOB)) |-> mark_in_ready);
+  output_room :
+  assert property (out_push |-> out_in_ready);
+  prefetch_room :
+  assert property (fetch_push |-> prefetch_in_ready);
+  agc_change_room :
+  assert property (agc_change_push |-> agc_change_in_ready);
+  ted_room :
+  assert property (ted_push |-> ted_in_ready);
+
+  // a gain change is due only after it has been computed
+  agc_change_ready :
+  assert property (agc_due |-> agc_change_valid);
+
+  // buffer occupancy
+  buffer_bound :
+  assert property (held <= 11'd1024);
+
+  // the head job belongs to the start marker it is taken with
+  job_tag_match :
+  assert property (job_take |-> job_tag == mark_tag);
+
+  // stream order per burst
+  logic in_burst_reg;
+  logic replay_reg;
+  logic answered_reg;
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      in_burst_reg <= 1'b0;
+      replay_reg   <= 1'b0;
+      answered_reg <= 1'b0;
+    end else begin
+      if (m_mf_tvalid && m_mf_tready) begin
+        if (m_mf_tkind == KIND_SOB) begin
+          in_burst_reg <= 1'b1;
+          replay_reg   <= 1'b0;
+          answered_reg <= 1'b0;
+        end else if (m_mf_tkind == KIND_SOR) begin
+          replay_reg <= 1'b1;
+        end else if (m_mf_tkind == KIND_EOB) begin
+          in_burst_reg <= 1'b0;
+        end
+      end
+      if (s_uw_valid && s_uw_ready) begin
+        answered_reg <= 1'b1;
+      end
+    end
+  end
+
+  sob_outside :
+  assert property (m_mf_tvalid && (m_mf_tkind == KIND_SOB) |-> !in_burst_reg);
+  data_inside :
+  assert property (m_mf_tvalid && (m_mf_tkind != KIND_SOB) |-> in_burst_reg);
+  sor_once :
+  assert property (m_mf_tvalid && (m_mf_tkind == KIND_SOR) |-> !replay_reg && answered_reg);
+  one_answer :
+  assert property (s_uw_valid && s_uw_ready |-> !answered_reg);
+
+  // idle means nothing held
+  busy_covers :
+  assert property (!busy |-> !m_mf_tvalid && !m_job_valid);
+
+  cover_replay :
+  cover property (m_mf_tvalid && m_mf_tready && (m_mf_tkind == KIND_SOR));
+  cover_stall :
+  cover property (m_mf_tvalid && !m_mf_tready);
+
+endmodule
+
+bind hhb_tim hhb_tim_chk u_hhb_tim_chk (
+    .clk                (clk),
+    .rst_n              (rst_n),
+    .soft_rst           (soft_rst),
+    .s_smp_tvalid       (s_smp_tvalid),
+    .s_smp_tkind        (s_smp_tkind),
+    .s_job_ready        (s_job_ready),
+    .m_job_valid        (m_job_valid),
+    .m_job_ready        (m_job_ready),
+    .m_job_data         (m_job_data),
+    .m_mf_tvalid        (m_mf_tvalid),
+    .m_mf_tready        (m_mf_tready),
+    .m_mf_tdata         (m_mf_tdata),
+    .m_mf_tkind         (m_mf_tkind),
+    .s_uw_valid         (s_uw_valid),
+    .s_uw_ready         (s_uw_ready),
+    .busy               (busy),
+    .mark_in_ready      (u_buf.mark_in_ready),
+    .held               (u_buf.held),
+    .job_take           (u_seq.s_job_valid && u_seq.s_job_ready),
+    .job_tag            (u_seq.s_job_data[15:0]),
+    .mark_tag           (u_seq.mark_tag),
+    .out_push           (out_push),
+    .out_in_ready       (out_in_ready),
+    .fetch_push         (u_seq.fetch_valid_reg),
+    .prefetch_in_ready  (u_seq.pf_in_ready),
+    .agc_due            (u_agc.due),
+    .agc_change_valid   (u_agc.step_valid),
+    .agc_change_push    (u_agc.step_push),
+    .agc_change_in_ready(u_agc.step_in_ready),
+    .ted_push           (u_ted.g_valid_reg && !u_ted.bypass),
+    .ted_in_ready       (u_ted.step_in_ready)
+);
