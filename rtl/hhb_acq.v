@@ -39,6 +39,7 @@ module hhb_acq (
   localparam [15:0] WINDOW_EXTRA = 16'd32;
   localparam [7:0] REPLAY_LEAD = `HHB_REPLAY_LEAD;
   localparam [7:0] COUNT_MAX = 8'hff;
+  localparam [6:0] UW_LAST_MAX = 7'd127;
 
   localparam [2:0] IN_IDLE = 3'd0;
   localparam [2:0] IN_PASS1 = 3'd1;
@@ -67,7 +68,7 @@ module hhb_acq (
   wire [UW_MAX-1:0] load_change = (load_uw ^ {load_uw[UW_MAX-2:0], 1'b0}) &
       {{(UW_MAX - 1) {1'b1}}, 1'b0};
   wire [UW_MAX-1:0] change_reversed;
-  wire [6:0] tap_shift = 7'd127 - load_last;
+  wire [6:0] tap_shift = UW_LAST_MAX - load_last;
   // bit 127 would hold the change into bit 0, which is always zero
   /* verilator lint_off UNUSEDSIGNAL */
   wire [UW_MAX-1:0] tap_sign_next = change_reversed >> tap_shift;

@@ -323,12 +323,10 @@ module hhb_acq_est (
   wire [15:0] phase_round = sweep_phase_reg + 16'd32;
   /* verilator lint_on UNUSEDSIGNAL */
   wire [9:0] sine_index = phase_round[15:6];
-  wire [9:0] cosine_index = sine_index + 10'd256;
 
   reg valid_s1_reg;
   reg keep_s1_reg;
-  reg signed [TRIG_W-1:0] cos_s1_reg;
-  reg signed [TRIG_W-1:0] sin_s1_reg;
+  reg [9:0] index_s1_reg;
   reg valid_s2_reg;
   reg signed [R_W-1:0] rot_re_reg;
   reg signed [R_W-1:0] rot_im_reg;
@@ -376,15 +374,14 @@ module hhb_acq_est (
 
   always @(posedge clk) begin
     if (sweep_active) begin
-      keep_s1_reg <= (sweep_count_reg < count_reg);
-      cos_s1_reg  <= sine(cosine_index);
-      sin_s1_reg  <= sine(sine_index);
+      keep_s1_reg  <= (sweep_count_reg < count_reg);
+      index_s1_reg <= sine_index;
     end
     if (valid_s1_reg) begin
       rot_re_reg <= keep_s1_reg ? buffer_word[R_W-1:0] : {R_W{1'b0}};
       rot_im_reg <= keep_s1_reg ? buffer_word[2*R_W-1:R_W] : {R_W{1'b0}};
-      cos_s2_reg <= cos_s1_reg;
-      sin_s2_reg <= sin_s1_reg;
+      cos_s2_reg <= sine(index_s1_reg + 10'd256);
+      sin_s2_reg <= sine(index_s1_reg);
     end
     if (valid_s2_reg) begin
       re_cos_reg <= rot_re_reg * cos_s2_reg;
