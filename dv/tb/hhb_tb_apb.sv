@@ -32,6 +32,7 @@ module hhb_tb_apb (
   integer        count;
   integer        line;
   integer        polls;
+  integer        verbose;
   reg     [31:0] op;
   reg     [31:0] addr;
   reg     [31:0] value;
@@ -83,6 +84,7 @@ module hhb_tb_apb (
     errors  = 0;
     line    = 0;
     if (!$value$plusargs("vec=%s", dir)) dir = ".";
+    if (!$value$plusargs("apb_verbose=%d", verbose)) verbose = 0;
     fd = $fopen({dir, "/apb.txt"}, "r");
     if (fd == 0) begin
       $display("ERROR apb: cannot open %s/apb.txt", dir);
@@ -95,6 +97,10 @@ module hhb_tb_apb (
       count = $fscanf(fd, "%h %h %h %h %h\n", op, addr, value, mask, err);
       while (count == 5) begin
         line = line + 1;
+        if (verbose != 0) begin
+          $display("apb: command %0d op %0d addr 0x%h value %h at %0t", line, op, addr, value,
+                   $time);
+        end
         case (op)
           OP_WRITE: begin
             access (1'b1, addr[11:0], value);

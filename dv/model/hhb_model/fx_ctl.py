@@ -30,15 +30,12 @@ ADDR = {
 
 RESET = {
     "TIM_LOOP": 0x2D3F028F, "PLL_LOOP": 0x2D3F028F, "AGC_LOOP": 0x00000148,
-    "AGC_LEVEL": 0x01000400, "UW_THRESHOLD": 0x00008000, "APSK_RING": 0x00005B33,
+    "AGC_LEVEL": 0x00104000, "UW_THRESHOLD": 0x00008000, "APSK_RING": 0x00005B33,
     "DECODER": 0x00000110,
 }
 
-TIM_KD_SCALE = 65536
-AGC_KD_SCALE = 131072
+TIM_KD_FACTOR = 2496
 PLL_KD = 4096
-TABLE_ENTRIES = 32
-TABLE_SHIFT = 7
 
 STATUS_IDLE = 1 << 0
 STATUS_GAIN_BUSY = 1 << 17
@@ -59,6 +56,11 @@ def _div(numerator, denominator):
     return U16_MAX if denominator == 0 else numerator // denominator
 
 
+def _round(numerator, denominator):
+    """Quotient rounded half up."""
+    return U16_MAX if denominator == 0 else (2 * numerator + denominator) // (2 * denominator)
+
+
 def second_order_gains(loop, kd, table):
     """K1 and K2 of a second-order loop from its *_LOOP register."""
     b = loop & 0xFFFF
@@ -66,25 +68,24 @@ def second_order_gains(loop, kd, table):
     zz = z * z
     dt = 4 * zz + (1 << 28)
     nt = z * b
-    theta = (nt << 24) // dt
+    theta = _div(nt << 24, dt)
     t2 = (theta * theta) >> 24
     zt = (z * theta) >> 14
     den = (1 << 24) + 2 * zt + t2
-    c = table[min(b >> TABLE_SHIFT, TABLE_ENTRIES - 1)]
+    c = table[gen_gain_table.table_index(b, z)]
     dk = den * kd
-    return _sat16(_div(zt * c << 15, dk)), _sat16(_div(t2 * c << 21, dk))
+    return _sat16(_round(zt * c << 15, dk)), _sat16(_round(t2 * c << 21, dk))
 
 
 def gains(regs):
     target = regs["AGC_LEVEL"] & 0xFFFF
-    kd_tim = _sat16((target * TIM_KD_SCALE) >> 16)
-    kd_agc = _sat16((target * AGC_KD_SCALE) >> 16)
+    kd_tim = _sat16((target * TIM_KD_FACTOR) >> 16)
     tim_k1, tim_k2 = second_order_gains(regs["TIM_LOOP"], kd_tim,
                                         correction_table(gen_gain_table.TIM_LOOP_DELAY))
     pll_k1, pll_k2 = second_order_gains(regs["PLL_LOOP"], PLL_KD,
                                         correction_table(gen_gain_table.PLL_LOOP_DELAY))
     b = regs["AGC_LOOP"] & 0xFFFF
-    agc_k = _sat16(_div(b << 30, ((1 << 16) + 2 * b) * kd_agc))
+    agc_k = _sat16(_round(b << 31, ((1 << 16) + 2 * b) * target))
     return {"tim_k1": tim_k1, "tim_k2": tim_k2, "agc_k": agc_k,
             "pll_k1": pll_k1, "pll_k2": pll_k2}
 
