@@ -231,13 +231,18 @@ Each stage therefore finishes a burst by processing zeros for its own span:
 4R - 4 input samples for the CIC, six samples for the droop FIR and 18 samples
 for each halfband. The hardware starts this flush when the burst ends,
 whether it ends by its length or at the next burst's first sample. The CIC
-integrators and combs have a shadow copy for it, because the new burst uses
-the live copy from its first sample. The stages after the CIC are shared.
-The new burst's CIC outputs wait in a 64-entry FIFO while the stages after the
-CIC finish the outgoing burst at one value per clock, which is possible
-because M >= 2. The new burst then starts from cleared state. At R = 1 the
-samples wait in the FIFO as pairs, and the first halfband takes one pair per
-clock.
+integrators have a shadow copy, which takes over the outgoing burst's state
+and runs its remaining 4R - 1 integrator steps with zero input at one step per
+clock, while the live copy starts the new burst from zero. The combs and every
+later stage are shared. The new burst's integrator samples wait in a
+128-entry queue (a two-port RAM) while the shared stages finish the outgoing
+burst at one item per clock, which is possible because M >= 2. The shared
+stages are then cleared and take the new burst. At R = 1 the samples wait in
+the queue as pairs, and the first halfband takes one pair per clock.
+
+A burst that ends by its length also uses the shadow copy when it is free.
+When it is still busy with the previous burst, the live copy runs the flush
+itself, and no burst can start until it is done.
 
 An empty burst (L = 0) has N_out = 0.
 
@@ -278,17 +283,22 @@ Samples are never lost for this.
 ``s_job_ready`` is high when all of these hold:
 
 - fewer than four jobs are held,
-- the CIC shadow copy is idle, which it is from at most 4R + 4 clocks after a
-  burst was cut by the next start (R of the outgoing burst),
-- no burst that ended by its length is still running its CIC flush, which
-  lasts at most 4R + 4 clocks after its EOB,
-- the FIFO ahead of the shared stages holds at most 32 entries, and the
-  shadow output queue at most four.
+- no job was taken in the previous cycle,
+- the live CIC copy is not running a flush, which lasts at most 4R + 1 cycles
+  after the EOB of a burst that ended by its length while the shadow copy was
+  busy,
+- the sample queue holds at most 40 entries,
+- while a burst is active, the shadow copy is idle and its output queue holds
+  at most four entries.
 
-``s_job_ready`` depends on registered state only. Consecutive bursts whose
-starts are more than 256 input samples apart therefore never see it low,
-unless ``hhb_tim`` holds its job port. Note that a start during one of these
-windows is refused and reported late by ``hhb_ctl``.
+The shadow copy is busy for 4R - 1 cycles after each burst end (R of the
+ending burst). The worst case for the queue follows a burst at R = 16 and
+HB = 2 with a burst at R = 1, where the outgoing burst needs about 150 cycles
+in the shared stages and the queue grows by about 75 entries, so 40 plus the
+growth stays below 128. ``s_job_ready`` depends on registered state only.
+Bursts of at least 300 input samples never see it low at their end, unless
+``hhb_tim`` holds its job port. A start
+that meets ``s_job_ready`` low is refused and reported late by ``hhb_ctl``.
 
 Resets
 ------

@@ -49,7 +49,7 @@ module hhb_rsmp (
   localparam [JOB_LEVEL_W-1:0] JOB_FULL = 3'd4;
 
   // ready thresholds, see the front end chapter
-  localparam [DATA_LEVEL_W-1:0] DATA_ROOM = 8'd8;
+  localparam [DATA_LEVEL_W-1:0] DATA_ROOM = 8'd40;
   localparam [SHADOW_LEVEL_W-1:0] SHADOW_ROOM = 4'd4;
 
   // tokens in the sample queue
