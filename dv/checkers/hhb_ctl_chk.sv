@@ -1,0 +1,218 @@
+`include "hhb_defs.vh"
+
+module hhb_ctl_chk #(
+    parameter int SOFT_RESET_CYCLES = `HHB_SOFT_RESET_CYCLES
+) (
+    input logic clk,
+    input logic rst_n,
+    input logic s_apb_psel,
+    input logic s_apb_penable,
+    input logic s_apb_pwrite,
+    input logic [11:0] s_apb_paddr,
+    input logic [31:0] s_apb_pwdata,
+    input logic s_apb_pready,
+    input logic [31:0] s_apb_prdata,
+    input logic s_apb_pslverr,
+    input logic m_smp_tvalid,
+    input logic m_smp_sob,
+    input logic m_smp_eob,
+    input logic m_job_valid,
+    input logic m_job_ready,
+    input logic [`HHB_JOB_W-1:0] m_job_data,
+    input logic soft_rst,
+    input logic push,
+    input logic pop,
+    input logic [4:0] queue_level,
+    input logic burst_active
+);
+
+  logic access;
+  assign access = s_apb_psel && s_apb_penable && s_apb_pready;
+
+  // APB4 slave
+  a_pready_in_reset : assert property (@(posedge clk) !rst_n |-> !s_apb_pready);
+  a_pready_out_of_reset : assert property (@(posedge clk) rst_n |-> s_apb_pready);
+  a_setup_then_access :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      s_apb_psel && !s_apb_penable |=> s_apb_psel && s_apb_penable);
+  a_access_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      s_apb_psel && !s_apb_penable |=>
+      $stable(s_apb_paddr) && $stable(s_apb_pwrite) && $stable(s_apb_pwdata));
+  a_pslverr_in_access :
+  assert property (@(posedge clk) disable iff (!rst_n) s_apb_pslverr |-> access);
+  a_write_reads_zero :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      access && s_apb_pwrite |-> s_apb_prdata == '0);
+
+  // a refused push sets PSLVERR, an accepted one does not
+  a_push_only_in_access :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      push |-> access && s_apb_pwrite && s_apb_paddr[11:2] == 10'h01F && !s_apb_pslverr);
+  a_no_push_in_soft_reset : assert property (@(posedge clk) disable iff (!rst_n) soft_rst |-> !push);
+
+  // queue level and pops
+  a_level_bound : assert property (@(posedge clk) disable iff (!rst_n) queue_level <= 5'd16);
+  a_pop_needs_entry :
+  assert property (@(posedge clk) disable iff (!rst_n) pop |-> queue_level != 5'd0);
+  a_level_step :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !soft_rst |=> queue_level == $past(queue_level) + $past(push) - $past(pop));
+  a_flush_empties :
+  assert property (@(posedge clk) disable iff (!rst_n) soft_rst |=> queue_level == 5'd0);
+
+  // markers and job offers
+  a_sob_with_job :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_smp_sob |-> m_smp_tvalid && m_job_valid && m_job_ready && !m_job_data[`HHB_JOB_LATE]);
+  a_start_job_with_sob :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_job_valid && m_job_ready && !m_job_data[`HHB_JOB_LATE] |-> m_smp_sob);
+  a_late_alone :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_job_valid && m_job_data[`HHB_JOB_LATE] |-> !m_smp_eob && !burst_active);
+  a_pop_is_transfer :
+  assert property (@(posedge clk) disable iff (!rst_n) pop == (m_job_valid && m_job_ready));
+  a_offer_with_sample :
+  assert property (@(posedge clk) disable iff (!rst_n) m_job_valid |-> m_smp_tvalid);
+  a_quiet_in_soft_reset :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      soft_rst |-> !m_smp_tvalid && !m_job_valid && !m_smp_eob);
+  a_soft_reset_length :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      $rose(soft_rst) |-> soft_rst [* SOFT_RESET_CYCLES]);
+
+  // every SOB is closed by exactly one EOB, unless a soft reset comes first
+  logic open_reg;
+  always_ff @(posedge clk) begin
+    if (!rst_n || soft_rst) begin
+      open_reg <= 1'b0;
+    end else if (m_smp_sob) begin
+      open_reg <= 1'b1;
+    end else if (m_smp_eob) begin
+      open_reg <= 1'b0;
+    end
+  end
+  a_eob_closes_open :
+  assert property (@(posedge clk) disable iff (!rst_n || soft_rst) m_smp_eob |-> open_reg);
+  a_sob_closes_open :
+  assert property (@(posedge clk) disable iff (!rst_n || soft_rst)
+      m_smp_sob && open_reg |-> m_smp_eob);
+
+  c_cut_burst : cover property (@(posedge clk) disable iff (!rst_n) m_smp_sob && m_smp_eob);
+  c_late_pop :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      m_job_valid && m_job_ready && m_job_data[`HHB_JOB_LATE]);
+  c_start_refused :
+  cover property (@(posedge clk) disable iff (!rst_n) m_job_valid && !m_job_ready);
+  c_queue_full : cover property (@(posedge clk) disable iff (!rst_n) queue_level == 5'd16);
+  c_push_and_pop : cover property (@(posedge clk) disable iff (!rst_n) push && pop);
+
+endmodule
+
+// shadow of the descriptor queue: nothing lost, nothing duplicated, pops in push order
+module hhb_ctl_queue_chk #(
+    parameter int DEPTH = 16,
+    parameter int START_W = 48,
+    parameter int BODY_W = 126,
+    parameter int UW_W = 128
+) (
+    input logic clk,
+    input logic rst_n,
+    input logic flush,
+    input logic push_ok,
+    input logic pop_ok,
+    input logic [START_W-1:0] push_start,
+    input logic [BODY_W-1:0] push_body,
+    input logic [UW_W-1:0] push_uw,
+    input logic [4:0] level,
+    input logic [START_W-1:0] head_start,
+    input logic [START_W-1:0] next_start,
+    input logic [BODY_W-1:0] head_body,
+    input logic [UW_W-1:0] head_uw
+);
+
+  localparam int ENTRY_W = START_W + BODY_W + UW_W;
+
+  logic [ENTRY_W-1:0] shadow[$];
+  logic [ENTRY_W-1:0] front;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || flush) begin
+      shadow.delete();
+    end else begin
+      if (pop_ok) begin
+        front = shadow.pop_front();
+      end
+      if (push_ok) begin
+        shadow.push_back({push_start, push_body, push_uw});
+      end
+    end
+  end
+
+  // compare the queue outputs with the shadow every cycle
+  always_ff @(posedge clk) begin
+    if (rst_n && !flush) begin
+      a_level_matches : assert (level == 5'(shadow.size()));
+      if (shadow.size() > 0) begin
+        a_head_start : assert (head_start == shadow[0][ENTRY_W-1-:START_W]);
+        a_head_body : assert (head_body == shadow[0][UW_W+:BODY_W]);
+        a_head_uw : assert (head_uw == shadow[0][UW_W-1:0]);
+      end
+      if (shadow.size() > 1) begin
+        a_next_start : assert (next_start == shadow[1][ENTRY_W-1-:START_W]);
+      end
+    end
+  end
+
+  a_no_overflow :
+  assert property (@(posedge clk) disable iff (!rst_n || flush)
+      push_ok && !pop_ok |-> level < 5'(DEPTH));
+  a_no_underflow : assert property (@(posedge clk) disable iff (!rst_n || flush) pop_ok |-> level != 0);
+
+endmodule
+
+bind hhb_ctl hhb_ctl_chk u_hhb_ctl_chk (
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .s_apb_psel   (s_apb_psel),
+    .s_apb_penable(s_apb_penable),
+    .s_apb_pwrite (s_apb_pwrite),
+    .s_apb_paddr  (s_apb_paddr),
+    .s_apb_pwdata (s_apb_pwdata),
+    .s_apb_pready (s_apb_pready),
+    .s_apb_prdata (s_apb_prdata),
+    .s_apb_pslverr(s_apb_pslverr),
+    .m_smp_tvalid (m_smp_tvalid),
+    .m_smp_sob    (m_smp_sob),
+    .m_smp_eob    (m_smp_eob),
+    .m_job_valid  (m_job_valid),
+    .m_job_ready  (m_job_ready),
+    .m_job_data   (m_job_data),
+    .soft_rst     (soft_rst),
+    .push         (push),
+    .pop          (queue_pop),
+    .queue_level  (queue_level),
+    .burst_active (burst_active)
+);
+
+bind hhb_ctl_queue hhb_ctl_queue_chk #(
+    .DEPTH  (DEPTH),
+    .START_W(START_W),
+    .BODY_W (BODY_W),
+    .UW_W   (UW_W)
+) u_hhb_ctl_queue_chk (
+    .clk       (clk),
+    .rst_n     (rst_n),
+    .flush     (flush),
+    .push_ok   (push_ok),
+    .pop_ok    (pop_ok),
+    .push_start(push_start),
+    .push_body (push_body),
+    .push_uw   (push_uw),
+    .level     (level),
+    .head_start(head_start),
+    .next_start(next_start),
+    .head_body (head_body),
+    .head_uw   (head_uw)
+);
