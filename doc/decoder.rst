@@ -324,6 +324,18 @@ groups 0, 1, 2, 3, then slot 1 of groups 0, 1, 2, 3 (pairs 0-1 and 2-3 at Z =
 runs while the other slots decode. When no allocation is free, the first DATA
 beat of the codeword waits.
 
+Queues
+~~~~~~
+
+Jobs from ``hhb_dil`` enter a two-entry queue. An accepted SOB moves the head
+job into a job store of 16 entries in RAM, where it stays until the burst's
+EOB has left. A retirement queue of 32 entries records every SOB, codeword
+and EOB in input order. Retirement takes the head entry, waits for the head
+codeword's slot to finish in its base group, reads the hard decisions of one
+column per cycle, sends the CWE and frees the slot. An SOB waits for room in
+the job store and the retirement queue, so bursts that are decoded quickly
+never wait for older ones beyond these limits.
+
 Windows
 ~~~~~~~
 
