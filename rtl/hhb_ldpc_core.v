@@ -42,47 +42,29 @@ module hhb_ldpc_core #(
   localparam integer REC_W = 44;
   localparam integer CN_W = GROUP_LANES * REC_W;
   localparam integer CN_ADDR_W = LAYER_W + 1;
-  localparam [COUNT_W-1:0] WIN_EXTRA = 7;
 
   // window controller
-  reg [COUNT_W-1:0] count_reg;
-  reg [COUNT_W-1:0] length_reg;
-  reg parity_reg;
-
-  wire win_start = (count_reg == {COUNT_W{1'b0}});
-  wire win_end = !win_start && (count_reg == length_reg - 1'b1);
-  wire rec_load = (count_reg == {{(COUNT_W - 1) {1'b0}}, 1'b1});
-
+  wire [COUNT_W-1:0] win_count;
+  wire win_parity;
+  wire win_start;
+  wire win_end;
+  wire rec_load;
   wire [GROUPS*EDGE_W-1:0] degree_max;
-  reg [EDGE_W-1:0] degree_all;
 
-  integer group_index;
-  always @(*) begin
-    degree_all = {EDGE_W{1'b0}};
-    for (group_index = 0; group_index < GROUPS; group_index = group_index + 1) begin
-      if (degree_max[group_index*EDGE_W+:EDGE_W] > degree_all) begin
-        degree_all = degree_max[group_index*EDGE_W+:EDGE_W];
-      end
-    end
-  end
-
-  always @(posedge clk) begin
-    if (rst) begin
-      count_reg  <= {COUNT_W{1'b0}};
-      length_reg <= WIN_EXTRA;
-      parity_reg <= 1'b0;
-    end else begin
-      if (win_start) begin
-        length_reg <= {1'b0, degree_all} + WIN_EXTRA;
-      end
-      if (win_end) begin
-        count_reg  <= {COUNT_W{1'b0}};
-        parity_reg <= ~parity_reg;
-      end else begin
-        count_reg <= count_reg + 1'b1;
-      end
-    end
-  end
+  hhb_ldpc_win #(
+      .GROUPS (GROUPS),
+      .EDGE_W (EDGE_W),
+      .COUNT_W(COUNT_W)
+  ) u_win (
+      .clk       (clk),
+      .rst       (rst),
+      .degree_max(degree_max),
+      .count     (win_count),
+      .parity    (win_parity),
+      .win_start (win_start),
+      .win_end   (win_end),
+      .rec_load  (rec_load)
+  );
 
   // group signals
   wire [GROUPS-1:0] seq_min_valid;
@@ -216,8 +198,8 @@ module hhb_ldpc_core #(
           .rst           (rst),
           .win_start     (win_start),
           .win_end       (win_end),
-          .win_parity    (parity_reg),
-          .win_count     (count_reg),
+          .win_parity    (win_parity),
+          .win_count     (win_count),
           .load_start    (load_start && load_mask[group]),
           .load_done     (wr_last && wr_mask[group]),
           .done_slot     (wr_slot),
@@ -259,7 +241,7 @@ module hhb_ldpc_core #(
       // posterior memories
       for (slot = 0; slot < SLOTS; slot = slot + 1) begin : g_post
         wire load_write = wr_valid && wr_mask[group] && (wr_slot == slot);
-        wire upd_write = upd_valid_pipe[2] && (parity_reg != slot);
+        wire upd_write = upd_valid_pipe[2] && (win_parity != slot);
 
         hhb_ldpc_post #(
             .COL_W(COL_W),
@@ -278,7 +260,7 @@ module hhb_ldpc_core #(
         );
       end
 
-      assign rot_in[group*GROUP_W+:GROUP_W] = parity_reg ? post_rd_data[GROUP_W+:GROUP_W] :
+      assign rot_in[group*GROUP_W+:GROUP_W] = win_parity ? post_rd_data[GROUP_W+:GROUP_W] :
           post_rd_data[0+:GROUP_W];
       assign inv_in[group*GROUP_W+:GROUP_W] = upd_data;
 
@@ -299,14 +281,14 @@ module hhb_ldpc_core #(
           .min_valid  (min_valid_pipe[2]),
           .msg_edge   (edge_c_reg),
           .min_edge   (edge_d_reg),
-          .min_slot   (parity_reg),
+          .min_slot   (win_parity),
           .min_data   (rot_out[group*GROUP_W+:GROUP_W]),
           .old_rec    (cn_rd_data),
           .new_rec    (new_rec),
           .parity_zero(parity_zero),
           .upd_issue  (seq_upd_issue[group]),
           .upd_edge   (seq_upd_issue_edge[group*EDGE_W+:EDGE_W]),
-          .upd_slot   (~parity_reg),
+          .upd_slot   (~win_parity),
           .upd_data   (upd_data),
           .changed_any(changed_any)
       );
