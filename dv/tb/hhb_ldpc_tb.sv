@@ -1,5 +1,8 @@
 `timescale 1ns / 1ps
 
+// stimulus files are read at the clock edge that consumes a beat
+// verilator lint_off BLKSEQ
+
 module hhb_ldpc_tb;
 
   // the decoder exists in the hub build only
@@ -147,7 +150,7 @@ module hhb_ldpc_tb;
     cw_have = 1'b0;
     job_have = 1'b0;
     if (cw_fd != 0) cw_have = ($fscanf(cw_fd, "%h %h\n", cw_kind, cw_data) == 2);
-    if (job_fd != 0) job_have = ($fscanf(job_fd, "%h %h\n", count, job_next) == 2);
+    if (job_fd != 0) job_have = ($fscanf(job_fd, "%h %h\n", count, job_next) == 2) && count == 0;
   end
 
   // codeword source with random gaps
@@ -175,7 +178,7 @@ module hhb_ldpc_tb;
       s_job_data  <= {JOB_W{1'b0}};
     end else begin
       if (s_job_valid && s_job_ready) begin
-        job_have = ($fscanf(job_fd, "%h %h\n", count, job_next) == 2);
+        job_have = ($fscanf(job_fd, "%h %h\n", count, job_next) == 2) && count == 0;
       end
       if (!s_job_valid || s_job_ready) begin
         s_job_valid <= job_have;
@@ -190,8 +193,10 @@ module hhb_ldpc_tb;
       m_dec_tready <= 1'b0;
       m_job_ready  <= 1'b0;
     end else begin
-      m_dec_tready <= ($urandom % 100 < ready_pct);
-      m_job_ready  <= ($urandom % 100 < ready_pct);
+      draw = $urandom % 100;
+      m_dec_tready <= (draw < ready_pct);
+      draw = $urandom % 100;
+      m_job_ready <= (draw < ready_pct);
     end
   end
 
@@ -212,7 +217,7 @@ module hhb_ldpc_tb;
         if (info_word !== m_dec_tdata) frame_bad = 1'b1;
       end else if (m_dec_tkind == KIND_CWE) begin
         frames     = frames + 1;
-        iterations = iterations + m_dec_tdata[5:0];
+        iterations = iterations + {26'd0, m_dec_tdata[5:0]};
         if (frame_bad) frame_errors = frame_errors + 1;
         if (!m_dec_tdata[CWE_PASS]) syndrome_fails = syndrome_fails + 1;
         if (frame_bad && m_dec_tdata[CWE_PASS]) undetected = undetected + 1;
@@ -231,6 +236,14 @@ module hhb_ldpc_tb;
       cycle = cycle + 1;
     end
     total_errors = 0;
+    if (BUILD != 1) begin
+      $display("ERROR build: the decoder exists in the hub build only");
+      total_errors = total_errors + 1;
+    end
+    if (busy !== 1'b0) begin
+      $display("ERROR busy: the decoder is still busy after the last beat");
+      total_errors = total_errors + 1;
+    end
     if (cw_fd == 0 || job_fd == 0 || info_fd == 0) begin
       $display("ERROR files: cannot open the input vectors in %s", dir);
       total_errors = total_errors + 1;
@@ -247,6 +260,7 @@ module hhb_ldpc_tb;
     $display(
         "FER frames %0d errors %0d syndrome_fails %0d undetected %0d iterations %0d cycles %0d",
         frames, frame_errors, syndrome_fails, undetected, iterations, cycle);
+    $display("beats: decoded %0d, jobs %0d", dec_beats, job_beats);
     if (total_errors == 0) begin
       $display("PASS %s", test_name);
     end else begin
@@ -256,3 +270,5 @@ module hhb_ldpc_tb;
   end
 
 endmodule
+
+// verilator lint_on BLKSEQ

@@ -1,5 +1,8 @@
 `timescale 1ns / 1ps
 
+// the monitor reads its next expected beat at the same edge as it compares
+// verilator lint_off BLKSEQ
+
 module hhb_tb_mon #(
     parameter integer W = 32,
     parameter string NAME = "stream"
@@ -90,3 +93,5 @@ module hhb_tb_mon #(
   end
 
 endmodule
+
+// verilator lint_on BLKSEQ
