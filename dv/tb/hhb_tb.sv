@@ -63,6 +63,8 @@ module hhb_tb;
   wire    [32*STREAMS-1:0] mon_errors;
   wire    [32*STREAMS-1:0] mon_beats;
   reg                      check_end;
+  reg                      irq_seen;
+  integer                  irq_low;
 
   // clock and reset
   initial begin
@@ -393,6 +395,16 @@ module hhb_tb;
     end
   endgenerate
 
+  // interrupts stay low unless the case enables them
+  initial begin
+    irq_seen = 1'b0;
+    if (!$value$plusargs("irq_low=%d", irq_low)) irq_low = 1;
+  end
+
+  always @(posedge clk) begin
+    if (irq === 1'b1) irq_seen <= 1'b1;
+  end
+
   // finish on completion or time-out
   initial begin
     if (!$value$plusargs("test=%s", test_name)) test_name = "hhb_tb";
@@ -416,6 +428,11 @@ module hhb_tb;
     @(posedge clk);
     for (i = 0; i < STREAMS; i = i + 1) begin
       total_errors = total_errors + mon_errors[32*i+:32];
+      $display("stream %0d: %0d beats", i, mon_beats[32*i+:32]);
+    end
+    if (irq_seen && irq_low != 0) begin
+      $display("ERROR irq: asserted although no interrupt is enabled");
+      total_errors = total_errors + 1;
     end
     total_errors = total_errors + apb_errors + src_errors;
     if (total_errors == 0) begin

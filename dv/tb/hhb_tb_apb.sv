@@ -37,7 +37,7 @@ module hhb_tb_apb (
   reg     [31:0] addr;
   reg     [31:0] value;
   reg     [31:0] mask;
-  reg     [31:0] err;
+  reg            err;
   reg     [31:0] read_data;
   reg            read_err;
 
@@ -63,9 +63,9 @@ module hhb_tb_apb (
 
   task automatic check_err;
     begin
-      if (read_err !== err[0]) begin
+      if (read_err !== err) begin
         $display("ERROR apb: command %0d at 0x%h, pslverr %b, expected %b", line, addr[11:0],
-                 read_err, err[0]);
+                 read_err, err);
         errors = errors + 1;
       end
     end

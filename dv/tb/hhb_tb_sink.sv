@@ -1,5 +1,8 @@
 `timescale 1ns / 1ps
 
+// the draw and the stall count are updated at the edge that uses them
+// verilator lint_off BLKSEQ
+
 module hhb_tb_sink (
     input  wire clk,
     input  wire rst_n,
@@ -41,3 +44,5 @@ module hhb_tb_sink (
   end
 
 endmodule
+
+// verilator lint_on BLKSEQ

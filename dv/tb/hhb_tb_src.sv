@@ -14,13 +14,16 @@ module hhb_tb_src (
   string         dir;
   integer        fd;
   integer        count;
-  reg     [ 3:0] valid_in;
-  reg     [ 3:0] sync_in;
+  reg            valid_in;
+  reg            sync_in;
+  // bits above each 12-bit component are replaced by the sign extension
+  // verilator lint_off UNUSEDSIGNAL
   reg     [31:0] data_in;
+  // verilator lint_on UNUSEDSIGNAL
 
   // sign-extend both 12-bit components
-  function automatic [31:0] extend(input reg [31:0] raw);
-    extend = {{4{raw[27]}}, raw[27:16], {4{raw[11]}}, raw[11:0]};
+  function automatic [31:0] extend(input reg [11:0] i_part, input reg [11:0] q_part);
+    extend = {{4{q_part[11]}}, q_part, {4{i_part[11]}}, i_part};
   endfunction
 
   initial begin
@@ -40,11 +43,11 @@ module hhb_tb_src (
       while (go !== 1'b1) @(posedge clk);
       count = $fscanf(fd, "%h %h %h\n", valid_in, sync_in, data_in);
       while (count == 3) begin
-        tvalid <= valid_in[0];
-        sync   <= sync_in[0];
-        tdata  <= valid_in[0] ? extend(data_in) : 32'd0;
+        tvalid <= valid_in;
+        sync   <= sync_in;
+        tdata  <= valid_in ? extend(data_in[11:0], data_in[27:16]) : 32'd0;
         @(posedge clk);
-        if (valid_in[0]) samples_sent = samples_sent + 48'd1;
+        if (valid_in) samples_sent = samples_sent + 48'd1;
         count = $fscanf(fd, "%h %h %h\n", valid_in, sync_in, data_in);
       end
       tvalid <= 1'b0;
