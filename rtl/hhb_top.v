@@ -43,60 +43,60 @@ module hhb_top #(
   localparam integer BUSY_LDPC = 5;
   localparam integer BUSY_OUT = 6;
 
-  wire             soft_rst;
-  wire [UNITS-1:0] unit_busy;
+  wire                  soft_rst;
+  wire [     UNITS-1:0] unit_busy;
 
   // input samples
-  wire             in_tvalid;
-  wire [ IQ_W-1:0] in_tdata;
-  wire             in_sob;
-  wire             in_eob;
+  wire                  in_tvalid;
+  wire [      IQ_W-1:0] in_tdata;
+  wire                  in_sob;
+  wire                  in_eob;
 
   // jobs
-  wire             ctl_job_valid;
-  wire             ctl_job_ready;
-  wire [JOB_W-1:0] ctl_job_data;
-  wire             rsmp_job_valid;
-  wire             rsmp_job_ready;
-  wire [JOB_W-1:0] rsmp_job_data;
-  wire             tim_job_valid;
-  wire             tim_job_ready;
-  wire [JOB_W-1:0] tim_job_data;
-  wire             acq_job_valid;
-  wire             acq_job_ready;
-  wire [JOB_W-1:0] acq_job_data;
-  wire             trk_job_valid;
-  wire             trk_job_ready;
-  wire [JOB_W-1:0] trk_job_data;
-  wire             dil_job_valid;
-  wire             dil_job_ready;
-  wire [JOB_W-1:0] dil_job_data;
-  wire             dec_job_valid;
-  wire             dec_job_ready;
-  wire [JOB_W-1:0] dec_job_data;
+  wire                  ctl_job_valid;
+  wire                  ctl_job_ready;
+  wire [     JOB_W-1:0] ctl_job_data;
+  wire                  rsmp_job_valid;
+  wire                  rsmp_job_ready;
+  wire [     JOB_W-1:0] rsmp_job_data;
+  wire                  tim_job_valid;
+  wire                  tim_job_ready;
+  wire [     JOB_W-1:0] tim_job_data;
+  wire                  acq_job_valid;
+  wire                  acq_job_ready;
+  wire [     JOB_W-1:0] acq_job_data;
+  wire                  trk_job_valid;
+  wire                  trk_job_ready;
+  wire [     JOB_W-1:0] trk_job_data;
+  wire                  dil_job_valid;
+  wire                  dil_job_ready;
+  wire [     JOB_W-1:0] dil_job_data;
+  wire                  dec_job_valid;
+  wire                  dec_job_ready;
+  wire [     JOB_W-1:0] dec_job_data;
 
   // resampled stream
-  wire              rsmp_tvalid;
-  wire [  IQ_W-1:0] rsmp_tdata;
-  wire [KIND_W-1:0] rsmp_tkind;
+  wire                  rsmp_tvalid;
+  wire [      IQ_W-1:0] rsmp_tdata;
+  wire [    KIND_W-1:0] rsmp_tkind;
 
   // matched stream and replay request
-  wire              mf_tvalid;
-  wire              mf_tready;
-  wire [  IQ_W-1:0] mf_tdata;
-  wire [KIND_W-1:0] mf_tkind;
-  wire              uw_valid;
-  wire              uw_ready;
-  wire              uw_found;
-  wire [      15:0] uw_pos;
-  wire [      15:0] uw_frac;
-  wire              ovf_sample;
+  wire                  mf_tvalid;
+  wire                  mf_tready;
+  wire [      IQ_W-1:0] mf_tdata;
+  wire [    KIND_W-1:0] mf_tkind;
+  wire                  uw_valid;
+  wire                  uw_ready;
+  wire                  uw_found;
+  wire [          15:0] uw_pos;
+  wire [          15:0] uw_frac;
+  wire                  ovf_sample;
 
   // symbols
-  wire              sym_tvalid;
-  wire              sym_tready;
-  wire [  IQ_W-1:0] sym_tdata;
-  wire [KIND_W-1:0] sym_tkind;
+  wire                  sym_tvalid;
+  wire                  sym_tready;
+  wire [      IQ_W-1:0] sym_tdata;
+  wire [    KIND_W-1:0] sym_tkind;
 
   // LLRs
   wire                  llr_tvalid;
@@ -105,22 +105,29 @@ module hhb_top #(
   wire [    KIND_W-1:0] llr_tkind;
 
   // codewords
-  wire                 cw_tvalid;
-  wire                 cw_tready;
-  wire                 cw_tready_out;
-  wire [CW_BEAT_W-1:0] cw_tdata;
-  wire [   KIND_W-1:0] cw_tkind;
+  wire                  cw_tvalid;
+  wire                  cw_tready;
+  // only one of the output unit's two inputs is used in a build
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire                  cw_tready_out;
+  wire                  dec_tready_out;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [ CW_BEAT_W-1:0] cw_tdata;
+  wire [    KIND_W-1:0] cw_tkind;
 
   // decoded bits
   wire                  dec_tvalid;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // the soft build has no decoder to read it
   wire                  dec_tready;
+  /* verilator lint_on UNUSEDSIGNAL */
   wire [DEC_BEAT_W-1:0] dec_tdata;
   wire [    KIND_W-1:0] dec_tkind;
 
   // status events
-  wire       status_valid;
-  wire [3:0] status_flags;
-  wire [7:0] status_cw_fail;
+  wire                  status_valid;
+  wire [           3:0] status_flags;
+  wire [           7:0] status_cw_fail;
 
   hhb_ctl #(
       .BUILD(BUILD)
@@ -292,6 +299,7 @@ module hhb_top #(
           .m_dec_tkind (dec_tkind),
           .busy        (unit_busy[BUSY_LDPC])
       );
+      assign dec_tready = dec_tready_out;
     end else begin : g_soft
       // the output unit takes codewords straight from the deinterleaver
       assign dec_job_valid = dil_job_valid;
@@ -302,6 +310,7 @@ module hhb_top #(
       assign dec_tkind = `HHB_KIND_DATA;
       assign unit_busy[BUSY_LDPC] = 1'b0;
       assign cw_tready = cw_tready_out;
+      assign dec_tready = dec_tready_out;
     end
   endgenerate
 
@@ -312,7 +321,7 @@ module hhb_top #(
       .rst_n         (rst_n),
       .soft_rst      (soft_rst),
       .s_dec_tvalid  (dec_tvalid),
-      .s_dec_tready  (dec_tready),
+      .s_dec_tready  (dec_tready_out),
       .s_dec_tdata   (dec_tdata),
       .s_dec_tkind   (dec_tkind),
       .s_cw_tvalid   (cw_tvalid),
