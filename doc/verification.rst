@@ -136,8 +136,9 @@ Plusargs are ``vec`` (vector folder), ``test`` (name on the result line),
 ``timeout`` (cycles, default 2,000,000), ``drain`` (cycles after completion in
 which an extra beat still fails the test, default 2,000), ``ready_pct``
 (probability of ``m_axis_tready`` in percent, default 100), ``stall_every`` and
-``stall_len`` (a stall of ``stall_len`` cycles every ``stall_every`` cycles) and
-``seed``.
+``stall_len`` (a stall of ``stall_len`` cycles every ``stall_every`` cycles),
+``seed``, ``irq_low`` (1 by default, which fails the test if ``irq`` rises while no
+interrupt is enabled) and ``apb_verbose`` (prints every APB command).
 
 Decoder testbench
 -----------------
@@ -203,6 +204,12 @@ Later tests add case files only.
    * - ``backpressure``
      - hub, soft
      - two bursts with 30 % ready and 1,500-cycle stalls on m_axis
+   * - ``no_uw``
+     - hub, soft
+     - a burst of noise only, reported NO_UW, then a normal burst
+   * - ``modcods``
+     - hub, soft
+     - 16APSK rate 5/6 at 20 Msym/s (decimation 2), 8PSK rate 3/4 at 10 Msym/s, QPSK rate 2/3 at 0.3125 Msym/s (decimation 128, rf = 2)
    * - ``ldpc_short``
      - hub
      - decoder bench, every rate and Z, iteration exhaustion, limits 4 and 40, offsets 0 to 2, an empty burst, gaps and backpressure
@@ -250,3 +257,7 @@ Cover points
      - ``ldpc_short``
    * - empty burst through the decoder
      - ``ldpc_short``
+   * - no unique word in the search window, no hang
+     - ``no_uw``
+   * - decimation 2 and 128, Farrow ratio 2.0
+     - ``modcods``
