@@ -25,6 +25,8 @@ module hhb_ctl_muldiv #(
   reg               busy_reg;
   reg               done_reg;
   reg               load_reg;
+  reg               check_reg;
+  reg [    N_W-1:0] high_reg;
   reg               divide_reg;
   reg [COUNT_W-1:0] count_reg;
   reg [    P_W-1:0] acc_reg;
@@ -53,8 +55,7 @@ module hhb_ctl_muldiv #(
   wire           rem_fits = !rem_diff[R_W];
 
   // overflow when the quotient would not fit in steps bits
-  wire [N_W-1:0] high_part = dividend_reg >> count_reg;
-  wire           overflow = (high_part >= {{(N_W - D_W) {1'b0}}, divisor_reg});
+  wire           overflow = (high_reg >= {{(N_W - D_W) {1'b0}}, divisor_reg});
 
   assign done = done_reg;
   assign result = divide_reg ? {{(N_W - Q_W) {1'b0}}, quotient_reg} : {{(N_W - P_W) {1'b0}}, acc_reg};
@@ -64,6 +65,8 @@ module hhb_ctl_muldiv #(
       busy_reg      <= 1'b0;
       done_reg      <= 1'b0;
       load_reg      <= 1'b0;
+      check_reg     <= 1'b0;
+      high_reg      <= {N_W{1'b0}};
       divide_reg    <= 1'b0;
       count_reg     <= {COUNT_W{1'b0}};
       acc_reg       <= {P_W{1'b0}};
@@ -77,28 +80,34 @@ module hhb_ctl_muldiv #(
     end else begin
       done_reg <= 1'b0;
       if (start) begin
-        divide_reg    <= divide;
-        load_reg      <= 1'b1;
-        busy_reg      <= 1'b1;
-        count_reg     <= steps;
-        acc_reg       <= {P_W{1'b0}};
-        multiple_reg  <= {{B_W{1'b0}}, mul_a};
-        multiple3_reg <= {{B_W{1'b0}}, mul_a} + {{(B_W - 1) {1'b0}}, mul_a, 1'b0};
-        digits_reg    <= mul_b;
-        dividend_reg  <= div_n;
-        divisor_reg   <= div_d;
-        quotient_reg  <= {Q_W{1'b0}};
+        divide_reg   <= divide;
+        load_reg     <= 1'b1;
+        check_reg    <= 1'b0;
+        busy_reg     <= 1'b1;
+        count_reg    <= steps;
+        acc_reg      <= {P_W{1'b0}};
+        multiple_reg <= {{B_W{1'b0}}, mul_a};
+        digits_reg   <= mul_b;
+        dividend_reg <= div_n;
+        divisor_reg  <= div_d;
+        quotient_reg <= {Q_W{1'b0}};
       end else if (load_reg) begin
-        load_reg <= 1'b0;
+        // split the dividend, then check the range in the next cycle
+        load_reg      <= 1'b0;
+        check_reg     <= divide_reg;
+        multiple3_reg <= multiple_reg + {multiple_reg[P_W-2:0], 1'b0};
         if (divide_reg) begin
+          high_reg     <= dividend_reg >> count_reg;
           dividend_reg <= dividend_reg << (N_W[COUNT_W:0] - {1'b0, count_reg});
-          rem_reg      <= high_part[D_W-1:0];
-          if (overflow) begin
-            // saturate without iterating
-            quotient_reg <= {Q_W{1'b1}} >> (Q_W[COUNT_W:0] - {1'b0, count_reg});
-            busy_reg     <= 1'b0;
-            done_reg     <= 1'b1;
-          end
+        end
+      end else if (check_reg) begin
+        check_reg <= 1'b0;
+        rem_reg   <= high_reg[D_W-1:0];
+        if (overflow) begin
+          // saturate without iterating
+          quotient_reg <= {Q_W{1'b1}} >> (Q_W[COUNT_W:0] - {1'b0, count_reg});
+          busy_reg     <= 1'b0;
+          done_reg     <= 1'b1;
         end
       end else if (busy_reg) begin
         count_reg <= count_reg - 1'b1;

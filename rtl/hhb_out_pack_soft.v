@@ -32,11 +32,15 @@ module hhb_out_pack_soft (
   localparam integer AVAIL_W = 8;
   localparam integer BEATS_PER_CW = `HHB_BASE_COLS;
   localparam [AVAIL_W-1:0] FIVE = 8'd5;
+  localparam [AVAIL_W-1:0] TEN = 8'd10;
   localparam integer LAST_BEAT_INDEX = BEATS_PER_CW - 1;
   localparam [4:0] LAST_BEAT = LAST_BEAT_INDEX[4:0];
 
   reg [HOLD_W-1:0] hold_reg;
   reg [AVAIL_W-1:0] avail_reg;
+  // avail_reg at least 5 and at least 10, kept apart to shorten the ready path
+  reg over_five_reg;
+  reg over_ten_reg;
   reg pad_reg;
   reg [4:0] beat_count_reg;
 
@@ -48,13 +52,15 @@ module hhb_out_pack_soft (
   wire [AVAIL_W-1:0] lanes = (zsel == `HHB_Z_32) ? 8'd32 : (zsel == `HHB_Z_64) ? 8'd64 : 8'd128;
 
   // emit a full word, or the padded last word of a codeword
-  wire full_word = (avail_reg >= FIVE);
+  wire full_word = over_five_reg;
   wire can_emit = enable && (full_word || (pad_reg && avail_reg != {AVAIL_W{1'b0}}));
   wire emit = can_emit && word_ready && !drop;
   wire [AVAIL_W-1:0] left = !emit ? avail_reg : full_word ? avail_reg - FIVE : {AVAIL_W{1'b0}};
   wire [HOLD_W-1:0] shifted = emit ? (hold_reg >> WORD_LLR_W) : hold_reg;
 
-  wire load = enable && !drop && s_tvalid && is_data && !pad_reg && (left < FIVE);
+  wire room = emit ? !over_ten_reg : !over_five_reg;
+  wire load = enable && !drop && s_tvalid && is_data && !pad_reg && room;
+  wire [AVAIL_W-1:0] avail_next = load ? left + lanes : left;
   wire last_beat = (beat_count_reg == LAST_BEAT);
 
   // EOB with a partial codeword left: flush it first
@@ -94,11 +100,15 @@ module hhb_out_pack_soft (
     if (!rst_n || drop) begin
       hold_reg       <= {HOLD_W{1'b0}};
       avail_reg      <= {AVAIL_W{1'b0}};
+      over_five_reg  <= 1'b0;
+      over_ten_reg   <= 1'b0;
       pad_reg        <= 1'b0;
       beat_count_reg <= 5'd0;
     end else begin
-      hold_reg  <= load ? (shifted | placed) : shifted;
-      avail_reg <= load ? left + lanes : left;
+      hold_reg      <= load ? (shifted | placed) : shifted;
+      avail_reg     <= avail_next;
+      over_five_reg <= (avail_next >= FIVE);
+      over_ten_reg  <= (avail_next >= TEN);
       if (load) begin
         beat_count_reg <= last_beat ? 5'd0 : beat_count_reg + 1'b1;
       end
