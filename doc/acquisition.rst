@@ -214,10 +214,13 @@ alone:
      - found = 0, pos = 0, frac = 0
    * - stream ended
      - EOB before either condition
-     - none
+     - found = 0, pos = 0, frac = 0, after the EOB
 
-The answer is offered once per burst and stays offered until accepted.
-``hhb_tim`` must accept it even when it arrives after the pass-1 EOB.
+Every burst with at least one pass-1 sample gets exactly one answer, and an
+empty burst gets none. The answer stays offered until accepted. A burst whose
+samples run out before an outcome can only be closed by ``hhb_tim`` sending the
+EOB first, so ``hhb_tim`` must accept an answer that arrives after the pass-1
+EOB.
 
 Fractional timing
 -----------------
@@ -374,7 +377,7 @@ the data symbols and the EOB on ``m_sym``. Markers carry the job tag in
      - SOB, EOB
      - search fields zero, ``NO_UW`` = 1
    * - pass 1 ended by EOB before an outcome
-     - none
+     - not found
      - SOB, EOB
      - search fields zero, ``NO_UW`` = 1
 

@@ -143,7 +143,9 @@ module hhb_acq (
   wire word_sample = (in_state_reg == IN_PASS2) && mf_take && is_data && in_word;
   wire pass2_eob = (in_state_reg == IN_PASS2) && mf_take && is_eob;
   wire estimate_start = (word_sample && word_last) || (pass2_eob && (in_lead || in_word));
-  wire drained = !corr_busy && !peak_busy && (peak_open || peak_answered);
+  wire pipes_empty = !corr_busy && !peak_busy;
+  wire drained = pipes_empty && (peak_answered || (peak_open && !had_data_reg));
+  wire search_finish = (in_state_reg == IN_DRAIN) && pipes_empty && peak_open && had_data_reg;
   wire close_eob = (in_state_reg == IN_CLOSE) && eob_pending_reg;
   wire close_job = (in_state_reg == IN_CLOSE) && !eob_pending_reg;
   wire in_replay = (in_state_reg == IN_PASS2) || (in_state_reg == IN_FINISH);
@@ -295,6 +297,7 @@ module hhb_acq (
       .in_corr_re (corr_re),
       .in_corr_im (corr_im),
       .in_energy  (corr_energy),
+      .finish     (search_finish),
       .m_uw_valid (peak_uw_valid),
       .m_uw_ready (m_uw_ready),
       .found      (peak_found),

@@ -10,6 +10,7 @@ module hhb_acq_peak (
     input  wire signed [31:0] in_corr_re,
     input  wire signed [31:0] in_corr_im,
     input  wire        [31:0] in_energy,
+    input  wire               finish,
     output wire               m_uw_valid,
     input  wire               m_uw_ready,
     output wire               found,
@@ -228,14 +229,18 @@ module hhb_acq_peak (
       end
       case (state_reg)
         ST_SEARCH: begin
-          if (res_valid_reg && in_window && res_cross_reg) begin
+          if (finish) begin
+            state_reg <= ST_ANSWER;
+          end else if (res_valid_reg && in_window && res_cross_reg) begin
             state_reg <= ST_SPAN;
           end else if (res_valid_reg && res_index_reg == window_last) begin
             state_reg <= ST_ANSWER;
           end
         end
         ST_SPAN: begin
-          if (res_valid_reg && res_index_reg == span_last_reg + 16'd1) begin
+          if (finish) begin
+            state_reg <= ST_ANSWER;
+          end else if (res_valid_reg && res_index_reg == span_last_reg + 16'd1) begin
             state_reg <= ST_PREP;
           end
         end
