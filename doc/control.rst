@@ -419,7 +419,7 @@ the damping codes from 1024 (r + 8) to 1024 (r + 8) + 1023 (0.0625 wide, from
 bin as the factor on both zero-delay gains that makes the model above reach the
 programmed bandwidth, rounded to the nearest LSB. A bin in which no factor down
 to 1/64 reaches the bandwidth gets 512 (1/64). The script writes
-``rtl/hhb_ctl_gain_table.vh``. The model imports ``correction_table(delay)``
+``rtl/gen/hhb_ctl_gain_table.vh``. The model imports ``correction_table(delay)``
 from it, which returns a table as a list of integers, and ``table_index(b, z)``,
 which returns the entry used for the register codes b and z.
 
