@@ -41,7 +41,6 @@ module hhb_trk_pll #(
   localparam integer QUARTER = 256;
   localparam integer OUTER_SECTORS = 12;
   localparam [PHASE_W-1:0] PILOT_ANGLE = 16'd8192;
-  localparam [PHASE_W-1:0] EIGHTH_CYCLE = 16'd4096;
   localparam [PHASE_W-1:0] INDEX_HALF = 16'd32;
   localparam signed [ROT_PRODUCT_W:0] ROT_HALF = 33'sd8192;
   localparam signed [ROT_PRODUCT_W:0] SAMPLE_MAX = 33'sd32767;
@@ -90,39 +89,45 @@ module hhb_trk_pll #(
   end
 
   // stage b: decision and phase error
-  reg                      b_loop_reg;
-  reg signed [PHASE_W-1:0] b_error_reg;
+  reg                          b_loop_reg;
+  reg signed [    PHASE_W-1:0] b_error_reg;
 
-  reg        [        3:0] sector;
-  reg        [PHASE_W-1:0] data_error;
-  integer                  bound;
+  // the 12 outer-ring errors are formed in parallel and one is picked by sector
+  wire       [OUTER_SECTORS:0] at_or_above;
+  wire       [    PHASE_W-1:0] outer_error [0:OUTER_SECTORS-1];
 
-  // the 8psk error is taken modulo 2^13
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire       [PHASE_W-1:0] eighth_sum = a_residual_reg + EIGHTH_CYCLE;
-  /* verilator lint_on UNUSEDSIGNAL */
+  assign at_or_above[0] = 1'b1;
+  assign at_or_above[OUTER_SECTORS] = 1'b0;
+
+  genvar sector;
+  generate
+    for (sector = 1; sector < OUTER_SECTORS; sector = sector + 1) begin : g_bound
+      assign at_or_above[sector] = (a_residual_reg >= trk_outer_bound(sector));
+    end
+    for (sector = 0; sector < OUTER_SECTORS; sector = sector + 1) begin : g_outer
+      assign outer_error[sector] = a_residual_reg - trk_outer_center(sector);
+    end
+  endgenerate
+
+  reg     [PHASE_W-1:0] outer_pick;
+  reg     [PHASE_W-1:0] data_error;
+  integer               candidate;
+
+  // qpsk and the inner ring take r mod 2^14 - 2^13, 8psk takes r mod 2^13 as signed
+  wire    [PHASE_W-1:0] quarter_error = {{3{~a_residual_reg[13]}}, a_residual_reg[12:0]};
+  wire    [PHASE_W-1:0] eighth_error = {{3{a_residual_reg[12]}}, a_residual_reg[12:0]};
 
   always @(*) begin
-    sector = 4'd0;
-    for (bound = 1; bound < OUTER_SECTORS; bound = bound + 1) begin
-      if (a_residual_reg >= trk_outer_bound(bound[3:0])) begin
-        sector = bound[3:0];
+    outer_pick = {PHASE_W{1'b0}};
+    for (candidate = 0; candidate < OUTER_SECTORS; candidate = candidate + 1) begin
+      if (at_or_above[candidate] && !at_or_above[candidate+1]) begin
+        outer_pick = outer_pick | outer_error[candidate];
       end
     end
     case (mod)
-      `HHB_MOD_8PSK: begin
-        data_error = {3'b000, eighth_sum[12:0]} - EIGHTH_CYCLE;
-      end
-      `HHB_MOD_16APSK: begin
-        if (a_outer_reg) begin
-          data_error = a_residual_reg - trk_outer_center(sector);
-        end else begin
-          data_error = {2'b00, a_residual_reg[13:0]} - PILOT_ANGLE;
-        end
-      end
-      default: begin
-        data_error = {2'b00, a_residual_reg[13:0]} - PILOT_ANGLE;
-      end
+      `HHB_MOD_8PSK: data_error = eighth_error;
+      `HHB_MOD_16APSK: data_error = a_outer_reg ? outer_pick : quarter_error;
+      default: data_error = quarter_error;
     endcase
   end
 
