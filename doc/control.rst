@@ -437,3 +437,15 @@ A write of 1 to ``CTRL.SOFT_RESET`` raises ``soft_rst`` in the next cycle for
 reset empties the queue, ends the active burst without an EOB, withdraws any
 offered job and drops samples as described in `Burst issue`_. Registers,
 events, counters, the gain calculator and the sample counter keep running.
+
+Checks
+------
+
+The bound checker ``dv/checkers/hhb_ctl_chk.sv`` holds the APB protocol, the
+marker and job rules above, the soft reset length and a shadow model of the
+queue, against which the head, the entry behind it and the level are compared
+in every cycle. ``dv/formal/hhb_queue.sby`` proves at a depth of 4 entries, by
+k-induction over 12 steps, that the n-th pop returns the n-th accepted push, so
+that no descriptor is lost or duplicated and pops follow push order. It runs
+from ``dv/formal`` with ``sby -f -d ../../build/formal/hhb_queue hhb_queue.sby``.
+

@@ -178,3 +178,12 @@ reset the unit. While it is high, the unit:
 - accepts and drops every input beat and job offered while it is high.
 
 A burst whose SOB arrives after ``soft_rst`` has fallen is handled normally.
+
+Checks
+------
+
+The bound checker ``dv/checkers/hhb_out_chk.sv`` holds the AXI4-Stream rules on
+``m_axis``, six status words per record with TLAST on the last only and one tag
+throughout, ``status_valid`` on the last accepted status word, and one status
+record per job taken outside a soft reset.
+
