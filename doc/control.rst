@@ -325,7 +325,7 @@ gain, so the loop gains of the model are K1 Kd and K2 Kd.
    acc[k]   = acc[k-1] + K2 Kd e[k-D]
    est[k+1] = est[k] + K1 Kd e[k-D] + acc[k]
 
-The noise bandwidth Bn Ts is the integral of |H(f)|^2 over f from 0 to 0.5
+The noise bandwidth Bn Ts is the integral of ``|H(f)|^2`` over f from 0 to 0.5
 cycles per symbol, where H is the closed-loop transfer from theta_in to est.
 With D = 0 the usual formulas give the programmed BnTs. With the delay, the
 bandwidth is 14 % to 85 % high for BnTs from 0.005 to 0.02 in the timing loop,
