@@ -193,8 +193,17 @@ matched filter, so that every unique word that starts between 0 and W symbols
 after the start time is inside the window.
 
 After the first crossing at n_c, the peak n_p is the first sample with the
-largest Mc over n_c .. n_c + 4 (a confirmation span of 4 samples, two
-symbols). Crossings are not tested again in the span. The values used next are
+largest Mc over the confirmation span n_c .. n_e, where
+
+.. code-block:: text
+
+   last = 2 W + 32 + 2(L-1)
+   n_e  = min(n_c + 2(L-1), last) + 4
+
+The span reaches one unique-word length past the crossing, because a window
+that a unique word fills only partly after silence holds few products and can
+cross early, while the true peak never lies beyond the last window position.
+Crossings are not tested again in the span. The values used next are
 m0 = Mc(n_p), m- = Mc(n_p - 1) and m+ = Mc(n_p + 1), with Mc = 0 before n = 0.
 
 The search ends with one of three outcomes, each fixed by the sample sequence
@@ -207,10 +216,10 @@ alone:
      - Condition
      - Answer on ``m_uw``
    * - found
-     - a crossing in the window, and sample n_c + 5 present
+     - a crossing in the window, and sample n_e + 1 present
      - found = 1, pos, frac
    * - not found
-     - sample 2 W + 32 + 2(L-1) present and no crossing up to it
+     - sample ``last`` present and no crossing up to it
      - found = 0, pos = 0, frac = 0
    * - stream ended
      - EOB before either condition
@@ -425,7 +434,7 @@ Constants
    * - CORDIC gain fix
      - 39797 (round(2^16 / 1.646760))
    * - confirmation span
-     - 4 samples
+     - one unique-word length plus 4 samples, capped at the window
    * - window extension
      - 32 samples
    * - symbol FIFO

@@ -36,7 +36,7 @@ module hhb_acq_peak (
   localparam integer PARA_DEN_W = MC_W + 2;
   localparam integer METRIC_NUM_W = MC_W + 17;
   localparam [15:0] GAIN_FIX = 16'd39797;
-  localparam [15:0] SPAN = 16'd4;
+  localparam [15:0] SPAN_EXTRA = 16'd4;
   localparam [15:0] HALF_SAMPLE = 16'd32768;
   localparam [6:0] BIAS_LAST = 7'd64;
   localparam [GAIN_PROD_W-1:0] GAIN_ROUND = 51'd32768;
@@ -151,6 +151,10 @@ module hhb_acq_peak (
 
   wire in_window = (res_index_reg >= first_index) && (res_index_reg <= window_last);
   wire better = (res_index_reg <= span_last_reg) && (res_mc_reg > best_mc_reg);
+
+  // the span reaches one word length past the crossing, but never past the window
+  wire [INDEX_W-1:0] span_reach = res_index_reg + first_index;
+  wire [INDEX_W-1:0] span_cap = (span_reach < window_last) ? span_reach : window_last;
   wire after_best = (res_index_reg == best_index_reg + 16'd1);
 
   // parabola operands
@@ -288,7 +292,7 @@ module hhb_acq_peak (
         best_energy_reg <= res_energy_reg;
         minus_reg       <= prev_mc_reg;
         plus_reg        <= {MC_W{1'b0}};
-        span_last_reg   <= res_index_reg + SPAN;
+        span_last_reg   <= span_cap + SPAN_EXTRA;
       end
       if (state_reg == ST_SPAN && res_valid_reg) begin
         if (better) begin
