@@ -219,7 +219,8 @@ Code checks
 
 ``dv/tests/check_codes.py`` uses galois to confirm over GF(2) that H has rank J
 Z at every rate and Z, and that 20 random words from the model's encoder
-satisfy H and carry their information bits unchanged.
+satisfy H and carry their information bits unchanged. The runner runs it as the
+test ``check_codes``.
 
 FER target
 ----------

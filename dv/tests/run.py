@@ -128,7 +128,16 @@ def main():
             cases.append(case)
 
     passed = failed = 0
-    if not cases:
+    if fnmatch.fnmatch("check_codes", args.case) and args.sim is None and args.build is None:
+        result = subprocess.run([sys.executable, os.path.join(ROOT, "dv", "tests", "check_codes.py")],
+                                cwd=ROOT, stdout=subprocess.PIPE, stderr=subprocess.STDOUT, text=True)
+        ok = result.returncode == 0
+        print("%s check_codes" % ("PASS" if ok else "FAIL"))
+        if not ok:
+            print(result.stdout)
+        passed += ok
+        failed += not ok
+    elif not cases:
         print("no case matches %s" % args.case)
         failed += 1
     executables = {}
