@@ -329,3 +329,16 @@ HB = 0, which is legal only for R >= 2, the CIC alone rejects the alias bands
 and the figure is reported but not required.
 ``dv/tests/check_frontend_response.py`` evaluates every combination at rf of
 1, 1.5 and 2, prints one line per check and exits non-zero on a miss.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Combination
+     - Worst total
+     - At
+   * - HB = 1 or 2, every R
+     - -60.8 dB
+     - R = 1, HB = 2, rf = 1
+   * - HB = 0 (reported only)
+     - -39.0 dB
+     - R = 2, rf = 1
