@@ -305,11 +305,11 @@ cycle the job is offered. Every result field and the reserved bits are zero.
 Loop gain calculator
 --------------------
 
-The calculator starts in the cycle after the access cycle of any write to
-``TIM_LOOP``, ``PLL_LOOP``, ``AGC_LOOP`` or ``AGC_LEVEL``, and once after
-``rst_n``. A write while it runs starts it again from the beginning. It
+The calculator starts in the cycle after the access cycle of any write with at
+least one strobe to ``TIM_LOOP``, ``PLL_LOOP``, ``AGC_LOOP`` or ``AGC_LEVEL``,
+and once after ``rst_n``. A write while it runs starts it again from the beginning. It
 computes the three loops in parallel and updates the five gain registers
-together in its last cycle, at most 200 cycles after it started.
+together in its last cycle, at most 165 cycles after it started.
 ``STATUS.GAIN_BUSY`` is high while it runs. A job offered meanwhile takes the
 previous gains.
 
