@@ -30,7 +30,7 @@ module hhb_acq_chk #(
     input logic burst_start,
     input logic estimate_start,
     input logic est_done,
-    input logic [`HHB_JOB_W-1:0] job_reg,
+    input logic [`HHB_TAG_W-1:0] job_tag_reg,
     input logic job_valid_reg,
     input logic fifo_s_valid,
     input logic fifo_s_ready,
@@ -58,6 +58,14 @@ module hhb_acq_chk #(
   assert property (@(posedge clk) disable iff (rst)
       m_uw_valid && !m_uw_ready |=>
       m_uw_valid && $stable(m_uw_found) && $stable(m_uw_pos) && $stable(m_uw_frac));
+
+  // inputs hold until taken
+  a_mf_in_hold :
+  assert property (@(posedge clk) disable iff (rst)
+      s_mf_tvalid && !s_mf_tready |=> s_mf_tvalid && $stable(s_mf_tdata) && $stable(s_mf_tkind));
+  a_job_in_hold :
+  assert property (@(posedge clk) disable iff (rst)
+      s_job_valid && !s_job_ready |=> s_job_valid && $stable(s_job_data));
 
   // symbol stream kinds and markers
   a_sym_kind :
@@ -109,7 +117,7 @@ module hhb_acq_chk #(
   // input framing
   a_sob_matches_job :
   assert property (@(posedge clk) disable iff (rst)
-      burst_start |-> job_valid_reg && s_mf_tdata[15:0] == job_reg[`HHB_JOB_TAG]);
+      burst_start |-> job_valid_reg && s_mf_tdata[15:0] == job_tag_reg);
 
   logic [1:0] answers;
   logic found_seen;
@@ -131,7 +139,7 @@ module hhb_acq_chk #(
 
   // symbol FIFO
   a_fifo_bound :
-  assert property (@(posedge clk) disable iff (rst) fifo_stored <= SYM_DEPTH);
+  assert property (@(posedge clk) disable iff (rst) int'(fifo_stored) <= SYM_DEPTH);
   a_fifo_write_room :
   assert property (@(posedge clk) disable iff (rst)
       fifo_s_valid && s_mf_tvalid && s_mf_tready && s_mf_tkind != `HHB_KIND_SOR |->
@@ -168,7 +176,7 @@ module hhb_acq_chk #(
   c_found : cover property (@(posedge clk) disable iff (rst) m_uw_valid && m_uw_ready && m_uw_found);
   c_not_found :
   cover property (@(posedge clk) disable iff (rst) m_uw_valid && m_uw_ready && !m_uw_found);
-  c_fifo_full : cover property (@(posedge clk) disable iff (rst) fifo_stored == SYM_DEPTH);
+  c_fifo_full : cover property (@(posedge clk) disable iff (rst) int'(fifo_stored) == SYM_DEPTH);
 
 endmodule
 
@@ -199,7 +207,7 @@ bind hhb_acq hhb_acq_chk u_hhb_acq_chk (
     .burst_start     (burst_start),
     .estimate_start  (estimate_start),
     .est_done        (est_done),
-    .job_reg         (job_reg),
+    .job_tag_reg     (job_reg[`HHB_JOB_TAG]),
     .job_valid_reg   (job_valid_reg),
     .fifo_s_valid    (fifo_s_valid),
     .fifo_s_ready    (fifo_s_ready),
