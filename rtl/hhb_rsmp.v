@@ -75,7 +75,7 @@ module hhb_rsmp (
   reg active_reg;
   reg [4:0] ratio_reg;
 
-  wire job_take = s_job_valid && job_ready_reg;
+  wire job_take = s_job_valid && s_job_ready;
   wire start = s_smp_sob && s_smp_tvalid;
   wire late = job_take && !s_smp_sob;
   wire switch_burst = start && active_reg;
@@ -370,7 +370,7 @@ module hhb_rsmp (
     end
   end
 
-  assign s_job_ready = job_ready_reg;
+  assign s_job_ready = job_ready_reg && !rst;
 
   // output sequencer
   reg [2:0] seq_reg;
@@ -552,12 +552,12 @@ module hhb_rsmp (
     end
   end
 
-  assign m_smp_tvalid = out_valid_reg;
+  assign m_smp_tvalid = out_valid_reg && !rst;
   assign m_smp_tkind = out_kind_reg;
   assign m_smp_tdata = out_data_reg;
 
   // jobs leave after their EOB
-  assign m_job_valid = job_valid && (done_reg != {JOB_LEVEL_W{1'b0}});
+  assign m_job_valid = job_valid && (done_reg != {JOB_LEVEL_W{1'b0}}) && !rst;
   assign job_pop = m_job_valid && m_job_ready;
 
   always @(posedge clk) begin
