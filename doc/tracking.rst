@@ -11,12 +11,14 @@ demapped. The unit counts the data symbols of the burst and always emits
 exactly ``NCW`` x N / m LLR beats for a burst that has a unique word.
 
 The PLL works on angles, not on complex products. The detector subtracts the
-decided point's angle from the symbol's residual angle, so it is linear over
-the whole decision region and its gain is exactly one. The loop then contains
-only a subtraction, the decision, two gain multiplies and the accumulators,
-which closes in the two symbols that the loop delay allows at one symbol every
-two clocks. The complex derotation that feeds the demapper sits outside the
-loop.
+decided point's angle from the symbol's residual angle, which is linear over
+the whole decision region. Each error is weighted by the symbol magnitude, so
+weak symbols, whose decisions are the least reliable, move the loop least.
+Because the magnitude is known before the symbol reaches the loop, the weight
+is folded into the loop gains ahead of it. The loop then contains only a
+subtraction, the decision, two gain multiplies and the accumulators, which
+closes in the two symbols that the loop delay allows at one symbol every two
+clocks. The complex derotation that feeds the demapper sits outside the loop.
 
 Ports
 -----
@@ -225,7 +227,12 @@ cycles). AT[i] = round(2^18 atan(2^-i) / (2 pi)):
      - 1
 
 The angle a is unsigned with LSB 2^-16 cycles. mag is close to
-G |yn| x 4 with the CORDIC gain G = 1.64676.
+G |yn| x 4 with the CORDIC gain G = 1.64676. The loop weight of the symbol is
+
+``W = min((mag x 9949 + 2^15) >> 16, 8191)``
+
+which is |yn| with 1.0 at 4096, clamped just below 2.0. 9949 is
+round(2^14 / G).
 
 Phase-locked loop
 -----------------
@@ -301,22 +308,30 @@ round((2k + 1) 65536 / 24):
 Loop filter and NCO
 ~~~~~~~~~~~~~~~~~~~
 
-With K1 = ``PLL_K1`` and K2 = ``PLL_K2`` as unsigned integers:
+With K1 = ``PLL_K1`` and K2 = ``PLL_K2`` as unsigned integers, the gains of
+symbol n are
 
-``I[n+1] = I[n] + K2 e[n]``
+``G1[n] = (K1 W[n] + 2^11) >> 12``, ``G2[n] = (K2 W[n] + 2^11) >> 12``
 
-``u[n] = 64 K1 e[n] + I[n+1]``
+and the loop runs
+
+``I[n+1] = I[n] + G2[n] e[n]``
+
+``u[n] = 64 G1[n] e[n] + I[n+1]``
 
 ``Phi[n+2] = (Phi[n+1] + u[n]) mod 2^38``
 
 with I[0] = 0 and Phi[0] = Phi[1] = 0, so Phi[n] is the sum of u[0] to
 u[n-2]. The integrator I has LSB 2^-38 cycles per symbol. It is exact and never
-wraps, because a burst has fewer than 2^19 symbols (the RTL keeps 52 bits).
+wraps, because a burst has fewer than 2^19 symbols (the RTL keeps 54 bits).
 The correction computed from symbol n takes effect from symbol n + 2, which is
 ``HHB_PLL_LOOP_DELAY``.
 
-The detector gain is Kd = 1, because e and Phi are both phases in cycles and e
-equals the phase error over the whole decision region. ``PLL_K1`` (LSB 2^-16)
+The detector gain is Kd = 1, because e and Phi are both phases in cycles, e
+equals the phase error over the whole decision region, and a symbol of
+magnitude 1 has the weight 4096. For 16APSK the mean weight is the mean
+symbol magnitude (0.947 at a ring ratio of 2.85), and noise raises the weight
+of every modulation a little at low SNR. ``PLL_K1`` (LSB 2^-16)
 and ``PLL_K2`` (LSB 2^-22) are the usual proportional and integral gains divided
 by Kd. With the loop delay the phase error obeys the characteristic equation
 

@@ -26,7 +26,7 @@ module hhb_trk (
   localparam integer IQ_W = `HHB_IQ_W;
   localparam integer LLR_BEAT_W = `HHB_LLR_BEAT_W;
   localparam integer TAG_W = `HHB_TAG_W;
-  localparam integer INTEG_W = 52;
+  localparam integer INTEG_W = 54;
   localparam integer FREQ_W = 16;
   localparam integer FREQ_SHIFT = 22;
   localparam integer JOB_DEPTH = 2;
@@ -42,9 +42,9 @@ module hhb_trk (
   localparam integer INFO_PILOT = 1;
   localparam integer INFO_KIND_LSB = 2;
 
-  localparam signed [INTEG_W-1:0] FREQ_HALF = 52'sd2097152;
-  localparam signed [INTEG_W-FREQ_SHIFT:0] FREQ_MAX = 31'sd32767;
-  localparam signed [INTEG_W-FREQ_SHIFT:0] FREQ_MIN = -31'sd32768;
+  localparam signed [INTEG_W-1:0] FREQ_HALF = 54'sd2097152;
+  localparam signed [INTEG_W-FREQ_SHIFT:0] FREQ_MAX = 33'sd32767;
+  localparam signed [INTEG_W-FREQ_SHIFT:0] FREQ_MIN = -33'sd32768;
 
   wire                   rst = !rst_n || soft_rst;
 
@@ -161,6 +161,8 @@ module hhb_trk (
   wire [      15:0] front_yn_q;
   wire [      15:0] front_angle;
   wire              front_outer;
+  wire [      16:0] front_gain_prop;
+  wire [      16:0] front_gain_integ;
   wire              front_loop;
 
   hhb_trk_front #(
@@ -173,12 +175,16 @@ module hhb_trk (
       .s_data        (p_data),
       .inv_amp       (work_job_reg[`HHB_JOB_INV_AMP]),
       .ring_threshold(ring_threshold),
+      .k1            (work_job_reg[`HHB_JOB_PLL_K1]),
+      .k2            (work_job_reg[`HHB_JOB_PLL_K2]),
       .m_valid       (front_valid),
       .m_info        (front_info),
       .m_yn_i        (front_yn_i),
       .m_yn_q        (front_yn_q),
       .m_angle       (front_angle),
-      .m_outer       (front_outer)
+      .m_outer       (front_outer),
+      .m_gain_prop   (front_gain_prop),
+      .m_gain_integ  (front_gain_integ)
   );
 
   // pilots and data symbols enter the loop, markers and zero beats pass by
@@ -194,27 +200,27 @@ module hhb_trk (
       .INFO_W (INFO_W),
       .INTEG_W(INTEG_W)
   ) u_pll (
-      .clk        (clk),
-      .rst        (rst),
-      .burst_start(burst_start),
-      .mod        (work_mod),
-      .phase      (work_job_reg[`HHB_JOB_PHASE]),
-      .freq_coarse(work_job_reg[`HHB_JOB_FREQ_COARSE]),
-      .k1         (work_job_reg[`HHB_JOB_PLL_K1]),
-      .k2         (work_job_reg[`HHB_JOB_PLL_K2]),
-      .s_valid    (front_valid),
-      .s_info     (front_info),
-      .s_loop     (front_loop),
-      .s_pilot    (front_info[INFO_PILOT]),
-      .s_yn_i     (front_yn_i),
-      .s_yn_q     (front_yn_q),
-      .s_angle    (front_angle),
-      .s_outer    (front_outer),
-      .m_valid    (pll_valid),
-      .m_info     (pll_info),
-      .m_w_i      (pll_w_i),
-      .m_w_q      (pll_w_q),
-      .integrator (integrator)
+      .clk         (clk),
+      .rst         (rst),
+      .burst_start (burst_start),
+      .mod         (work_mod),
+      .phase       (work_job_reg[`HHB_JOB_PHASE]),
+      .freq_coarse (work_job_reg[`HHB_JOB_FREQ_COARSE]),
+      .s_valid     (front_valid),
+      .s_info      (front_info),
+      .s_loop      (front_loop),
+      .s_pilot     (front_info[INFO_PILOT]),
+      .s_yn_i      (front_yn_i),
+      .s_yn_q      (front_yn_q),
+      .s_angle     (front_angle),
+      .s_outer     (front_outer),
+      .s_gain_prop (front_gain_prop),
+      .s_gain_integ(front_gain_integ),
+      .m_valid     (pll_valid),
+      .m_info      (pll_info),
+      .m_w_i       (pll_w_i),
+      .m_w_q       (pll_w_q),
+      .integrator  (integrator)
   );
 
   // demapper
@@ -312,7 +318,7 @@ module hhb_trk (
   reg signed [INTEG_W-FREQ_SHIFT:0] freq_offset_reg;
   reg [FREQ_W-1:0] freq_track_reg;
 
-  // the integrator stays below 2^51, so the rounded value fits 31 bits
+  // the integrator stays below 2^53, so the rounded value fits 33 bits
   /* verilator lint_off UNUSEDSIGNAL */
   wire signed [INTEG_W-1:0] integ_rounded = ($signed(integrator) + FREQ_HALF) >>> FREQ_SHIFT;
   /* verilator lint_on UNUSEDSIGNAL */

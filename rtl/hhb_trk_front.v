@@ -8,12 +8,16 @@ module hhb_trk_front #(
     input  wire [      31:0] s_data,
     input  wire [      15:0] inv_amp,
     input  wire [      19:0] ring_threshold,
+    input  wire [      15:0] k1,
+    input  wire [      15:0] k2,
     output wire              m_valid,
     output wire [INFO_W-1:0] m_info,
     output wire [      15:0] m_yn_i,
     output wire [      15:0] m_yn_q,
     output wire [      15:0] m_angle,
-    output wire              m_outer
+    output wire              m_outer,
+    output wire [      16:0] m_gain_prop,
+    output wire [      16:0] m_gain_integ
 );
 
   `include "gen/hhb_trk_tables.vh"
@@ -28,6 +32,16 @@ module hhb_trk_front #(
   localparam signed [PRODUCT_W-1:0] NORM_HALF = 33'sd2048;
   localparam signed [PRODUCT_W-1:0] SAMPLE_MAX = 33'sd32767;
   localparam signed [PRODUCT_W-1:0] SAMPLE_MIN = -33'sd32768;
+  localparam integer WEIGHT_PRODUCT_W = 35;
+  localparam integer WEIGHT_W = 13;
+  localparam integer WEIGHT_SHIFT = 16;
+  localparam integer GAIN_PRODUCT_W = 29;
+  localparam integer GAIN_W = 17;
+  localparam integer GAIN_SHIFT = 12;
+  localparam [15:0] WEIGHT_GAIN = TRK_WEIGHT_GAIN[15:0];
+  localparam [WEIGHT_W-1:0] WEIGHT_MAX = 13'd8191;
+  localparam [WEIGHT_PRODUCT_W-1:0] WEIGHT_HALF = 35'd32768;
+  localparam [GAIN_PRODUCT_W-1:0] GAIN_HALF = 29'd2048;
 
   // amplitude normalization
   reg                         prod_valid_reg;
@@ -147,24 +161,29 @@ module hhb_trk_front #(
   endgenerate
 
   // angle rounding and ring decision
-  reg                 out_valid_reg;
-  reg  [  INFO_W-1:0] out_info_reg;
-  reg  [SAMPLE_W-1:0] out_yn_i_reg;
-  reg  [SAMPLE_W-1:0] out_yn_q_reg;
-  reg  [SAMPLE_W-1:0] out_angle_reg;
-  reg                 out_outer_reg;
+  reg                         out_valid_reg;
+  reg  [          INFO_W-1:0] out_info_reg;
+  reg  [        SAMPLE_W-1:0] out_yn_i_reg;
+  reg  [        SAMPLE_W-1:0] out_yn_q_reg;
+  reg  [        SAMPLE_W-1:0] out_angle_reg;
+  reg                         out_outer_reg;
+  reg  [WEIGHT_PRODUCT_W-1:0] out_weight_prod_reg;
 
   // two guard bits fall away after rounding
   /* verilator lint_off UNUSEDSIGNAL */
-  wire [ ANGLE_W-1:0] angle_rounded = z_reg[STEPS] + 18'd2;
+  wire [         ANGLE_W-1:0] angle_rounded = z_reg[STEPS] + 18'd2;
   /* verilator lint_on UNUSEDSIGNAL */
 
+  // the cordic leaves x non-negative, so its sign bit is dropped
+  wire [        CORDIC_W-2:0] magnitude = x_reg[STEPS][CORDIC_W-2:0];
+
   always @(posedge clk) begin
-    out_info_reg  <= info_reg[STEPS];
-    out_yn_i_reg  <= yn_i_reg[STEPS];
-    out_yn_q_reg  <= yn_q_reg[STEPS];
-    out_angle_reg <= angle_rounded[ANGLE_W-1:2];
-    out_outer_reg <= (x_reg[STEPS] >= $signed(ring_threshold));
+    out_info_reg        <= info_reg[STEPS];
+    out_yn_i_reg        <= yn_i_reg[STEPS];
+    out_yn_q_reg        <= yn_q_reg[STEPS];
+    out_angle_reg       <= angle_rounded[ANGLE_W-1:2];
+    out_outer_reg       <= (x_reg[STEPS] >= $signed(ring_threshold));
+    out_weight_prod_reg <= magnitude * WEIGHT_GAIN;
     if (rst) begin
       out_valid_reg <= 1'b0;
     end else begin
@@ -172,11 +191,96 @@ module hhb_trk_front #(
     end
   end
 
-  assign m_valid = out_valid_reg;
-  assign m_info  = out_info_reg;
-  assign m_yn_i  = out_yn_i_reg;
-  assign m_yn_q  = out_yn_q_reg;
-  assign m_angle = out_angle_reg;
-  assign m_outer = out_outer_reg;
+  // loop gains weighted by the symbol magnitude
+  reg weight_valid_reg;
+  reg [INFO_W-1:0] weight_info_reg;
+  reg [SAMPLE_W-1:0] weight_yn_i_reg;
+  reg [SAMPLE_W-1:0] weight_yn_q_reg;
+  reg [SAMPLE_W-1:0] weight_angle_reg;
+  reg weight_outer_reg;
+  reg [WEIGHT_W-1:0] weight_reg;
+
+  // the product stays below 2^35 and the weight is clamped below 2^13
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [WEIGHT_PRODUCT_W-1:0] weight_rounded = (out_weight_prod_reg + WEIGHT_HALF) >> WEIGHT_SHIFT;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire weight_clamp = (weight_rounded > {{(WEIGHT_PRODUCT_W - WEIGHT_W) {1'b0}}, WEIGHT_MAX});
+
+  always @(posedge clk) begin
+    weight_info_reg  <= out_info_reg;
+    weight_yn_i_reg  <= out_yn_i_reg;
+    weight_yn_q_reg  <= out_yn_q_reg;
+    weight_angle_reg <= out_angle_reg;
+    weight_outer_reg <= out_outer_reg;
+    weight_reg       <= weight_clamp ? WEIGHT_MAX : weight_rounded[WEIGHT_W-1:0];
+    if (rst) begin
+      weight_valid_reg <= 1'b0;
+    end else begin
+      weight_valid_reg <= out_valid_reg;
+    end
+  end
+
+  reg                      gain_valid_reg;
+  reg [        INFO_W-1:0] gain_info_reg;
+  reg [      SAMPLE_W-1:0] gain_yn_i_reg;
+  reg [      SAMPLE_W-1:0] gain_yn_q_reg;
+  reg [      SAMPLE_W-1:0] gain_angle_reg;
+  reg                      gain_outer_reg;
+  reg [GAIN_PRODUCT_W-1:0] gain_prop_reg;
+  reg [GAIN_PRODUCT_W-1:0] gain_integ_reg;
+
+  always @(posedge clk) begin
+    gain_info_reg  <= weight_info_reg;
+    gain_yn_i_reg  <= weight_yn_i_reg;
+    gain_yn_q_reg  <= weight_yn_q_reg;
+    gain_angle_reg <= weight_angle_reg;
+    gain_outer_reg <= weight_outer_reg;
+    gain_prop_reg  <= k1 * weight_reg;
+    gain_integ_reg <= k2 * weight_reg;
+    if (rst) begin
+      gain_valid_reg <= 1'b0;
+    end else begin
+      gain_valid_reg <= weight_valid_reg;
+    end
+  end
+
+  reg                       last_valid_reg;
+  reg  [        INFO_W-1:0] last_info_reg;
+  reg  [      SAMPLE_W-1:0] last_yn_i_reg;
+  reg  [      SAMPLE_W-1:0] last_yn_q_reg;
+  reg  [      SAMPLE_W-1:0] last_angle_reg;
+  reg                       last_outer_reg;
+  reg  [        GAIN_W-1:0] last_prop_reg;
+  reg  [        GAIN_W-1:0] last_integ_reg;
+
+  // the rounded gains fit 17 bits because the weight stays below 2^13
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [GAIN_PRODUCT_W-1:0] prop_rounded = (gain_prop_reg + GAIN_HALF) >> GAIN_SHIFT;
+  wire [GAIN_PRODUCT_W-1:0] integ_rounded = (gain_integ_reg + GAIN_HALF) >> GAIN_SHIFT;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  always @(posedge clk) begin
+    last_info_reg  <= gain_info_reg;
+    last_yn_i_reg  <= gain_yn_i_reg;
+    last_yn_q_reg  <= gain_yn_q_reg;
+    last_angle_reg <= gain_angle_reg;
+    last_outer_reg <= gain_outer_reg;
+    last_prop_reg  <= prop_rounded[GAIN_W-1:0];
+    last_integ_reg <= integ_rounded[GAIN_W-1:0];
+    if (rst) begin
+      last_valid_reg <= 1'b0;
+    end else begin
+      last_valid_reg <= gain_valid_reg;
+    end
+  end
+
+  assign m_valid      = last_valid_reg;
+  assign m_info       = last_info_reg;
+  assign m_yn_i       = last_yn_i_reg;
+  assign m_yn_q       = last_yn_q_reg;
+  assign m_angle      = last_angle_reg;
+  assign m_outer      = last_outer_reg;
+  assign m_gain_prop  = last_prop_reg;
+  assign m_gain_integ = last_integ_reg;
 
 endmodule

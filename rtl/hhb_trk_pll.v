@@ -2,7 +2,7 @@
 
 module hhb_trk_pll #(
     parameter integer INFO_W  = 5,
-    parameter integer INTEG_W = 52
+    parameter integer INTEG_W = 54
 ) (
     input  wire               clk,
     input  wire               rst,
@@ -10,8 +10,6 @@ module hhb_trk_pll #(
     input  wire [        1:0] mod,
     input  wire [       15:0] phase,
     input  wire [       15:0] freq_coarse,
-    input  wire [       15:0] k1,
-    input  wire [       15:0] k2,
     input  wire               s_valid,
     input  wire [ INFO_W-1:0] s_info,
     input  wire               s_loop,
@@ -20,6 +18,8 @@ module hhb_trk_pll #(
     input  wire [       15:0] s_yn_q,
     input  wire [       15:0] s_angle,
     input  wire               s_outer,
+    input  wire [       16:0] s_gain_prop,
+    input  wire [       16:0] s_gain_integ,
     output wire               m_valid,
     output wire [ INFO_W-1:0] m_info,
     output wire [       15:0] m_w_i,
@@ -32,7 +32,8 @@ module hhb_trk_pll #(
   localparam integer PHASE_W = 16;
   localparam integer NCO_W = 38;
   localparam integer NCO_TOP = NCO_W - PHASE_W;
-  localparam integer GAIN_PRODUCT_W = 33;
+  localparam integer GAIN_PRODUCT_W = 34;
+  localparam integer GAIN_W = 17;
   localparam integer PROP_SHIFT = 6;
   localparam integer SAMPLE_W = 16;
   localparam integer SINE_W = 16;
@@ -59,6 +60,8 @@ module hhb_trk_pll #(
   reg                       a_loop_reg;
   reg                       a_pilot_reg;
   reg                       a_outer_reg;
+  reg        [  GAIN_W-1:0] a_gain_prop_reg;
+  reg        [  GAIN_W-1:0] a_gain_integ_reg;
   reg        [ PHASE_W-1:0] a_residual_reg;
   reg        [ PHASE_W-1:0] a_theta_reg;
   reg        [SAMPLE_W-1:0] a_yn_i_reg;
@@ -72,13 +75,15 @@ module hhb_trk_pll #(
   wire       [ PHASE_W-1:0] theta = base_reg + phi_now[NCO_W-1:NCO_TOP];
 
   always @(posedge clk) begin
-    a_info_reg     <= s_info;
-    a_pilot_reg    <= s_pilot;
-    a_outer_reg    <= s_outer;
-    a_residual_reg <= s_angle - theta;
-    a_theta_reg    <= theta;
-    a_yn_i_reg     <= s_yn_i;
-    a_yn_q_reg     <= s_yn_q;
+    a_info_reg       <= s_info;
+    a_pilot_reg      <= s_pilot;
+    a_outer_reg      <= s_outer;
+    a_gain_prop_reg  <= s_gain_prop;
+    a_gain_integ_reg <= s_gain_integ;
+    a_residual_reg   <= s_angle - theta;
+    a_theta_reg      <= theta;
+    a_yn_i_reg       <= s_yn_i;
+    a_yn_q_reg       <= s_yn_q;
     if (rst) begin
       a_valid_reg <= 1'b0;
       a_loop_reg  <= 1'b0;
@@ -91,10 +96,12 @@ module hhb_trk_pll #(
   // stage b: decision and phase error
   reg                          b_loop_reg;
   reg signed [    PHASE_W-1:0] b_error_reg;
+  reg        [     GAIN_W-1:0] b_gain_prop_reg;
+  reg        [     GAIN_W-1:0] b_gain_integ_reg;
 
   // the 12 outer-ring errors are formed in parallel and one is picked by sector
   wire       [OUTER_SECTORS:0] at_or_above;
-  wire       [    PHASE_W-1:0] outer_error [0:OUTER_SECTORS-1];
+  wire       [    PHASE_W-1:0] outer_error      [0:OUTER_SECTORS-1];
 
   assign at_or_above[0] = 1'b1;
   assign at_or_above[OUTER_SECTORS] = 1'b0;
@@ -133,6 +140,8 @@ module hhb_trk_pll #(
 
   always @(posedge clk) begin
     b_error_reg <= a_pilot_reg ? (a_residual_reg - PILOT_ANGLE) : data_error;
+    b_gain_prop_reg <= a_gain_prop_reg;
+    b_gain_integ_reg <= a_gain_integ_reg;
     if (rst) begin
       b_loop_reg <= 1'b0;
     end else begin
@@ -148,12 +157,12 @@ module hhb_trk_pll #(
   /* verilator lint_on UNUSEDSIGNAL */
   reg signed  [GAIN_PRODUCT_W-1:0] c_integ_reg;
 
-  wire signed [         PHASE_W:0] k1_signed = {1'b0, k1};
-  wire signed [         PHASE_W:0] k2_signed = {1'b0, k2};
+  wire signed [          GAIN_W:0] prop_signed = {1'b0, b_gain_prop_reg};
+  wire signed [          GAIN_W:0] integ_signed = {1'b0, b_gain_integ_reg};
 
   always @(posedge clk) begin
-    c_prop_reg  <= b_error_reg * k1_signed;
-    c_integ_reg <= b_error_reg * k2_signed;
+    c_prop_reg  <= b_error_reg * prop_signed;
+    c_integ_reg <= b_error_reg * integ_signed;
     if (rst) begin
       c_loop_reg <= 1'b0;
     end else begin

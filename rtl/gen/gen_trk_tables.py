@@ -72,6 +72,14 @@ def cordic_gain():
     return round(gain * 2**14)
 
 
+def weight_gain():
+    """round(2^14 / G), which turns the CORDIC magnitude into |yn| with 1.0 at 2^12."""
+    gain = 1.0
+    for i in range(CORDIC_STEPS):
+        gain *= math.sqrt(1.0 + 2.0 ** (-2 * i))
+    return round(2**14 / gain)
+
+
 def outer_centers():
     """C[k] = round((2k + 1) 65536 / 24), the 16APSK outer ring angles."""
     return [round((2 * k + 1) * 2**PHASE_BITS / (2 * OUTER_POINTS)) for k in range(OUTER_POINTS)]
@@ -148,9 +156,10 @@ def write_vh(path):
         "  end",
         "endfunction",
         "",
-        "// only the ring setup uses the gain",
+        "// each constant is used by one module only",
         "/* verilator lint_off UNUSEDPARAM */",
         f"localparam integer TRK_CORDIC_GAIN = {cordic_gain()};",
+        f"localparam integer TRK_WEIGHT_GAIN = {weight_gain()};",
         "/* verilator lint_on UNUSEDPARAM */",
         "",
     ]

@@ -332,7 +332,8 @@ function [15:0] trk_outer_bound;
   end
 endfunction
 
-// only the ring setup uses the gain
+// each constant is used by one module only
 /* verilator lint_off UNUSEDPARAM */
 localparam integer TRK_CORDIC_GAIN = 26981;
+localparam integer TRK_WEIGHT_GAIN = 9949;
 /* verilator lint_on UNUSEDPARAM */
