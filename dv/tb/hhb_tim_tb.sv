@@ -140,6 +140,8 @@ module hhb_tim_tb;
   // resampled stream, no backpressure: each line is idle cycles, kind, data
   integer smp_fd;
   integer smp_count;
+  integer in_sob_count;
+  integer in_eob_count;
   integer smp_gap;
   reg [KIND_W-1:0] smp_kind;
   reg [IQ_W-1:0] smp_data;
@@ -149,6 +151,8 @@ module hhb_tim_tb;
     s_smp_tdata  = {IQ_W{1'b0}};
     s_smp_tkind  = `HHB_KIND_DATA;
     smp_done     = 1'b0;
+    in_sob_count = 0;
+    in_eob_count = 0;
     if (!$value$plusargs("vec=%s", dir)) dir = ".";
     smp_fd = $fopen({dir, "/tim_in.txt"}, "r");
     if (smp_fd == 0) begin
@@ -164,6 +168,8 @@ module hhb_tim_tb;
         s_smp_tkind  <= smp_kind;
         s_smp_tdata  <= smp_data;
         @(posedge clk);
+        if (smp_kind == `HHB_KIND_SOB) in_sob_count = in_sob_count + 1;
+        if (smp_kind == `HHB_KIND_EOB) in_eob_count = in_eob_count + 1;
         s_smp_tvalid <= 1'b0;
         smp_count = $fscanf(smp_fd, "%h %h %h\n", smp_gap, smp_kind, smp_data);
       end
@@ -171,10 +177,14 @@ module hhb_tim_tb;
     end
   end
 
-  // jobs, offered as early as the unit takes them
+  // jobs: job_order 0 offers each job as early as the unit takes it, 1 after
+  // its burst's SOB has entered and 2 after its EOB has entered, as hhb_rsmp does
   integer job_fd;
   integer job_count;
+  integer job_index;
+  integer job_order;
   reg [JOB_W-1:0] job_word;
+  reg [KIND_W-1:0] job_kind_in;
 
   initial begin
     s_job_valid = 1'b0;
@@ -187,14 +197,18 @@ module hhb_tim_tb;
       job_done = 1'b1;
     end else begin
       while (rst_n !== 1'b1) @(posedge clk);
-      job_count = $fscanf(job_fd, "%h %h\n", smp_kind, job_word);
+      job_count = $fscanf(job_fd, "%h %h\n", job_kind_in, job_word);
       while (job_count == 2) begin
+        while ((job_order == 1 && in_sob_count <= job_index)
+               || (job_order == 2 && in_eob_count <= job_index))
+        @(posedge clk);
         s_job_valid <= 1'b1;
         s_job_data  <= job_word;
         @(posedge clk);
         while (s_job_ready !== 1'b1) @(posedge clk);
         s_job_valid <= 1'b0;
-        job_count = $fscanf(job_fd, "%h %h\n", smp_kind, job_word);
+        job_index = job_index + 1;
+        job_count = $fscanf(job_fd, "%h %h\n", job_kind_in, job_word);
       end
       job_done = 1'b1;
     end
@@ -340,6 +354,9 @@ module hhb_tim_tb;
     if (cycle >= timeout) begin
       $display("ERROR watchdog: no completion after %0d cycles (mf beat %0d, burst %0d)", timeout,
                mf_beat, mf_bursts);
+      $display("  input %0d SOB %0d EOB, %0d jobs offered, job valid %b ready %b, answer valid %b",
+               in_sob_count, in_eob_count, job_index, s_job_valid, s_job_ready, s_uw_valid);
+      $display("  m_job_valid %b m_mf_tvalid %b busy %b", m_job_valid, m_mf_tvalid, busy);
       total_errors = total_errors + 1;
     end else begin
       repeat (drain) @(posedge clk);

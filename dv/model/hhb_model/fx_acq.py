@@ -101,7 +101,8 @@ def search(job, samples):
     if length == 1:
         last_sample = 2 * window + WINDOW_EXTRA + 2 * (length - 1)
         if count > last_sample:
-            return {"found": 0, "pos": 0, "frac": 0, "metric": 0}
+            return {"found": 0, "pos": 0, "frac": 0, "metric": 0,
+                    "needed": last_sample + 1}
         return None
     signs = [1 if bits[i] == bits[i - 1] else -1 for i in range(1, length)]
 
@@ -154,9 +155,12 @@ def search(job, samples):
                 if metric(k)[0] > best:
                     best = metric(k)[0]
                     peak = k
-            return _found(peak, metric, length)
+            result = _found(peak, metric, length)
+            result["needed"] = n + CONFIRM + 2
+            return result
     if count > last_candidate:
-        return {"found": 0, "pos": 0, "frac": 0, "metric": 0}
+        return {"found": 0, "pos": 0, "frac": 0, "metric": 0,
+                "needed": last_candidate + 1}
     return None
 
 

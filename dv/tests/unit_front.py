@@ -1,0 +1,338 @@
+#!/usr/bin/env python3
+"""Unit vectors of hhb_tim and hhb_acq from the bit-accurate model, and their runs."""
+
+import argparse
+import fnmatch
+import glob
+import json
+import math
+import os
+import shutil
+import subprocess
+import sys
+
+import numpy as np
+
+ROOT = os.path.abspath(os.path.join(os.path.dirname(__file__), "..", ".."))
+sys.path.insert(0, os.path.join(ROOT, "dv", "model"))
+
+from hhb_model import channel, fx_acq, fx_ctl, fx_rsmp, fx_tim, tx  # noqa: E402
+from hhb_model.job import pack_job  # noqa: E402
+
+KIND_DATA, KIND_SOB, KIND_EOB, KIND_SOR = range(4)
+SIMS = ("icarus", "verilator")
+SUITE = "front"
+
+# recommended rate split of the interface chapter
+SPLIT = {20e6: (1, 1), 10e6: (1, 2), 2.5e6: (4, 2), 0.3125e6: (16, 2)}
+
+BENCHES = {
+    "tim": ("hhb_tim_tb", "hhb_tim"),
+    "acq": ("hhb_acq_tb", "hhb_acq"),
+}
+SHARED_RTL = ["rtl/hhb_fifo.v", "rtl/hhb_ram_1p.v", "rtl/hhb_ram_2p.v"]
+
+
+def rate_split(burst):
+    """CIC ratio, halfbands and STEP of a burst, from its rate or given fields."""
+    rate = burst["rate"]
+    if "cic_r" in burst:
+        r, hb = burst["cic_r"], burst["hb"]
+    else:
+        r, hb = SPLIT[rate]
+    rf = 40e6 / rate / (r << hb)
+    step = burst.get("step", int(round(rf * (1 << 22))))
+    return r, hb, step
+
+
+def burst_symbols(rng, job, burst):
+    """Lead-in, unique word, data and pilot symbols as sent, and the data symbols."""
+    infos = tx.random_info(rng, job["rate"], tx.codes.Z_OF_ZSEL[job["zsel"]], job["ncw"])
+    data = tx.data_symbols(job, infos)
+    framed = tx.frame(job, data)
+    if burst.get("no_uw", False):
+        uw_count = job["uw_len"] + 1
+        framed = framed.copy()
+        framed[:uw_count] = tx.constellation(0)[rng.integers(0, 4, uw_count)]
+    lead = tx.constellation(0)[rng.integers(0, 4, burst.get("lead", 6))]
+    return np.concatenate([lead, framed]), data
+
+
+def make_burst(index, burst, case):
+    """Job, raw input words and the data symbols of one burst of a case."""
+    rng = np.random.default_rng(case.get("seed", 1) * 1000 + index)
+    r, hb, step = rate_split(burst)
+    uw_len = burst.get("uw_len", 32)
+    uw = int(rng.integers(0, 1 << 62)) | (int(rng.integers(0, 1 << 62)) << 62)
+    desc = {
+        "start": 0, "tag": (case.get("tag_base", 0x100) + index) & 0xFFFF,
+        "cic_r": r, "hb": hb, "mod": burst.get("mod", 0), "rate": burst.get("code", 0),
+        "zsel": burst.get("zsel", 0), "depth": burst.get("depth", 0),
+        "uw_len": uw_len - 1, "search": burst.get("search", 16) - 1, "step": step,
+        "ncw": burst.get("ncw", 1), "pilot_np": burst.get("pilot_np", 0),
+        "pilot_lp": burst.get("pilot_lp", 0), "uw": uw & ((1 << 128) - 1), "len": 1,
+    }
+    regs = fx_ctl.registers({k: int(v, 0) if isinstance(v, str) else v
+                             for k, v in case.get("regs", {}).items()})
+    late = burst.get("late", False)
+    job = fx_ctl.make_job(desc, regs, late)
+    if case.get("gains") == "chapter":
+        job.update(fx_tim.chapter_gains(case.get("bnts", 0.01)))
+    if late:
+        return job, [], None
+    symbols, data = burst_symbols(rng, job, burst)
+    sps = 80e6 / burst["rate"]
+    length = burst.get("len", int(math.ceil((len(symbols) + 4) * sps)))
+    on_air = channel.Burst(symbols, burst["rate"], 0,
+                           amplitude=burst.get("amplitude", 20.0),
+                           freq=burst.get("freq", 0.0), phase=burst.get("phase", 0.5),
+                           ppm=burst.get("ppm", 0.0), timing=burst.get("timing", 0.0),
+                           esn0_db=burst.get("esn0"), seed=int(rng.integers(1 << 30)),
+                           full_scale=burst.get("full_scale", False))
+    words = channel.stream([on_air], length)
+    return job, words, data
+
+
+def model(case):
+    """Every stream that the two unit benches need, from the model."""
+    jobs = []
+    stream = []
+    for index, burst in enumerate(case["bursts"]):
+        job, words, _ = make_burst(index, burst, case)
+        jobs.append(job)
+        stream.append((KIND_SOB, job["tag"]))
+        stream.extend((KIND_DATA, word) for word in words)
+        stream.append((KIND_EOB, job["tag"]))
+    rsmp_jobs, rsmp_stream = fx_rsmp.run(jobs, stream)
+
+    searches = []
+    answers = []
+    pass1_counts = []
+    for job, (_, words) in zip(rsmp_jobs, fx_tim.split_bursts(rsmp_stream)):
+        if not words:
+            searches.append(None)
+            answers.append(None)
+            pass1_counts.append(0)
+            continue
+        xi, xq = fx_tim.unpack(words)
+        yi, yq = fx_tim.pass1(job, xi, xq)
+        pass1_counts.append(len(yi))
+        result = fx_acq.search(job, list(zip(yi.tolist(), yq.tolist())))
+        if result is None:
+            raise ValueError("burst %d ends before the search outcome, which the "
+                             "timing and acquisition chapters leave undefined" % job["tag"])
+        searches.append(result)
+        answers.append((result["found"], result["pos"] & 0xFFFF, result["frac"]))
+    tim_jobs, mf_stream, _ = fx_tim.run(rsmp_jobs, rsmp_stream, answers)
+    acq_jobs, sym_stream, acq_answers = fx_acq.run(tim_jobs, mf_stream)
+    assert acq_answers == answers
+    return {
+        "rsmp_jobs": rsmp_jobs, "rsmp": rsmp_stream, "searches": searches,
+        "answers": answers, "pass1": pass1_counts, "tim_jobs": tim_jobs,
+        "mf": mf_stream, "acq_jobs": acq_jobs, "sym": sym_stream,
+    }
+
+
+def write_stream(path, beats):
+    with open(path, "w") as handle:
+        for kind, data in beats:
+            handle.write("%x %x\n" % (kind, data))
+
+
+def write_jobs(path, jobs):
+    write_stream(path, [(KIND_DATA, pack_job(job)) for job in jobs])
+
+
+def write_tim(case, result, out_dir, rng):
+    """Inputs and expected outputs of the timing bench."""
+    # input beats every M clocks, a burst gap ahead of each SOB
+    lines = []
+    burst_index = -1
+    spacing = 1
+    for kind, data in result["rsmp"]:
+        if kind == KIND_SOB:
+            burst_index += 1
+            job = result["rsmp_jobs"][burst_index]
+            spacing = job["cic_r"] << job["hb"]
+            gap = case["bursts"][burst_index].get("gap", 16)
+        else:
+            gap = spacing - 1
+        lines.append("%x %x %x\n" % (gap, kind, data))
+    with open(os.path.join(out_dir, "tim_in.txt"), "w") as handle:
+        handle.writelines(lines)
+    write_jobs(os.path.join(out_dir, "tim_job_in.txt"), result["rsmp_jobs"])
+
+    # answers after a random part of pass 1 beyond the samples the search needs
+    with open(os.path.join(out_dir, "tim_uw_in.txt"), "w") as handle:
+        for index, (search, answer) in enumerate(zip(result["searches"], result["answers"])):
+            if answer is None:
+                continue
+            after = min(result["pass1"][index],
+                        search["needed"] + int(rng.integers(0, case.get("answer_delay", 64))))
+            handle.write("%d %d %x %x %x\n" % (index, after, answer[0], answer[1], answer[2]))
+    write_stream(os.path.join(out_dir, "mf.txt"), result["mf"])
+    write_jobs(os.path.join(out_dir, "tim_job.txt"), result["tim_jobs"])
+
+
+def write_acq(case, result, out_dir, rng):
+    """Inputs and expected outputs of the acquisition bench."""
+    lines = []
+    burst_index = -1
+    answered = 0
+    in_pass1 = False
+    keep = 0
+    sent = 0
+    for kind, data in result["mf"]:
+        need = 0
+        if kind == KIND_SOB:
+            burst_index += 1
+            in_pass1 = True
+            sent = 0
+            search = result["searches"][burst_index]
+            keep = 0 if search is None else min(
+                result["pass1"][burst_index],
+                search["needed"] + int(rng.integers(0, case.get("answer_delay", 64))))
+        elif kind == KIND_DATA and in_pass1:
+            # the timing unit stops pass 1 at some point after the answer
+            sent += 1
+            if sent > keep:
+                continue
+        else:
+            if in_pass1 and result["answers"][burst_index] is not None:
+                answered += 1
+                need = answered
+            in_pass1 = False
+        lines.append("%x %x %x\n" % (need, kind, data))
+    with open(os.path.join(out_dir, "acq_mf_in.txt"), "w") as handle:
+        handle.writelines(lines)
+    write_jobs(os.path.join(out_dir, "acq_job_in.txt"), result["tim_jobs"])
+    uw_beats = [(KIND_DATA, (a[0] << 32) | (a[1] << 16) | a[2])
+                for a in result["answers"] if a is not None]
+    write_stream(os.path.join(out_dir, "uw.txt"), uw_beats)
+    write_stream(os.path.join(out_dir, "sym.txt"), result["sym"])
+    write_jobs(os.path.join(out_dir, "acq_job.txt"), result["acq_jobs"])
+
+
+def sources(unit):
+    units = sorted(os.path.relpath(p, ROOT)
+                   for p in glob.glob(os.path.join(ROOT, "rtl", "%s*.v" % BENCHES[unit][1])))
+    return SHARED_RTL + units + ["dv/tb/hhb_tb_mon.sv", "dv/tb/%s.sv" % BENCHES[unit][0]]
+
+
+def compile_bench(sim, unit, out_dir):
+    top = BENCHES[unit][0]
+    os.makedirs(out_dir, exist_ok=True)
+    log = os.path.join(out_dir, "compile.log")
+    if sim == "icarus":
+        exe = os.path.join(out_dir, top + ".vvp")
+        cmd = ["iverilog", "-g2012", "-Irtl", "-Irtl/gen", "-s", top, "-o", exe] + sources(unit)
+    else:
+        checker = os.path.join("dv", "checkers", "%s_chk.sv" % BENCHES[unit][1])
+        checkers = [checker] if os.path.exists(os.path.join(ROOT, checker)) else []
+        exe = os.path.join(out_dir, "obj", top)
+        cmd = ["verilator", "--binary", "--timing", "--assert", "--timescale", "1ns/1ps",
+               "-Wno-fatal", "-Irtl", "-Irtl/gen", "-j", "0", "--top-module", top,
+               "-Mdir", os.path.join(out_dir, "obj"), "-o", top] + sources(unit) + checkers
+    with open(log, "w") as handle:
+        status = subprocess.run(cmd, cwd=ROOT, stdout=handle, stderr=subprocess.STDOUT)
+    if status.returncode != 0 or not os.path.exists(exe):
+        print("compile failed: %s %s, see %s" % (unit, sim, log))
+        return None
+    return ["vvp", "-n", exe] if sim == "icarus" else [exe]
+
+
+def run_bench(exe, name, vec_dir, plusargs, out_dir, wall):
+    args = ["+vec=%s" % vec_dir, "+test=%s" % name]
+    args += ["+%s=%s" % item for item in sorted(plusargs.items())]
+    log = os.path.join(out_dir, "%s.log" % name)
+    with open(log, "w") as handle:
+        try:
+            status = subprocess.run(exe + args, cwd=ROOT, stdout=handle,
+                                    stderr=subprocess.STDOUT, timeout=wall)
+            code = status.returncode
+        except subprocess.TimeoutExpired:
+            code = -1
+    with open(log) as handle:
+        text = handle.read()
+    passed = code == 0 and "PASS %s:" % name in text and "ERROR" not in text \
+        and "%Error" not in text
+    if passed:
+        print("PASS %s" % name)
+    else:
+        print("FAIL %s (%s)" % (name, log))
+        for line in [l for l in text.splitlines() if "ERROR" in l or "Error" in l][:8]:
+            print("    " + line)
+    return passed
+
+
+def load_cases(pattern):
+    cases = []
+    for path in sorted(glob.glob(os.path.join(ROOT, "dv", "tests", "cases", "*.json"))):
+        with open(path) as handle:
+            case = json.load(handle)
+        if case.get("suite") == SUITE and fnmatch.fnmatch(case["name"], pattern):
+            cases.append(case)
+    return cases
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("--case", default="*", help="case name pattern")
+    parser.add_argument("--unit", choices=sorted(BENCHES), help="one bench only")
+    parser.add_argument("--sim", choices=SIMS, help="one simulator only")
+    parser.add_argument("--vectors-only", action="store_true")
+    parser.add_argument("--case-file", help="one case description outside the case folder")
+    parser.add_argument("--build-dir", default=os.path.join(ROOT, "build", "vfront"))
+    args = parser.parse_args()
+    out_dir = os.path.abspath(args.build_dir)
+    if args.case_file:
+        with open(args.case_file) as handle:
+            cases = [json.load(handle)]
+    else:
+        cases = load_cases(args.case)
+    if not cases:
+        print("no case matches %s" % args.case)
+        return 1
+
+    passed = failed = 0
+    executables = {}
+    for case in cases:
+        vec_dir = os.path.join(out_dir, "vec", case["name"])
+        shutil.rmtree(vec_dir, ignore_errors=True)
+        os.makedirs(vec_dir)
+        rng = np.random.default_rng(case.get("seed", 1))
+        try:
+            result = model(case)
+        except Exception as error:
+            print("FAIL %s: model: %s: %s" % (case["name"], type(error).__name__, error))
+            failed += 1
+            continue
+        write_tim(case, result, vec_dir, rng)
+        write_acq(case, result, vec_dir, rng)
+        if args.vectors_only:
+            continue
+        for unit in case.get("units", sorted(BENCHES)):
+            if args.unit not in (None, unit):
+                continue
+            for sim in case.get("sims", list(SIMS)):
+                if args.sim not in (None, sim):
+                    continue
+                key = (sim, unit)
+                if key not in executables:
+                    executables[key] = compile_bench(
+                        sim, unit, os.path.join(out_dir, "%s-%s" % (unit, sim)))
+                name = "%s-%s-%s" % (case["name"], unit, sim)
+                if executables[key] is None:
+                    print("FAIL %s: no simulator build" % name)
+                    failed += 1
+                elif run_bench(executables[key], name, vec_dir, case.get("plusargs", {}),
+                               out_dir, case.get("wall_seconds", 1200)):
+                    passed += 1
+                else:
+                    failed += 1
+    print("%d passed, %d failed" % (passed, failed))
+    return 1 if failed else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
