@@ -18,7 +18,7 @@ module hhb_ctl_chk #(
     input logic m_smp_eob,
     input logic m_job_valid,
     input logic m_job_ready,
-    input logic [`HHB_JOB_W-1:0] m_job_data,
+    input logic m_job_late,
     input logic soft_rst,
     input logic push,
     input logic pop,
@@ -64,13 +64,13 @@ module hhb_ctl_chk #(
   // markers and job offers
   a_sob_with_job :
   assert property (@(posedge clk) disable iff (!rst_n)
-      m_smp_sob |-> m_smp_tvalid && m_job_valid && m_job_ready && !m_job_data[`HHB_JOB_LATE]);
+      m_smp_sob |-> m_smp_tvalid && m_job_valid && m_job_ready && !m_job_late);
   a_start_job_with_sob :
   assert property (@(posedge clk) disable iff (!rst_n)
-      m_job_valid && m_job_ready && !m_job_data[`HHB_JOB_LATE] |-> m_smp_sob);
+      m_job_valid && m_job_ready && !m_job_late |-> m_smp_sob);
   a_late_alone :
   assert property (@(posedge clk) disable iff (!rst_n)
-      m_job_valid && m_job_data[`HHB_JOB_LATE] |-> !m_smp_eob && !burst_active);
+      m_job_valid && m_job_late |-> !m_smp_eob && !burst_active);
   a_pop_is_transfer :
   assert property (@(posedge clk) disable iff (!rst_n) pop == (m_job_valid && m_job_ready));
   a_offer_with_sample :
@@ -102,7 +102,7 @@ module hhb_ctl_chk #(
   c_cut_burst : cover property (@(posedge clk) disable iff (!rst_n) m_smp_sob && m_smp_eob);
   c_late_pop :
   cover property (@(posedge clk) disable iff (!rst_n)
-      m_job_valid && m_job_ready && m_job_data[`HHB_JOB_LATE]);
+      m_job_valid && m_job_ready && m_job_late);
   c_start_refused :
   cover property (@(posedge clk) disable iff (!rst_n) m_job_valid && !m_job_ready);
   c_queue_full : cover property (@(posedge clk) disable iff (!rst_n) queue_level == 5'd16);
@@ -111,6 +111,8 @@ module hhb_ctl_chk #(
 endmodule
 
 // shadow of the descriptor queue: nothing lost, nothing duplicated, pops in push order
+// the queue checker shares the file of its unit
+/* verilator lint_off DECLFILENAME */
 module hhb_ctl_queue_chk #(
     parameter int DEPTH = 16,
     parameter int START_W = 48,
@@ -135,14 +137,13 @@ module hhb_ctl_queue_chk #(
   localparam int ENTRY_W = START_W + BODY_W + UW_W;
 
   logic [ENTRY_W-1:0] shadow[$];
-  logic [ENTRY_W-1:0] front;
 
   always_ff @(posedge clk) begin
     if (!rst_n || flush) begin
       shadow.delete();
     end else begin
       if (pop_ok) begin
-        front = shadow.pop_front();
+        void'(shadow.pop_front());
       end
       if (push_ok) begin
         shadow.push_back({push_start, push_body, push_uw});
@@ -171,6 +172,7 @@ module hhb_ctl_queue_chk #(
   a_no_underflow : assert property (@(posedge clk) disable iff (!rst_n || flush) pop_ok |-> level != 0);
 
 endmodule
+/* verilator lint_on DECLFILENAME */
 
 bind hhb_ctl hhb_ctl_chk u_hhb_ctl_chk (
     .clk          (clk),
@@ -188,7 +190,7 @@ bind hhb_ctl hhb_ctl_chk u_hhb_ctl_chk (
     .m_smp_eob    (m_smp_eob),
     .m_job_valid  (m_job_valid),
     .m_job_ready  (m_job_ready),
-    .m_job_data   (m_job_data),
+    .m_job_late   (m_job_data[`HHB_JOB_LATE]),
     .soft_rst     (soft_rst),
     .push         (push),
     .pop          (queue_pop),

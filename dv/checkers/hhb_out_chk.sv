@@ -39,11 +39,9 @@ module hhb_out_chk #(
   assert property (@(posedge clk) disable iff (!rst_n) m_axis_tvalid |-> busy);
 
   // the input of the other build is never stalled
-  if (BUILD == `HHB_BUILD_HUB) begin : g_hub
-    a_cw_ready : assert property (@(posedge clk) disable iff (!rst_n) s_cw_tready);
-  end else begin : g_soft
-    a_dec_ready : assert property (@(posedge clk) disable iff (!rst_n) s_dec_tready);
-  end
+  logic other_ready;
+  assign other_ready = (BUILD == `HHB_BUILD_HUB) ? s_cw_tready : s_dec_tready;
+  a_other_ready : assert property (@(posedge clk) disable iff (!rst_n) other_ready);
 
   // status records: six words, TLAST on the last only, one tag throughout
   logic [2:0] status_index_reg;
