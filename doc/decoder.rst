@@ -333,8 +333,8 @@ EOB has left. A retirement queue of 32 entries records every SOB, codeword
 and EOB in input order. Retirement takes the head entry, waits for the head
 codeword's slot to finish in its base group, reads the hard decisions of one
 column per cycle, sends the CWE and frees the slot. An SOB waits for room in
-the job store and the retirement queue, so bursts that are decoded quickly
-never wait for older ones beyond these limits.
+the job store and the retirement queue. With eight slots, 16 jobs and 32
+entries, these queues never limit the decoding of one-codeword bursts.
 
 Windows
 ~~~~~~~
@@ -357,18 +357,18 @@ whether one or both slots decode, at a cost of 7 cycles per window.
      - Update
    * - issue
      - edge counter, ROM lookup of column and shift
-     - edge counter, ROM lookup, q buffer read
+     - edge counter, ROM lookup, q buffer read, new message rebuilt
    * - 1
      - posterior read
-     - new message, sat(q + message), new hard decision
+     - sat(q + message), new hard decision
    * - 2
      - rotator, shifts 1 to 8
      - inverse rotator, shifts 1 to 8
    * - 3
-     - rotator, shifts 16 to 64
+     - rotator, shifts 16 to 64, old message rebuilt
      - inverse rotator, shifts 16 to 64
    * - 4
-     - old message rebuilt, q = sat(p - r)
+     - q = sat(p - r)
      - posterior write
    * - 5
      - minimum, sign and parity accumulation, q buffer write
