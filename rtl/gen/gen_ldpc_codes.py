@@ -9,6 +9,8 @@ committed table rather than repeating the search.
 
 import os
 import random
+import shutil
+import subprocess
 import sys
 
 import numpy as np
@@ -237,6 +239,9 @@ def write_rom(bases):
     out.append("endmodule")
     with open(ROM_PATH, "w") as handle:
         handle.write("\n".join(out) + "\n")
+    formatter = shutil.which("verible-verilog-format")
+    if formatter:
+        subprocess.run([formatter, "--inplace", ROM_PATH], check=True)
 
 
 def main():
