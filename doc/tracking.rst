@@ -96,13 +96,18 @@ Job fields
    * - ``RING``
      - 16APSK ring ratio
    * - ``TRUNC``
-     - written, 1 when zero LLRs completed the burst, otherwise 0
+     - written as 0
    * - ``FREQ_TRACK``
-     - written, final tracked frequency
+     - written as ``FREQ_COARSE``
 
-Every other field is passed on unchanged. A job is taken from the input queue
-when the SOB of its burst is accepted and is passed on when the EOB of that
-burst leaves ``m_llr``.
+Every other field is passed on unchanged. The input queue holds two jobs. The
+head job is taken when the SOB of its burst reaches the input, and it is
+offered on ``m_job`` when the SOB is accepted. The SOB leaves ``m_llr`` only
+after the job has been transferred. The job is passed ahead of the burst
+rather than with the EOB, because ``hhb_dil`` takes its job at the SOB and
+holds only two codewords, so waiting for the EOB would deadlock. For the same
+reason the truncation flag and the final loop frequency are not known when
+the job leaves, and ``TRUNC`` and ``FREQ_TRACK`` carry the values above.
 
 Symbol sequence
 ---------------
@@ -144,16 +149,12 @@ Beats on ``m_llr`` for one burst:
 
    * - Case
      - Beats
-     - ``TRUNC``
    * - ``NO_UW`` or ``LATE`` set in the job
      - SOB, EOB (input symbols, if any, are dropped)
-     - 0
    * - EOB after the last data symbol
      - SOB, ``NCW`` x S data beats, EOB (symbols after the last data symbol are dropped)
-     - 0
    * - EOB before the last data symbol
      - SOB, one data beat per data symbol received, zero beats for the missing ones, EOB
-     - 1
 
 Pilot symbols produce no beat. A zero beat has every lane zero. Unused lanes
 (bits 23:12 for QPSK, 23:18 for 8PSK) are zero. The markers carry the tag of
@@ -339,17 +340,6 @@ by Kd. With the loop delay the phase error obeys the characteristic equation
 
 with k1 = ``PLL_K1`` 2^-16 and k2 = ``PLL_K2`` 2^-22.
 
-Tracked frequency
-~~~~~~~~~~~~~~~~~
-
-When the EOB passes, the job field ``FREQ_TRACK`` is written as
-
-``sat16(FREQ_COARSE + ((I + 2^21) >> 22))``
-
-where I is the integrator after the last symbol that entered the loop. For a
-burst in which no symbol entered the loop, I = 0 and ``FREQ_TRACK`` equals
-``FREQ_COARSE``.
-
 Derotation
 ----------
 
@@ -465,9 +455,9 @@ Burst boundaries
 A burst starts when its SOB is accepted. At that point I, Phi, B, the symbol
 counters and the ring values are loaded for the new burst, and no symbol of
 the previous burst is still in the datapath, because the SOB is accepted only
-after the previous EOB has left ``m_llr``. The ring values are computed in
-about 40 cycles after the SOB reaches the input, and the first symbol of the
-burst waits for them.
+after the previous EOB has left ``m_llr`` and the previous job has been
+transferred. The ring values are computed in about 50 cycles after the SOB
+reaches the input, and the first symbol of the burst waits for them.
 
 Throughput and latency
 ----------------------

@@ -27,8 +27,6 @@ module hhb_trk (
   localparam integer LLR_BEAT_W = `HHB_LLR_BEAT_W;
   localparam integer TAG_W = `HHB_TAG_W;
   localparam integer INTEG_W = 54;
-  localparam integer FREQ_W = 16;
-  localparam integer FREQ_SHIFT = 22;
   localparam integer JOB_DEPTH = 2;
   localparam integer JOB_LEVEL_W = 2;
   localparam integer OUT_DEPTH = 32;
@@ -42,9 +40,6 @@ module hhb_trk (
   localparam integer INFO_PILOT = 1;
   localparam integer INFO_KIND_LSB = 2;
 
-  localparam signed [INTEG_W-1:0] FREQ_HALF = 54'sd2097152;
-  localparam signed [INTEG_W-FREQ_SHIFT:0] FREQ_MAX = 33'sd32767;
-  localparam signed [INTEG_W-FREQ_SHIFT:0] FREQ_MIN = -33'sd32768;
 
   wire                   rst = !rst_n || soft_rst;
 
@@ -79,7 +74,8 @@ module hhb_trk (
 
   assign s_job_ready = job_fifo_ready && !rst;
 
-  // job of the burst in progress
+  // job of the burst in progress, and the one sent ahead of its SOB
+  reg             m_job_valid_reg;
   reg [JOB_W-1:0] work_job_reg;
 
   always @(posedge clk) begin
@@ -96,7 +92,6 @@ module hhb_trk (
   wire              credit_ok;
   wire              setup_done;
   wire              burst_start;
-  wire              trunc;
   wire              p_valid;
   wire [KIND_W-1:0] p_kind;
   wire              p_pilot;
@@ -115,6 +110,7 @@ module hhb_trk (
       .eob_pending (eob_pending),
       .credit_ok   (credit_ok),
       .setup_done  (setup_done),
+      .job_free    (!m_job_valid_reg),
       .mod         (work_mod),
       .zsel        (work_job_reg[`HHB_JOB_ZSEL]),
       .ncw         (work_job_reg[`HHB_JOB_NCW]),
@@ -123,7 +119,6 @@ module hhb_trk (
       .empty       (work_empty),
       .job_pop     (job_pop),
       .burst_start (burst_start),
-      .trunc       (trunc),
       .p_valid     (p_valid),
       .p_kind      (p_kind),
       .p_pilot     (p_pilot),
@@ -190,11 +185,10 @@ module hhb_trk (
   // pilots and data symbols enter the loop, markers and zero beats pass by
   assign front_loop = (front_info[INFO_W-1:INFO_KIND_LSB] == `HHB_KIND_DATA) && !front_info[INFO_FILL];
 
-  wire               pll_valid;
-  wire [ INFO_W-1:0] pll_info;
-  wire [       15:0] pll_w_i;
-  wire [       15:0] pll_w_q;
-  wire [INTEG_W-1:0] integrator;
+  wire              pll_valid;
+  wire [INFO_W-1:0] pll_info;
+  wire [      15:0] pll_w_i;
+  wire [      15:0] pll_w_q;
 
   hhb_trk_pll #(
       .INFO_W (INFO_W),
@@ -219,8 +213,7 @@ module hhb_trk (
       .m_valid     (pll_valid),
       .m_info      (pll_info),
       .m_w_i       (pll_w_i),
-      .m_w_q       (pll_w_q),
-      .integrator  (integrator)
+      .m_w_q       (pll_w_q)
   );
 
   // demapper
@@ -314,40 +307,17 @@ module hhb_trk (
   // one admission is already registered in p_valid when credit_ok is used
   assign credit_ok = (credit_reg + {{(CREDIT_W - 1) {1'b0}}, admit}) < OUT_DEPTH[CREDIT_W-1:0];
 
-  // tracked frequency, settled long before the end marker leaves
-  reg signed [INTEG_W-FREQ_SHIFT:0] freq_offset_reg;
-  reg [FREQ_W-1:0] freq_track_reg;
-
-  // the integrator stays below 2^53, so the rounded value fits 33 bits
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire signed [INTEG_W-1:0] integ_rounded = ($signed(integrator) + FREQ_HALF) >>> FREQ_SHIFT;
-  /* verilator lint_on UNUSEDSIGNAL */
-  wire [FREQ_W-1:0] freq_coarse = work_job_reg[`HHB_JOB_FREQ_COARSE];
-  wire signed [INTEG_W-FREQ_SHIFT:0] freq_coarse_wide = {
-    {(INTEG_W - FREQ_SHIFT + 1 - FREQ_W) {freq_coarse[FREQ_W-1]}}, freq_coarse
-  };
-  wire signed [INTEG_W-FREQ_SHIFT:0] freq_sum = freq_offset_reg + freq_coarse_wide;
-
-  always @(posedge clk) begin
-    freq_offset_reg <= integ_rounded[INTEG_W-FREQ_SHIFT:0];
-    if (freq_sum > FREQ_MAX) begin
-      freq_track_reg <= 16'h7fff;
-    end else if (freq_sum < FREQ_MIN) begin
-      freq_track_reg <= 16'h8000;
-    end else begin
-      freq_track_reg <= freq_sum[FREQ_W-1:0];
-    end
-  end
-
   // llr port and outgoing job
-  reg               m_job_valid_reg;
   reg  [ JOB_W-1:0] m_job_data_reg;
   reg               eob_pending_reg;
 
   wire [KIND_W-1:0] head_kind = out_head[OUT_W-1:LLR_BEAT_W];
+  wire              head_sob = (head_kind == `HHB_KIND_SOB);
   wire              head_eob = (head_kind == `HHB_KIND_EOB);
 
-  assign m_llr_tvalid = out_valid && !(head_eob && m_job_valid_reg) && !rst;
+  // The job leaves ahead of its SOB because the deinterleaver takes its job at
+  // the SOB. Passing it with the EOB would deadlock against that.
+  assign m_llr_tvalid = out_valid && !(head_sob && m_job_valid_reg) && !rst;
   assign m_llr_tdata  = out_head[LLR_BEAT_W-1:0];
   assign m_llr_tkind  = head_kind;
   assign out_pop      = m_llr_tvalid && m_llr_tready;
@@ -355,23 +325,23 @@ module hhb_trk (
   wire eob_leaves = out_pop && head_eob;
   wire eob_admit = p_valid && (p_kind == `HHB_KIND_EOB);
 
-  reg [JOB_W-1:0] finished_job;
+  reg [JOB_W-1:0] started_job;
 
   always @(*) begin
-    finished_job                      = work_job_reg;
-    finished_job[`HHB_JOB_TRUNC]      = trunc;
-    finished_job[`HHB_JOB_FREQ_TRACK] = freq_track_reg;
+    started_job                      = work_job_reg;
+    started_job[`HHB_JOB_TRUNC]      = 1'b0;
+    started_job[`HHB_JOB_FREQ_TRACK] = work_job_reg[`HHB_JOB_FREQ_COARSE];
   end
 
   always @(posedge clk) begin
-    if (eob_leaves) begin
-      m_job_data_reg <= finished_job;
+    if (burst_start) begin
+      m_job_data_reg <= started_job;
     end
     if (rst) begin
       m_job_valid_reg <= 1'b0;
       eob_pending_reg <= 1'b0;
     end else begin
-      if (eob_leaves) begin
+      if (burst_start) begin
         m_job_valid_reg <= 1'b1;
       end else if (m_job_ready) begin
         m_job_valid_reg <= 1'b0;

@@ -11,6 +11,7 @@ module hhb_trk_ctrl (
     input  wire                   eob_pending,
     input  wire                   credit_ok,
     input  wire                   setup_done,
+    input  wire                   job_free,
     input  wire [            1:0] mod,
     input  wire [            1:0] zsel,
     input  wire [            7:0] ncw,
@@ -19,7 +20,6 @@ module hhb_trk_ctrl (
     input  wire                   empty,
     output wire                   job_pop,
     output wire                   burst_start,
-    output wire                   trunc,
     output wire                   p_valid,
     output wire [`HHB_KIND_W-1:0] p_kind,
     output wire                   p_pilot,
@@ -51,7 +51,6 @@ module hhb_trk_ctrl (
   reg [       3:0] lp_count_reg;
   reg              in_pilot_reg;
   reg              gap_reg;
-  reg              trunc_reg;
 
   reg              p_valid_reg;
   reg [KIND_W-1:0] p_kind_reg;
@@ -82,7 +81,7 @@ module hhb_trk_ctrl (
 
   // admissions into the datapath
   wire take_job = (state_reg == ST_IDLE) && in_sob && job_valid && !eob_pending;
-  wire take_sob = (state_reg == ST_SETUP) && setup_done && credit_ok;
+  wire take_sob = (state_reg == ST_SETUP) && setup_done && credit_ok && job_free;
   wire take_symbol = (state_reg == ST_RUN) && in_data && credit_ok && !gap_reg;
   wire take_fill = (state_reg == ST_FILL) && credit_ok;
   wire take_eob = (state_reg == ST_TAIL) && in_eob && credit_ok;
@@ -103,7 +102,6 @@ module hhb_trk_ctrl (
       lp_count_reg  <= 4'd0;
       in_pilot_reg  <= 1'b0;
       gap_reg       <= 1'b0;
-      trunc_reg     <= 1'b0;
     end else begin
       gap_reg <= take_symbol;
       case (state_reg)
@@ -119,7 +117,6 @@ module hhb_trk_ctrl (
             np_count_reg  <= 12'd0;
             lp_count_reg  <= 4'd0;
             in_pilot_reg  <= 1'b0;
-            trunc_reg     <= 1'b0;
             state_reg     <= empty ? ST_TAIL : ST_RUN;
           end
         end
@@ -137,7 +134,6 @@ module hhb_trk_ctrl (
               in_pilot_reg <= 1'b1;
             end
           end else if (in_eob) begin
-            trunc_reg <= 1'b1;
             state_reg <= ST_FILL;
           end
         end
@@ -179,7 +175,6 @@ module hhb_trk_ctrl (
 
   assign job_pop     = take_job;
   assign burst_start = take_sob;
-  assign trunc       = trunc_reg;
   assign p_valid     = p_valid_reg;
   assign p_kind      = p_kind_reg;
   assign p_pilot     = p_pilot_reg;

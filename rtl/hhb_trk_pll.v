@@ -4,27 +4,26 @@ module hhb_trk_pll #(
     parameter integer INFO_W  = 5,
     parameter integer INTEG_W = 54
 ) (
-    input  wire               clk,
-    input  wire               rst,
-    input  wire               burst_start,
-    input  wire [        1:0] mod,
-    input  wire [       15:0] phase,
-    input  wire [       15:0] freq_coarse,
-    input  wire               s_valid,
-    input  wire [ INFO_W-1:0] s_info,
-    input  wire               s_loop,
-    input  wire               s_pilot,
-    input  wire [       15:0] s_yn_i,
-    input  wire [       15:0] s_yn_q,
-    input  wire [       15:0] s_angle,
-    input  wire               s_outer,
-    input  wire [       16:0] s_gain_prop,
-    input  wire [       16:0] s_gain_integ,
-    output wire               m_valid,
-    output wire [ INFO_W-1:0] m_info,
-    output wire [       15:0] m_w_i,
-    output wire [       15:0] m_w_q,
-    output wire [INTEG_W-1:0] integrator
+    input  wire              clk,
+    input  wire              rst,
+    input  wire              burst_start,
+    input  wire [       1:0] mod,
+    input  wire [      15:0] phase,
+    input  wire [      15:0] freq_coarse,
+    input  wire              s_valid,
+    input  wire [INFO_W-1:0] s_info,
+    input  wire              s_loop,
+    input  wire              s_pilot,
+    input  wire [      15:0] s_yn_i,
+    input  wire [      15:0] s_yn_q,
+    input  wire [      15:0] s_angle,
+    input  wire              s_outer,
+    input  wire [      16:0] s_gain_prop,
+    input  wire [      16:0] s_gain_integ,
+    output wire              m_valid,
+    output wire [INFO_W-1:0] m_info,
+    output wire [      15:0] m_w_i,
+    output wire [      15:0] m_w_q
 );
 
   `include "gen/hhb_trk_tables.vh"
@@ -310,10 +309,9 @@ module hhb_trk_pll #(
     end
   end
 
-  assign m_valid    = r3_valid_reg;
-  assign m_info     = r3_info_reg;
-  assign m_w_i      = r3_w_i_reg;
-  assign m_w_q      = r3_w_q_reg;
-  assign integrator = integ_reg;
+  assign m_valid = r3_valid_reg;
+  assign m_info  = r3_info_reg;
+  assign m_w_i   = r3_w_i_reg;
+  assign m_w_q   = r3_w_q_reg;
 
 endmodule

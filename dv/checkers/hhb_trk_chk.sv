@@ -68,12 +68,16 @@ module hhb_trk_chk (
   /* verilator lint_on UNUSEDSIGNAL */
 
   // output burst framing
-  reg        in_burst_reg;
-  reg [19:0] data_count_reg;
-  reg [19:0] eob_count_reg;
-  reg [15:0] sob_tag_reg;
+  reg                  in_burst_reg;
+  reg [          19:0] data_count_reg;
+  reg [          19:0] eob_count_reg;
+  reg [          15:0] sob_tag_reg;
+  reg [`HHB_JOB_W-1:0] sent_job_reg;
 
   always @(posedge clk) begin
+    if (m_job_valid && m_job_ready) begin
+      sent_job_reg <= m_job_data;
+    end
     if (rst) begin
       in_burst_reg   <= 1'b0;
       data_count_reg <= 20'd0;
@@ -155,16 +159,19 @@ module hhb_trk_chk (
     m_llr_tvalid && is_data && work_job[`HHB_JOB_MOD] == `HHB_MOD_8PSK |-> m_llr_tdata[23:18] == 0)
   else $error("unused 8PSK lane not zero");
 
-  // the job leaves with the EOB and carries the beat count of its burst
-  assert property (@(posedge clk) disable iff (rst)
-    llr_take && is_eob |=> m_job_valid && eob_count_reg == burst_symbols(
-      m_job_data
-  ))
-  else $error("data beats of the burst differ from NCW x N / m");
+  // the job leaves ahead of its SOB, and the burst carries NCW x N / m beats
+  assert property (@(posedge clk) disable iff (rst) llr_take && is_sob |-> !m_job_valid)
+  else $error("SOB left before its job");
 
   assert property (@(posedge clk) disable iff (rst)
-    llr_take && is_eob |=> m_job_data[15:0] == sob_tag_reg)
-  else $error("outgoing job tag differs from the burst");
+    llr_take && is_sob |-> m_llr_tdata[15:0] == sent_job_reg[`HHB_JOB_TAG])
+  else $error("SOB tag differs from the job sent ahead of it");
+
+  assert property (@(posedge clk) disable iff (rst)
+    llr_take && is_eob |=> eob_count_reg == burst_symbols(
+      sent_job_reg
+  ))
+  else $error("data beats of the burst differ from NCW x N / m");
 
   // input side
   assert property (@(posedge clk) disable iff (rst) take_symbol |=> !take_symbol)
@@ -192,10 +199,8 @@ module hhb_trk_chk (
   else $error("job popped from an empty queue");
 
   // cover points
-  cover property (@(posedge clk) disable iff (rst)
-    llr_take && is_eob && eob_count_reg == 20'd0 && data_count_reg == 20'd0);
-  cover property (@(posedge clk) disable iff (rst) m_job_valid && m_job_data[`HHB_JOB_TRUNC]);
-  cover property (@(posedge clk) disable iff (rst) m_llr_tvalid && is_eob && m_job_valid);
+  cover property (@(posedge clk) disable iff (rst) llr_take && is_eob && data_count_reg == 20'd0);
+  cover property (@(posedge clk) disable iff (rst) m_job_valid && !m_job_ready);
   cover property (@(posedge clk) disable iff (rst) pll_ahead);
   cover property (@(posedge clk) disable iff (rst) credit == CREDIT_MAX);
 
