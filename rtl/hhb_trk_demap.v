@@ -298,11 +298,17 @@ module hhb_trk_demap #(
           assign member[j] = m5_metric_reg[LABEL_INDEX];
         end
 
+        wire signed [METRIC_W-1:0] pair_min[0:SET/2-1];
+        for (j = 0; j < SET / 2; j = j + 1) begin : g_pair
+          assign pair_min[j] = smaller(member[2*j], member[2*j+1]);
+        end
+
+        wire signed [METRIC_W-1:0] low_min = smaller(pair_min[0], pair_min[1]);
+        wire signed [METRIC_W-1:0] high_min = smaller(pair_min[2], pair_min[3]);
+
         always @(posedge clk) begin
-          m6_low_reg[SLOT] <= smaller(smaller(member[0], member[1]), smaller(member[2], member[3]));
-          m6_high_reg[SLOT] <= smaller(
-              smaller(member[4], member[5]), smaller(member[6], member[7])
-          );
+          m6_low_reg[SLOT]  <= low_min;
+          m6_high_reg[SLOT] <= high_min;
         end
       end
     end
