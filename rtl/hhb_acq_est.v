@@ -43,6 +43,7 @@ module hhb_acq_est (
   localparam integer LPR_W = POW_W + 8;
   localparam integer V_DIFF_W = LPR_W + 1;
   localparam [15:0] GAIN_FIX = 16'd39797;
+  localparam signed [2*ANGLE_W:0] FREQ_ROUND = 49'sd1 <<< 30;
   localparam [3:0] LAG_MAX = 4'd8;
 
   localparam [4:0] ST_IDLE = 5'd0;
@@ -310,15 +311,14 @@ module hhb_acq_est (
 
   // rounding shifts drop the low bits, and the range keeps the top bits at the sign
   /* verilator lint_off UNUSEDSIGNAL */
-  wire signed [2*ANGLE_W:0] freq_round = freq_prod_reg + 49'sd1073741824;
+  wire signed [2*ANGLE_W:0] freq_round = freq_prod_reg + FREQ_ROUND;
   wire signed [2*ANGLE_W-31:0] freq_wide = freq_round[2*ANGLE_W:31];
   /* verilator lint_on UNUSEDSIGNAL */
   wire signed [15:0] freq_next = (lags == 4'd0) ? 16'sd0 :
       (freq_wide > 18'sd32767) ? 16'sh7fff :
       (freq_wide < -18'sd32768) ? 16'sh8000 : freq_wide[15:0];
 
-  // derotation sweep
-  // rounding shifts drop the low bits, and the range keeps the top bits at the sign
+  // derotation sweep, the table index keeps the top ten phase bits
   /* verilator lint_off UNUSEDSIGNAL */
   wire [15:0] phase_round = sweep_phase_reg + 16'd32;
   /* verilator lint_on UNUSEDSIGNAL */
