@@ -1,0 +1,418 @@
+`include "hhb_defs.vh"
+
+module hhb_dil (
+    input  wire                       clk,
+    input  wire                       rst_n,
+    input  wire                       soft_rst,
+    input  wire                       s_llr_tvalid,
+    output wire                       s_llr_tready,
+    input  wire [`HHB_LLR_BEAT_W-1:0] s_llr_tdata,
+    input  wire [    `HHB_KIND_W-1:0] s_llr_tkind,
+    input  wire                       s_job_valid,
+    output wire                       s_job_ready,
+    input  wire [     `HHB_JOB_W-1:0] s_job_data,
+    output wire                       m_job_valid,
+    input  wire                       m_job_ready,
+    output wire [     `HHB_JOB_W-1:0] m_job_data,
+    output wire                       m_cw_tvalid,
+    input  wire                       m_cw_tready,
+    output wire [ `HHB_CW_BEAT_W-1:0] m_cw_tdata,
+    output wire [    `HHB_KIND_W-1:0] m_cw_tkind,
+    output wire                       busy
+);
+
+  localparam integer JOB_W = `HHB_JOB_W;
+  localparam integer LLR_W = `HHB_LLR_W;
+  localparam integer BANKS = 4;
+  localparam integer IDX_W = 12;
+  localparam integer COL_W = 6;
+  localparam integer SYM_W = 11;
+  localparam integer ROW_W = 6;
+  localparam integer LANE_W = 7;
+  localparam integer EV_W = 42;
+  localparam integer EV_DEPTH = 4;
+  localparam integer EV_LEVEL_W = 3;
+  localparam [3:0] DIV_STEPS = 4'd12;
+  localparam [ROW_W-1:0] HALF_ROWS = 6'd24;
+
+  // event types
+  localparam [1:0] EV_SOB = 2'd0;
+  localparam [1:0] EV_CW = 2'd1;
+  localparam [1:0] EV_EOB = 2'd2;
+
+  // fill states
+  localparam [1:0] FILL_IDLE = 2'd0;
+  localparam [1:0] FILL_SETUP = 2'd1;
+  localparam [1:0] FILL_DATA = 2'd2;
+
+  wire             rst = !rst_n || soft_rst;
+
+  // two job slots, read at the input SOB and released on m_job
+  reg  [JOB_W-1:0] job_slot_reg                          [0:1];
+  reg              job_wr_ptr_reg;
+  reg              job_in_ptr_reg;
+  reg              job_out_ptr_reg;
+  reg  [      1:0] job_count_reg;
+  reg  [      1:0] job_pending_reg;
+  wire             job_push = s_job_valid && s_job_ready;
+  wire             job_offer;
+  wire             job_pop = job_offer && m_job_ready;
+  wire             sob_take;
+
+  always @(posedge clk) begin
+    if (job_push) begin
+      job_slot_reg[job_wr_ptr_reg] <= s_job_data;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rst) begin
+      job_wr_ptr_reg  <= 1'b0;
+      job_in_ptr_reg  <= 1'b0;
+      job_out_ptr_reg <= 1'b0;
+      job_count_reg   <= 2'd0;
+      job_pending_reg <= 2'd0;
+    end else begin
+      if (job_push) begin
+        job_wr_ptr_reg <= !job_wr_ptr_reg;
+      end
+      if (sob_take) begin
+        job_in_ptr_reg <= !job_in_ptr_reg;
+      end
+      if (job_pop) begin
+        job_out_ptr_reg <= !job_out_ptr_reg;
+      end
+      job_count_reg   <= job_count_reg + {1'b0, job_push} - {1'b0, job_pop};
+      job_pending_reg <= job_pending_reg + {1'b0, job_push} - {1'b0, sob_take};
+    end
+  end
+
+  assign s_job_ready = (job_count_reg != 2'd2) && !rst;
+  assign m_job_valid = job_offer && !rst;
+  assign m_job_data  = job_slot_reg[job_out_ptr_reg];
+
+  // only MOD, ZSEL and DEPTH are read at the input
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [JOB_W-1:0] job_in = job_slot_reg[job_in_ptr_reg];
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // burst constants
+  reg [1:0] fill_reg;
+  reg [2:0] mod_reg;
+  reg [COL_W-1:0] cols_reg;
+  reg [1:0] zsel_reg;
+  reg [IDX_W-1:0] rows_reg;
+  reg [COL_W-1:0] long_reg;
+  reg [IDX_W-1:0] rows_times_reg[0:BANKS-1];
+  reg [IDX_W-1:0] base_step_reg;
+  reg [SYM_W-1:0] sym_last_reg;
+
+  // serial divider for Rs = N div C and e = N mod C
+  reg [IDX_W-1:0] div_num_reg;
+  reg [COL_W-1:0] div_rem_reg;
+  reg [3:0] div_count_reg;
+  wire [COL_W:0] div_trial = {div_rem_reg, div_num_reg[IDX_W-1]};
+  wire div_fits = (div_trial >= {1'b0, cols_reg});
+  // the remainder stays below C, so bit 6 is always clear
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [COL_W:0] div_left = div_fits ? div_trial - {1'b0, cols_reg} : div_trial;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // walk over the interleaver matrix
+  reg [COL_W-1:0] col_reg;
+  reg [IDX_W-1:0] row_reg;
+  reg [IDX_W-1:0] base_reg;
+  reg [SYM_W-1:0] sym_reg;
+  reg fill_buf_reg;
+  reg [1:0] full_reg;
+
+  // event queue room covers the two pipeline stages behind the input
+  wire [EV_LEVEL_W-1:0] ev_level;
+  wire ev_room = (ev_level <= 3'd1);
+
+  wire is_sob = (s_llr_tkind == `HHB_KIND_SOB);
+  wire is_eob = (s_llr_tkind == `HHB_KIND_EOB);
+  wire is_data = (s_llr_tkind == `HHB_KIND_DATA);
+
+  reg ready;
+
+  always @(*) begin
+    case (fill_reg)
+      FILL_IDLE: ready = is_sob ? (job_pending_reg != 2'd0) && ev_room : 1'b1;
+      FILL_DATA: ready = is_data ? !full_reg[fill_buf_reg] : ev_room;
+      default:   ready = 1'b0;
+    endcase
+  end
+
+  assign s_llr_tready = ready && !rst;
+
+  wire take = s_llr_tvalid && s_llr_tready;
+  assign sob_take = take && (fill_reg == FILL_IDLE) && is_sob;
+  wire sym_take = take && (fill_reg == FILL_DATA) && is_data;
+  wire eob_take = take && (fill_reg == FILL_DATA) && is_eob;
+  wire cw_done = sym_take && (sym_reg == sym_last_reg);
+
+  // codeword index of each LLR of the symbol
+  wire [COL_W-1:0] long_gap = (long_reg > col_reg) ? long_reg - col_reg : {COL_W{1'b0}};
+  wire [COL_W-1:0] mod_cols = {3'd0, mod_reg};
+  wire [COL_W-1:0] base_extra = (long_gap < mod_cols) ? long_gap : mod_cols;
+  wire row_wrap = (col_reg + mod_cols == cols_reg);
+  reg [IDX_W-1:0] index[0:BANKS-1];
+  integer bit_pos;
+
+  always @(*) begin
+    for (bit_pos = 0; bit_pos < BANKS; bit_pos = bit_pos + 1) begin
+      index[bit_pos] = base_reg + row_reg + rows_times_reg[bit_pos] +
+          (({26'd0, long_gap} < bit_pos) ? {6'd0, long_gap} : bit_pos[IDX_W-1:0]);
+    end
+  end
+
+  wire [2:0] job_mod = {1'b0, job_in[`HHB_JOB_MOD]} + 3'd2;
+  wire [3:0] job_depth = {1'b0, job_in[`HHB_JOB_DEPTH]} + 4'd1;
+  wire [COL_W-1:0] job_cols = (job_mod == 3'd2) ? {1'b0, job_depth, 1'b0} :
+      (job_mod == 3'd3) ? {1'b0, job_depth, 1'b0} + {2'd0, job_depth} : {job_depth, 2'b00};
+
+  always @(posedge clk) begin
+    if (rst) begin
+      fill_reg <= FILL_IDLE;
+      fill_buf_reg <= 1'b0;
+      div_count_reg <= 4'd0;
+    end else begin
+      case (fill_reg)
+        FILL_IDLE: begin
+          if (sob_take) begin
+            fill_reg <= FILL_SETUP;
+            div_count_reg <= DIV_STEPS;
+          end
+        end
+        FILL_SETUP: begin
+          if (div_count_reg != 4'd0) begin
+            div_count_reg <= div_count_reg - 4'd1;
+          end else begin
+            fill_reg <= FILL_DATA;
+          end
+        end
+        default: begin
+          if (eob_take) begin
+            fill_reg <= FILL_IDLE;
+          end
+          if (cw_done) begin
+            fill_buf_reg <= !fill_buf_reg;
+          end
+        end
+      endcase
+    end
+  end
+
+  // constants of the burst, taken at its SOB and finished by the divider
+  always @(posedge clk) begin
+    if (sob_take) begin
+      mod_reg <= job_mod;
+      cols_reg <= job_cols;
+      zsel_reg <= job_in[`HHB_JOB_ZSEL];
+      div_num_reg <= {2'b00, 10'd768} << job_in[`HHB_JOB_ZSEL];
+      div_rem_reg <= {COL_W{1'b0}};
+    end else if (fill_reg == FILL_SETUP && div_count_reg != 4'd0) begin
+      div_num_reg <= {div_num_reg[IDX_W-2:0], div_fits};
+      div_rem_reg <= div_left[COL_W-1:0];
+    end else if (fill_reg == FILL_SETUP) begin
+      rows_reg <= div_num_reg;
+      long_reg <= div_rem_reg;
+      rows_times_reg[0] <= {IDX_W{1'b0}};
+      rows_times_reg[1] <= div_num_reg;
+      rows_times_reg[2] <= {div_num_reg[IDX_W-2:0], 1'b0};
+      rows_times_reg[3] <= {div_num_reg[IDX_W-2:0], 1'b0} + div_num_reg;
+      case (mod_reg)
+        3'd2: base_step_reg <= {div_num_reg[IDX_W-2:0], 1'b0};
+        3'd3: base_step_reg <= {div_num_reg[IDX_W-2:0], 1'b0} + div_num_reg;
+        default: base_step_reg <= {div_num_reg[IDX_W-3:0], 2'b00};
+      endcase
+      case (mod_reg)
+        3'd2: sym_last_reg <= {1'b0, 10'd383} << zsel_reg | ((11'd1 << zsel_reg) - 11'd1);
+        3'd3: sym_last_reg <= ({3'd0, 8'd255} << zsel_reg) | ((11'd1 << zsel_reg) - 11'd1);
+        default: sym_last_reg <= ({2'd0, 9'd191} << zsel_reg) | ((11'd1 << zsel_reg) - 11'd1);
+      endcase
+    end
+  end
+
+  // position of the next symbol
+  always @(posedge clk) begin
+    if (fill_reg != FILL_DATA || eob_take || cw_done) begin
+      col_reg  <= {COL_W{1'b0}};
+      row_reg  <= {IDX_W{1'b0}};
+      base_reg <= {IDX_W{1'b0}};
+      sym_reg  <= {SYM_W{1'b0}};
+    end else if (sym_take) begin
+      sym_reg <= sym_reg + 1'b1;
+      if (row_wrap) begin
+        col_reg  <= {COL_W{1'b0}};
+        row_reg  <= row_reg + 1'b1;
+        base_reg <= {IDX_W{1'b0}};
+      end else begin
+        col_reg  <= col_reg + mod_cols;
+        base_reg <= base_reg + base_step_reg + {6'd0, base_extra};
+      end
+    end
+  end
+
+  // stage b: indices, stage c: RAM rows and lanes
+  reg                  b_valid_reg;
+  reg     [       1:0] b_event_reg;
+  reg                  b_event_valid_reg;
+  reg     [ BANKS-1:0] b_en_reg;
+  reg     [ IDX_W-1:0] b_index_reg       [0:BANKS-1];
+  reg     [ LLR_W-1:0] b_llr_reg         [0:BANKS-1];
+  reg                  b_buf_reg;
+  reg     [       1:0] b_zsel_reg;
+  reg     [      15:0] b_tag_reg;
+  reg     [      15:0] c_tag_reg;
+  reg                  c_event_valid_reg;
+  reg     [       1:0] c_event_reg;
+  reg                  c_buf_reg;
+  reg     [ BANKS-1:0] c_en_reg;
+  reg     [ ROW_W-1:0] c_row_reg         [0:BANKS-1];
+  reg     [LANE_W-1:0] c_lane_reg        [0:BANKS-1];
+  reg     [ LLR_W-1:0] c_llr_reg         [0:BANKS-1];
+  integer              bank;
+
+  // block column of each index, 0 to 23, so the upper bits stay clear
+  reg     [ ROW_W-1:0] block             [0:BANKS-1];
+  /* verilator lint_off UNUSEDSIGNAL */
+  reg     [ IDX_W-1:0] shifted;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  always @(*) begin
+    for (bank = 0; bank < BANKS; bank = bank + 1) begin
+      shifted = b_index_reg[bank] >> (5 + b_zsel_reg);
+      block[bank] = shifted[ROW_W-1:0];
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rst) begin
+      b_valid_reg <= 1'b0;
+      b_event_valid_reg <= 1'b0;
+      b_en_reg <= {BANKS{1'b0}};
+      c_event_valid_reg <= 1'b0;
+      c_en_reg <= {BANKS{1'b0}};
+    end else begin
+      b_valid_reg <= sym_take;
+      b_event_valid_reg <= sob_take || eob_take || cw_done;
+      for (bank = 0; bank < BANKS; bank = bank + 1) begin
+        b_en_reg[bank] <= sym_take && (bank < mod_reg);
+      end
+      c_event_valid_reg <= b_event_valid_reg;
+      c_en_reg <= b_en_reg;
+    end
+    b_event_reg <= sob_take ? EV_SOB : eob_take ? EV_EOB : EV_CW;
+    b_buf_reg   <= fill_buf_reg;
+    b_zsel_reg  <= zsel_reg;
+    b_tag_reg   <= s_llr_tdata[15:0];
+    c_tag_reg   <= b_tag_reg;
+    for (bank = 0; bank < BANKS; bank = bank + 1) begin
+      b_index_reg[bank] <= index[bank];
+      b_llr_reg[bank]   <= s_llr_tdata[bank*LLR_W+:LLR_W];
+      c_row_reg[bank]   <= block[bank] + (b_buf_reg ? HALF_ROWS : {ROW_W{1'b0}});
+      c_lane_reg[bank]  <= b_index_reg[bank][LANE_W-1:0] & ((7'd32 << b_zsel_reg) - 7'd1);
+      c_llr_reg[bank]   <= b_llr_reg[bank];
+    end
+    c_event_reg <= b_event_reg;
+    c_buf_reg   <= b_buf_reg;
+  end
+
+  // buffer ownership
+  wire free_valid;
+  wire free_buf;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      full_reg <= 2'b00;
+    end else begin
+      if (c_event_valid_reg && c_event_reg == EV_CW) begin
+        full_reg[c_buf_reg] <= 1'b1;
+      end
+      if (free_valid) begin
+        full_reg[free_buf] <= 1'b0;
+      end
+    end
+  end
+
+  // events to the drain side
+  wire ev_valid;
+  wire ev_pop;
+  wire [EV_W-1:0] ev_head;
+  // never full because the input holds off two events early
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire ev_room_flag;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  hhb_fifo #(
+      .WIDTH  (EV_W),
+      .DEPTH  (EV_DEPTH),
+      .LEVEL_W(EV_LEVEL_W)
+  ) u_event_fifo (
+      .clk    (clk),
+      .rst    (rst),
+      .s_valid(c_event_valid_reg),
+      .s_ready(ev_room_flag),
+      .s_data ({c_event_reg, c_tag_reg, c_buf_reg, mod_reg, zsel_reg, rows_reg, long_reg}),
+      .m_valid(ev_valid),
+      .m_ready(ev_pop),
+      .m_data (ev_head),
+      .level  (ev_level)
+  );
+
+  // storage
+  wire [BANKS*ROW_W-1:0] wr_row;
+  wire [BANKS*LANE_W-1:0] wr_lane;
+  wire [BANKS*LLR_W-1:0] wr_llr;
+  wire rd_en;
+  wire [ROW_W-1:0] rd_row;
+  wire [BANKS*`HHB_CW_BEAT_W-1:0] rd_data;
+
+  genvar port;
+  generate
+    for (port = 0; port < BANKS; port = port + 1) begin : g_port
+      assign wr_row[port*ROW_W+:ROW_W] = c_row_reg[port];
+      assign wr_lane[port*LANE_W+:LANE_W] = c_lane_reg[port];
+      assign wr_llr[port*LLR_W+:LLR_W] = c_llr_reg[port];
+    end
+  endgenerate
+
+  hhb_dil_buf u_buf (
+      .clk    (clk),
+      .wr_en  (c_en_reg),
+      .wr_row (wr_row),
+      .wr_lane(wr_lane),
+      .wr_llr (wr_llr),
+      .rd_en  (rd_en),
+      .rd_row (rd_row),
+      .rd_data(rd_data)
+  );
+
+  wire drain_busy;
+
+  hhb_dil_drain u_drain (
+      .clk        (clk),
+      .rst        (rst),
+      .ev_valid   (ev_valid),
+      .ev_data    (ev_head),
+      .ev_pop     (ev_pop),
+      .job_offer  (job_offer),
+      .job_taken  (job_pop),
+      .rd_en      (rd_en),
+      .rd_row     (rd_row),
+      .rd_data    (rd_data),
+      .free_valid (free_valid),
+      .free_buf   (free_buf),
+      .m_cw_tvalid(m_cw_tvalid),
+      .m_cw_tready(m_cw_tready),
+      .m_cw_tdata (m_cw_tdata),
+      .m_cw_tkind (m_cw_tkind),
+      .busy       (drain_busy)
+  );
+
+  assign busy = (job_count_reg != 2'd0) || (fill_reg != FILL_IDLE) || b_valid_reg ||
+      b_event_valid_reg || c_event_valid_reg || ev_valid || drain_busy;
+
+endmodule
