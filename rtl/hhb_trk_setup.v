@@ -24,11 +24,11 @@ module hhb_trk_setup (
   localparam integer PAIR_W = ROOT_W + 3;
   localparam [4:0] ROOT_LAST = 5'd19;
   localparam [4:0] QUOTIENT_LAST = 5'd15;
-  localparam integer DIVIDEND_W = 36;
+  localparam integer DIVIDEND_W = ROOT_W + 1;
   localparam integer QUOTIENT_W = 16;
   localparam [15:0] UNIT_RADIUS = 16'd16384;
   localparam [PRODUCT_W-1:0] UNIT_POWER = 34'h4000000;
-  localparam [DIVIDEND_W-1:0] DIVIDEND = 36'h80000000;
+  localparam [DIVIDEND_W-2:0] DIVIDEND_TOP = 20'h8000;
   localparam [PRODUCT_W-1:0] HALF_12 = 34'd4096;
   localparam [PRODUCT_W-1:0] HALF_14 = 34'd16384;
   localparam [PRODUCT_W-1:0] HALF_15 = 34'd32768;
@@ -61,7 +61,7 @@ module hhb_trk_setup (
   reg [RADICAND_W-1:0] radicand_reg;
   reg [ROOT_W-1:0] root_reg;
   reg [REMAINDER_W-1:0] root_rem_reg;
-  reg [DIVIDEND_W-1:0] div_rem_reg;
+  reg [DIVIDEND_W-2:0] div_rem_reg;
   reg [QUOTIENT_W-1:0] quotient_reg;
 
   reg [15:0] radius_inner_reg;
@@ -80,8 +80,14 @@ module hhb_trk_setup (
   wire root_fits = (root_pair >= root_trial);
 
   // division digit
-  wire [DIVIDEND_W-1:0] divisor_shifted = {{(DIVIDEND_W - ROOT_W) {1'b0}}, root_reg} << count_reg[3:0];
-  wire divisor_fits = (div_rem_reg >= divisor_shifted);
+  // 2^31 has no set bit below the top of the remainder, so zeros shift in
+  wire [DIVIDEND_W-1:0] div_shifted = {div_rem_reg, 1'b0};
+  wire [DIVIDEND_W-1:0] divisor = {1'b0, root_reg};
+  wire divisor_fits = (div_shifted >= divisor);
+  // the remainder stays below the 20-bit root
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [DIVIDEND_W-1:0] div_difference = div_shifted - divisor;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // the rounded products fit their 16-bit and 20-bit results
   /* verilator lint_off UNUSEDSIGNAL */
@@ -138,17 +144,15 @@ module hhb_trk_setup (
           count_reg <= count_reg + 5'd1;
           if (count_reg == ROOT_LAST) begin
             count_reg    <= QUOTIENT_LAST;
-            div_rem_reg  <= DIVIDEND;
+            div_rem_reg  <= DIVIDEND_TOP;
             quotient_reg <= {QUOTIENT_W{1'b0}};
             state_reg    <= ST_DIVIDE;
           end
         end
         ST_DIVIDE: begin
-          if (divisor_fits) begin
-            div_rem_reg <= div_rem_reg - divisor_shifted;
-          end
+          div_rem_reg <= divisor_fits ? div_difference[DIVIDEND_W-2:0] : div_shifted[DIVIDEND_W-2:0];
           quotient_reg <= {quotient_reg[QUOTIENT_W-2:0], divisor_fits};
-          count_reg    <= count_reg - 5'd1;
+          count_reg <= count_reg - 5'd1;
           if (count_reg == 5'd0) begin
             state_reg <= ST_OUTER;
           end
