@@ -40,7 +40,6 @@ module hhb_trk (
   localparam integer INFO_PILOT = 1;
   localparam integer INFO_KIND_LSB = 2;
 
-
   wire                   rst = !rst_n || soft_rst;
 
   // job queue
@@ -74,8 +73,7 @@ module hhb_trk (
 
   assign s_job_ready = job_fifo_ready && !rst;
 
-  // job of the burst in progress, and the one sent ahead of its SOB
-  reg             m_job_valid_reg;
+  // job of the burst in progress
   reg [JOB_W-1:0] work_job_reg;
 
   always @(posedge clk) begin
@@ -110,7 +108,6 @@ module hhb_trk (
       .eob_pending (eob_pending),
       .credit_ok   (credit_ok),
       .setup_done  (setup_done),
-      .job_free    (!m_job_valid_reg),
       .mod         (work_mod),
       .zsel        (work_job_reg[`HHB_JOB_ZSEL]),
       .ncw         (work_job_reg[`HHB_JOB_NCW]),
@@ -308,7 +305,7 @@ module hhb_trk (
   assign credit_ok = (credit_reg + {{(CREDIT_W - 1) {1'b0}}, admit}) < OUT_DEPTH[CREDIT_W-1:0];
 
   // llr port and outgoing job
-  reg  [ JOB_W-1:0] m_job_data_reg;
+  reg               m_job_valid_reg;
   reg               eob_pending_reg;
 
   wire [KIND_W-1:0] head_kind = out_head[OUT_W-1:LLR_BEAT_W];
@@ -325,6 +322,8 @@ module hhb_trk (
   wire eob_leaves = out_pop && head_eob;
   wire eob_admit = p_valid && (p_kind == `HHB_KIND_EOB);
 
+  // the job register stays unchanged until the next job is popped, which
+  // happens only after this one has been taken
   reg [JOB_W-1:0] started_job;
 
   always @(*) begin
@@ -334,9 +333,6 @@ module hhb_trk (
   end
 
   always @(posedge clk) begin
-    if (burst_start) begin
-      m_job_data_reg <= started_job;
-    end
     if (rst) begin
       m_job_valid_reg <= 1'b0;
       eob_pending_reg <= 1'b0;
@@ -355,7 +351,7 @@ module hhb_trk (
   end
 
   assign m_job_valid = m_job_valid_reg && !rst;
-  assign m_job_data = m_job_data_reg;
+  assign m_job_data = started_job;
   assign eob_pending = eob_pending_reg || eob_admit;
 
   assign busy = job_valid || ctrl_active || eob_pending_reg || m_job_valid_reg ||

@@ -11,7 +11,6 @@ module hhb_trk_ctrl (
     input  wire                   eob_pending,
     input  wire                   credit_ok,
     input  wire                   setup_done,
-    input  wire                   job_free,
     input  wire [            1:0] mod,
     input  wire [            1:0] zsel,
     input  wire [            7:0] ncw,
@@ -81,7 +80,7 @@ module hhb_trk_ctrl (
 
   // admissions into the datapath
   wire take_job = (state_reg == ST_IDLE) && in_sob && job_valid && !eob_pending;
-  wire take_sob = (state_reg == ST_SETUP) && setup_done && credit_ok && job_free;
+  wire take_sob = (state_reg == ST_SETUP) && setup_done && credit_ok;
   wire take_symbol = (state_reg == ST_RUN) && in_data && credit_ok && !gap_reg;
   wire take_fill = (state_reg == ST_FILL) && credit_ok;
   wire take_eob = (state_reg == ST_TAIL) && in_eob && credit_ok;

@@ -177,6 +177,9 @@ module hhb_trk_chk (
   assert property (@(posedge clk) disable iff (rst) take_symbol |=> !take_symbol)
   else $error("two symbols in consecutive clocks");
 
+  assert property (@(posedge clk) disable iff (rst) take_sob |-> !m_job_valid)
+  else $error("burst started while the previous job was still offered");
+
   assert property (@(posedge clk) disable iff (rst)
     take_sob |-> s_sym_tdata[15:0] == work_job[`HHB_JOB_TAG])
   else $error("SOB tag differs from the head job");
