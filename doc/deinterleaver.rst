@@ -102,8 +102,8 @@ m Rs + min(m, max(0, e - c0)) per step. LLR i then goes to
 
 n_i = base + r + i Rs + min(i, max(0, e - c0)).
 
-Rs and e are computed per burst by a serial shift-subtract divider when the
-job is taken.
+Rs and e are computed per burst by a serial shift-subtract divider of 12
+steps when the job is taken.
 
 Storage
 -------
@@ -132,8 +132,8 @@ Throughput
 
 The unit accepts one symbol per clock while the filling half is free and sends
 one beat per clock while the consumer is ready, so the two halves overlap.
-After each SOB, ``s_llr_tready`` is low for 14 cycles while Rs and e are
-computed. When both halves hold complete codewords, ``s_llr_tready`` stays low
+After each SOB, ``s_llr_tready`` is low for 13 cycles while Rs and e are
+computed. An SOB is accepted only while a job is waiting in the input slots. When both halves hold complete codewords, ``s_llr_tready`` stays low
 until one has been sent.
 
 Stream
