@@ -324,7 +324,8 @@ and the loop runs
 
 with I[0] = 0 and Phi[0] = Phi[1] = 0, so Phi[n] is the sum of u[0] to
 u[n-2]. The integrator I has LSB 2^-38 cycles per symbol. It is exact and never
-wraps, because a burst has fewer than 2^19 symbols (the RTL keeps 54 bits).
+wraps, because a burst has fewer than 2^23 symbols and each step is below
+2^32 in magnitude (the RTL keeps 56 bits).
 The correction computed from symbol n takes effect from symbol n + 2, which is
 ``HHB_PLL_LOOP_DELAY``.
 

@@ -26,7 +26,7 @@ module hhb_trk (
   localparam integer IQ_W = `HHB_IQ_W;
   localparam integer LLR_BEAT_W = `HHB_LLR_BEAT_W;
   localparam integer TAG_W = `HHB_TAG_W;
-  localparam integer INTEG_W = 54;
+  localparam integer INTEG_W = 56;
   localparam integer JOB_DEPTH = 2;
   localparam integer JOB_LEVEL_W = 2;
   localparam integer OUT_DEPTH = 32;

@@ -2,7 +2,7 @@
 
 module hhb_trk_pll #(
     parameter integer INFO_W  = 5,
-    parameter integer INTEG_W = 54
+    parameter integer INTEG_W = 56
 ) (
     input  wire              clk,
     input  wire              rst,
