@@ -130,7 +130,6 @@ module hhb_dil_chk (
   logic [BANKS-1:0] duplicate;
   logic [12:0] fill_count;
   logic [12:0] n_total;
-  int bank;
 
   function automatic logic [12:0] codeword_index(input logic [5:0] row, input logic [6:0] lane,
                                                  input logic [1:0] zsel);
@@ -141,7 +140,7 @@ module hhb_dil_chk (
 
   always_comb begin
     n_total = 13'd768 << write_zsel;
-    for (bank = 0; bank < BANKS; bank++) begin
+    for (int bank = 0; bank < BANKS; bank++) begin
       duplicate[bank] = write_en[bank] && written[write_row[bank*6+:6]>=HALF_ROWS][
           codeword_index(write_row[bank*6+:6], write_lane[bank*7+:7], write_zsel)];
     end
@@ -154,7 +153,7 @@ module hhb_dil_chk (
       write_count[0] <= '0;
       write_count[1] <= '0;
     end else begin
-      for (bank = 0; bank < BANKS; bank++) begin
+      for (int bank = 0; bank < BANKS; bank++) begin
         if (write_en[bank]) begin
           written[write_row[bank*6+:6]>=HALF_ROWS][
               codeword_index(write_row[bank*6+:6], write_lane[bank*7+:7], write_zsel)] <= 1'b1;
