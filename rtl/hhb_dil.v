@@ -118,11 +118,6 @@ module hhb_dil (
   wire [COL_W:0] div_left = div_fits ? div_trial - {1'b0, cols_reg} : div_trial;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  // walk over the interleaver matrix
-  reg [COL_W-1:0] col_reg;
-  reg [IDX_W-1:0] row_reg;
-  reg [IDX_W-1:0] base_reg;
-  reg [SYM_W-1:0] sym_reg;
   reg fill_buf_reg;
   reg [1:0] full_reg;
 
@@ -150,22 +145,33 @@ module hhb_dil (
   assign sob_take = take && (fill_reg == FILL_IDLE) && is_sob;
   wire sym_take = take && (fill_reg == FILL_DATA) && is_data;
   wire eob_take = take && (fill_reg == FILL_DATA) && is_eob;
-  wire cw_done = sym_take && (sym_reg == sym_last_reg);
+  wire sym_is_last;
+  wire cw_done = sym_take && sym_is_last;
 
   // codeword index of each LLR of the symbol
-  wire [COL_W-1:0] long_gap = (long_reg > col_reg) ? long_reg - col_reg : {COL_W{1'b0}};
-  wire [COL_W-1:0] mod_cols = {3'd0, mod_reg};
-  wire [COL_W-1:0] base_extra = (long_gap < mod_cols) ? long_gap : mod_cols;
-  wire row_wrap = (col_reg + mod_cols == cols_reg);
-  reg [IDX_W-1:0] index[0:BANKS-1];
-  integer bit_pos;
+  wire [BANKS*IDX_W-1:0] index_bus;
+  wire [BANKS*IDX_W-1:0] rows_times_bus;
 
-  always @(*) begin
-    for (bit_pos = 0; bit_pos < BANKS; bit_pos = bit_pos + 1) begin
-      index[bit_pos] = base_reg + row_reg + rows_times_reg[bit_pos] +
-          (({26'd0, long_gap} < bit_pos) ? {6'd0, long_gap} : bit_pos[IDX_W-1:0]);
+  genvar bit_pos;
+  generate
+    for (bit_pos = 0; bit_pos < BANKS; bit_pos = bit_pos + 1) begin : g_rows_times
+      assign rows_times_bus[bit_pos*IDX_W+:IDX_W] = rows_times_reg[bit_pos];
     end
-  end
+  endgenerate
+
+  hhb_dil_addr u_addr (
+      .clk       (clk),
+      .clear     ((fill_reg != FILL_DATA) || eob_take),
+      .step      (sym_take),
+      .mod_bits  (mod_reg),
+      .cols      (cols_reg),
+      .long_cols (long_reg),
+      .base_step (base_step_reg),
+      .rows_times(rows_times_bus),
+      .sym_last  (sym_last_reg),
+      .index     (index_bus),
+      .last      (sym_is_last)
+  );
 
   wire [2:0] job_mod = {1'b0, job_in[`HHB_JOB_MOD]} + 3'd2;
   wire [3:0] job_depth = {1'b0, job_in[`HHB_JOB_DEPTH]} + 4'd1;
@@ -235,26 +241,6 @@ module hhb_dil (
     end
   end
 
-  // position of the next symbol
-  always @(posedge clk) begin
-    if (fill_reg != FILL_DATA || eob_take || cw_done) begin
-      col_reg  <= {COL_W{1'b0}};
-      row_reg  <= {IDX_W{1'b0}};
-      base_reg <= {IDX_W{1'b0}};
-      sym_reg  <= {SYM_W{1'b0}};
-    end else if (sym_take) begin
-      sym_reg <= sym_reg + 1'b1;
-      if (row_wrap) begin
-        col_reg  <= {COL_W{1'b0}};
-        row_reg  <= row_reg + 1'b1;
-        base_reg <= {IDX_W{1'b0}};
-      end else begin
-        col_reg  <= col_reg + mod_cols;
-        base_reg <= base_reg + base_step_reg + {6'd0, base_extra};
-      end
-    end
-  end
-
   // stage b: indices, stage c: RAM rows and lanes
   reg                  b_valid_reg;
   reg     [       1:0] b_event_reg;
@@ -310,7 +296,7 @@ module hhb_dil (
     b_tag_reg   <= s_llr_tdata[15:0];
     c_tag_reg   <= b_tag_reg;
     for (bank = 0; bank < BANKS; bank = bank + 1) begin
-      b_index_reg[bank] <= index[bank];
+      b_index_reg[bank] <= index_bus[bank*IDX_W+:IDX_W];
       b_llr_reg[bank]   <= s_llr_tdata[bank*LLR_W+:LLR_W];
       c_row_reg[bank]   <= block[bank] + (b_buf_reg ? HALF_ROWS : {ROW_W{1'b0}});
       c_lane_reg[bank]  <= b_index_reg[bank][LANE_W-1:0] & ((7'd32 << b_zsel_reg) - 7'd1);
