@@ -72,7 +72,10 @@ below.
      - compares every transfer of one stream, in order, with its expected file
 
 One monitor watches each internal boundary of ``hhb_top`` by hierarchical
-reference, and one watches ``m_axis``. The first mismatch of a stream prints
+reference, and one watches ``m_axis``. The monitors and the APB master sample
+the design at the falling clock edge, half a cycle ahead of the edge that makes
+the transfer, so no sample races with the design's own edge in either
+simulator. The first mismatch of a stream prints
 the stream, the beat index, and the expected and observed beat. A test fails on
 any mismatch, on a missing or extra beat, on an APB response that differs from
 its command, on a watchdog time-out, and on a failed assertion of a bound
@@ -119,15 +122,16 @@ error``.
    * - 2
      - wait ``addr`` cycles
    * - 3
-     - read ``addr`` until ``(data & mask) = (value & mask)``, at most 100,000 reads
+     - read ``addr`` every 8 cycles until ``(data & mask) = (value & mask)``, at most 100,000 reads
    * - 4
      - wait until ``addr`` samples have been driven
    * - 5
      - start driving ``samples.txt``
 
-The command files read ``ID``, wait for ``STATUS.GAIN_BUSY`` to fall, read the
-five gain registers, push every descriptor of the case, start the samples, and
-after ``STATUS.IDLE`` read the event counters. A descriptor pushed at a given
+The command files read ``ID``, wait 200 cycles and expect ``STATUS.GAIN_BUSY``
+low, read the five gain registers, push every descriptor of the case, start the
+samples, and once the last burst has ended and ``STATUS.IDLE`` is set read the
+event counters. A descriptor pushed at a given
 sample reaches the model 24 samples later, which is the length of its ten
 staging writes and the push. Cases place such pushes where a few samples more
 or less change nothing.
@@ -138,7 +142,9 @@ which an extra beat still fails the test, default 2,000), ``ready_pct``
 (probability of ``m_axis_tready`` in percent, default 100), ``stall_every`` and
 ``stall_len`` (a stall of ``stall_len`` cycles every ``stall_every`` cycles),
 ``seed``, ``irq_low`` (1 by default, which fails the test if ``irq`` rises while no
-interrupt is enabled) and ``apb_verbose`` (prints every APB command).
+interrupt is enabled), ``apb_gap`` (idle cycles between APB transfers, 0 by
+default, so transfers are back to back) and ``apb_verbose`` (prints every APB
+command).
 
 Decoder testbench
 -----------------

@@ -170,10 +170,14 @@ module hhb_acq_tb;
     else if (m_uw_valid === 1'b1 && m_uw_ready === 1'b1) answers <= answers + 1;
   end
 
-  // matched stream: each line is the answers the beat waits for, kind, data
+  // matched stream: each line is mode, answer count, kind, data; mode 0 waits
+  // for that many answers, mode 1 is a pass-1 beat that is sent only while the
+  // answer is outstanding, because the timing unit stops pass 1 on the answer
   integer mf_fd;
   integer mf_count;
+  integer mf_mode;
   integer mf_need;
+  integer mf_sent;
   reg [KIND_W-1:0] mf_kind;
   reg [IQ_W-1:0] mf_data;
 
@@ -182,6 +186,8 @@ module hhb_acq_tb;
     s_mf_tdata  = {IQ_W{1'b0}};
     s_mf_tkind  = `HHB_KIND_DATA;
     mf_done     = 1'b0;
+    mf_sent     = 0;
+    mf_need     = 0;
     if (!$value$plusargs("vec=%s", dir)) dir = ".";
     mf_fd = $fopen({dir, "/acq_mf_in.txt"}, "r");
     if (mf_fd == 0) begin
@@ -189,17 +195,20 @@ module hhb_acq_tb;
       mf_done = 1'b1;
     end else begin
       while (rst_n !== 1'b1) @(posedge clk);
-      mf_count = $fscanf(mf_fd, "%h %h %h\n", mf_need, mf_kind, mf_data);
-      while (mf_count == 3) begin
-        while (answers < mf_need) @(posedge clk);
-        while (($urandom % 100) >= valid_pct) @(posedge clk);
-        s_mf_tvalid <= 1'b1;
-        s_mf_tkind  <= mf_kind;
-        s_mf_tdata  <= mf_data;
-        @(posedge clk);
-        while (s_mf_tready !== 1'b1) @(posedge clk);
-        s_mf_tvalid <= 1'b0;
-        mf_count = $fscanf(mf_fd, "%h %h %h\n", mf_need, mf_kind, mf_data);
+      mf_count = $fscanf(mf_fd, "%h %h %h %h\n", mf_mode, mf_need, mf_kind, mf_data);
+      while (mf_count == 4) begin
+        if (mf_mode == 0 || answers < mf_need) begin
+          while (answers < mf_need && mf_mode == 0) @(posedge clk);
+          while (($urandom % 100) >= valid_pct) @(posedge clk);
+          s_mf_tvalid <= 1'b1;
+          s_mf_tkind  <= mf_kind;
+          s_mf_tdata  <= mf_data;
+          @(posedge clk);
+          while (s_mf_tready !== 1'b1) @(posedge clk);
+          mf_sent = mf_sent + 1;
+          s_mf_tvalid <= 1'b0;
+        end
+        mf_count = $fscanf(mf_fd, "%h %h %h %h\n", mf_mode, mf_need, mf_kind, mf_data);
       end
       mf_done = 1'b1;
     end
@@ -248,6 +257,10 @@ module hhb_acq_tb;
     if (cycle >= timeout) begin
       $display("ERROR watchdog: no completion after %0d cycles (%0d answers, %0d symbols)",
                timeout, uw_beats, sym_beats);
+      $display("  %0d input beats taken, waiting for %0d answers, valid %b ready %b", mf_sent,
+               mf_need, s_mf_tvalid, s_mf_tready);
+      $display("  job valid %b ready %b, m_job_valid %b m_uw_valid %b m_sym_tvalid %b busy %b",
+               s_job_valid, s_job_ready, m_job_valid, m_uw_valid, m_sym_tvalid, busy);
       total_errors = total_errors + 1;
     end else begin
       repeat (drain) @(posedge clk);

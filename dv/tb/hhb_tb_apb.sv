@@ -26,6 +26,7 @@ module hhb_tb_apb (
   localparam integer OP_AT_SAMPLE = 4;
   localparam integer OP_GO = 5;
   localparam integer POLL_LIMIT = 100000;
+  localparam integer POLL_GAP = 8;
 
   string         dir;
   integer        fd;
@@ -33,6 +34,7 @@ module hhb_tb_apb (
   integer        line;
   integer        polls;
   integer        verbose;
+  integer        gap;
   reg     [31:0] op;
   reg     [31:0] addr;
   reg     [31:0] value;
@@ -51,13 +53,17 @@ module hhb_tb_apb (
       pstrb   <= write ? 4'hf : 4'h0;
       @(posedge clk);
       penable <= 1'b1;
-      @(posedge clk);
-      while (pready !== 1'b1) @(posedge clk);
+
+      // sample in the middle of the access cycle, which is free of races with the design's edge
+      @(negedge clk);
+      while (pready !== 1'b1) @(negedge clk);
       read_data = prdata;
       read_err  = pslverr;
+      @(posedge clk);
       psel    <= 1'b0;
       penable <= 1'b0;
       pwrite  <= 1'b0;
+      repeat (gap) @(posedge clk);
     end
   endtask
 
@@ -85,6 +91,7 @@ module hhb_tb_apb (
     line    = 0;
     if (!$value$plusargs("vec=%s", dir)) dir = ".";
     if (!$value$plusargs("apb_verbose=%d", verbose)) verbose = 0;
+    if (!$value$plusargs("apb_gap=%d", gap)) gap = 0;
     fd = $fopen({dir, "/apb.txt"}, "r");
     if (fd == 0) begin
       $display("ERROR apb: cannot open %s/apb.txt", dir);
@@ -120,8 +127,12 @@ module hhb_tb_apb (
             polls = 0;
             access (1'b0, addr[11:0], 32'd0);
             while ((read_data & mask) !== (value & mask) && polls < POLL_LIMIT) begin
+              repeat (POLL_GAP) @(posedge clk);
               access (1'b0, addr[11:0], 32'd0);
               polls = polls + 1;
+              if (verbose != 0 && polls % 1000 == 0) begin
+                $display("apb: poll of 0x%h reads %h", addr[11:0], read_data);
+              end
             end
             if (polls == POLL_LIMIT) begin
               $display("ERROR apb: command %0d poll of 0x%h timed out at %h", line, addr[11:0],

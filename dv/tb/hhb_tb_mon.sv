@@ -55,8 +55,8 @@ module hhb_tb_mon #(
     end
   end
 
-  // compare every transfer in order
-  always @(posedge clk) begin
+  // compare every transfer in order, sampled half a cycle ahead of its edge
+  always @(negedge clk) begin
     if (valid === 1'b1 && ready === 1'b1 && fd != 0) begin
       if (!have_exp) begin
         if (!reported) begin

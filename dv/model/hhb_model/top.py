@@ -13,6 +13,7 @@ ID_VALUE = 0x48420100
 PUSH_LATENCY = 24
 SAMPLE_RATE = 80e6
 TAIL_SYMBOLS = 8
+GAIN_CYCLES = 200
 LEAD_SYMBOLS = 4
 
 BURST_DEFAULTS = {
@@ -113,8 +114,9 @@ def build(case, build_id):
     apb.read("ID", ID_VALUE | build_id)
     for name, value in sorted(case.get("registers", {}).items()):
         apb.write(name, int(value))
-    apb.idle(4)
-    apb.poll("STATUS", 0, fx_ctl.STATUS_GAIN_BUSY)
+    # the gain calculation ends within 200 cycles of its start
+    apb.idle(GAIN_CYCLES)
+    apb.read("STATUS", 0, fx_ctl.STATUS_GAIN_BUSY)
     gains = fx_ctl.gains(regs)
     for name in ("TIM_K1", "TIM_K2", "AGC_K", "PLL_K1", "PLL_K2"):
         apb.read(name, gains[name.lower()])
@@ -156,7 +158,8 @@ def build(case, build_id):
         out = fx_out.run(dil_jobs, cw, build_id)
     streams["out"] = fx_out.monitor_beats(out)
 
-    # counters once every burst has left
+    # counters once every burst has left, STATUS being stale until the last burst has started
+    apb.at_sample(max(b["start"] + b["len"] for b in bursts))
     apb.poll("STATUS", fx_ctl.STATUS_IDLE, fx_ctl.STATUS_IDLE)
     apb.read("CNT_BURSTS", len(final))
     apb.read("CNT_LATE", sum(j["late"] for j in final))
