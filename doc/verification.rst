@@ -180,6 +180,10 @@ left out of its builds.
 Case files
 ----------
 
+Icarus runs the full design at about a hundred cycles per second, so only the
+main path (``main_qpsk`` in both builds) and the decoder bench run in both
+simulators. The other top-level cases list Verilator alone.
+
 A case names its bench (``top`` by default, or ``ldpc``), its builds (default
 hub and soft), its simulators, its seed and plusargs, optional register values
 and its bursts. A top-level burst gives the descriptor fields by their job
