@@ -180,10 +180,6 @@ left out of its builds.
 Case files
 ----------
 
-Icarus runs the full design at about a hundred cycles per second, so only the
-main path (``main_qpsk`` in both builds) and the decoder bench run in both
-simulators. The other top-level cases list Verilator alone.
-
 A case names its bench (``top`` by default, or ``ldpc``), its builds (default
 hub and soft), its simulators, its seed and plusargs, optional register values
 and its bursts. A top-level burst gives the descriptor fields by their job
@@ -192,6 +188,10 @@ burst ends), the lead in symbols ahead of the unique word, the channel
 parameters of ``channel.Burst`` and an optional ``push_at`` sample. ``LEN``
 covers the lead, the burst and 8 symbols of tail unless the case gives it.
 Later tests add case files only.
+
+Icarus runs the full design at about a hundred cycles per second, so only the
+main path (``main_qpsk`` in both builds) and the decoder bench run in both
+simulators. The other top-level cases list Verilator alone.
 
 .. list-table::
    :header-rows: 1
