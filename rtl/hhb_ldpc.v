@@ -96,7 +96,6 @@ module hhb_ldpc (
       .level  (job_in_level)
   );
 
-  //--------------------------------------------------------------------------
   // input side
   reg loading_reg;
   reg [COL_W-1:0] load_col_reg;
@@ -279,7 +278,6 @@ module hhb_ldpc (
     end
   end
 
-  //--------------------------------------------------------------------------
   // decoding core
   reg [1:0] ret_state_reg;
   reg [COL_W-1:0] ret_col_reg;
@@ -358,7 +356,6 @@ module hhb_ldpc (
       .m_data   (job_held_data),
       .not_empty(job_held_busy)
   );
-  //--------------------------------------------------------------------------
   // retirement in load order
   reg out_valid_reg;
   reg [DEC_W-1:0] out_data_reg;

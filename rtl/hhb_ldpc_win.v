@@ -1,7 +1,8 @@
 module hhb_ldpc_win #(
-    parameter integer GROUPS  = 4,
-    parameter integer EDGE_W  = 5,
-    parameter integer COUNT_W = 6
+    parameter integer GROUPS = 4,
+    parameter integer EDGE_W = 5,
+    parameter integer COUNT_W = 6,
+    parameter integer WIN_EXTRA = 7
 ) (
     input  wire                     clk,
     input  wire                     rst,
@@ -14,7 +15,7 @@ module hhb_ldpc_win #(
 );
 
   // a window covers the pipeline of its longest layer, so it ends drained
-  localparam [COUNT_W-1:0] WIN_EXTRA = 7;
+  localparam [COUNT_W-1:0] EXTRA = WIN_EXTRA[COUNT_W-1:0];
 
   reg [COUNT_W-1:0] count_reg;
   reg [COUNT_W-1:0] length_reg;
@@ -38,11 +39,11 @@ module hhb_ldpc_win #(
   always @(posedge clk) begin
     if (rst) begin
       count_reg  <= {COUNT_W{1'b0}};
-      length_reg <= WIN_EXTRA;
+      length_reg <= EXTRA;
       parity_reg <= 1'b0;
     end else begin
       if (win_start) begin
-        length_reg <= {1'b0, degree_all} + WIN_EXTRA;
+        length_reg <= {1'b0, degree_all} + EXTRA;
       end
       if (win_end) begin
         count_reg  <= {COUNT_W{1'b0}};

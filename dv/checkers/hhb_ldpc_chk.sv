@@ -71,16 +71,28 @@ module hhb_ldpc_chk #(
   // handshakes
   a_dec_hold :
   assert property (@(posedge clk) disable iff (rst)
-      m_dec_tvalid && !m_dec_tready |=> m_dec_tvalid && $stable(m_dec_tdata) && $stable(m_dec_tkind));
+      m_dec_tvalid && !m_dec_tready |=> m_dec_tvalid && $stable(
+      m_dec_tdata
+  ) && $stable(
+      m_dec_tkind
+  ));
   a_job_out_hold :
   assert property (@(posedge clk) disable iff (rst)
-      m_job_valid && !m_job_ready |=> m_job_valid && $stable(m_job_data));
+      m_job_valid && !m_job_ready |=> m_job_valid && $stable(
+      m_job_data
+  ));
   a_cw_in_hold :
   assert property (@(posedge clk) disable iff (rst)
-      s_cw_tvalid && !s_cw_tready |=> s_cw_tvalid && $stable(s_cw_tdata) && $stable(s_cw_tkind));
+      s_cw_tvalid && !s_cw_tready |=> s_cw_tvalid && $stable(
+      s_cw_tdata
+  ) && $stable(
+      s_cw_tkind
+  ));
   a_job_in_hold :
   assert property (@(posedge clk) disable iff (rst)
-      s_job_valid && !s_job_ready |=> s_job_valid && $stable(s_job_data));
+      s_job_valid && !s_job_ready |=> s_job_valid && $stable(
+      s_job_data
+  ));
 
   // whole codewords on the input
   a_whole_codewords :
@@ -117,8 +129,8 @@ module hhb_ldpc_chk #(
       for (int g = 0; g < GROUPS; g++) begin
         for (int k = 0; k < SLOTS; k++) begin
           if (accept_first && alloc_mask[g] && (int'(alloc_slot) == k)) begin
-            entry_mask[g*SLOTS+k] <= alloc_mask;
-            entry_rows[g*SLOTS+k] <= layers(cur_rate_reg);
+            entry_mask[g*SLOTS+k]  <= alloc_mask;
+            entry_rows[g*SLOTS+k]  <= layers(cur_rate_reg);
             entry_limit[g*SLOTS+k] <= int'(cur_max_iter_reg);
           end
           if (wr_last_reg && wr_mask_reg[g] && (int'(wr_slot_reg) == k)) begin
@@ -192,11 +204,11 @@ module hhb_ldpc_chk #(
 
   always_ff @(posedge clk) begin
     if (rst) begin
-      load_head <= 0;
-      load_tail <= 0;
+      load_head   <= 0;
+      load_tail   <= 0;
       marker_head <= 0;
       marker_tail <= 0;
-      data_beats <= 0;
+      data_beats  <= 0;
     end else begin
       if (accept_first) begin
         load_order[load_tail%QUEUE] <= {alloc_base, alloc_slot};
@@ -223,15 +235,13 @@ module hhb_ldpc_chk #(
         data_beats <= data_beats + 1;
       end
       if (beat_out && m_dec_tkind == `HHB_KIND_CWE) begin
-        a_cwe_beats :
-        assert (data_beats == 24 - load_rows[(load_head-1)%QUEUE]);
+        a_cwe_beats : assert (data_beats == 24 - load_rows[(load_head-1)%QUEUE]);
         a_cwe_format :
         assert (m_dec_tdata[127:9] == '0 && m_dec_tdata[7:6] == '0 && m_dec_tdata[5:0] != '0);
         data_beats <= 0;
       end
       if (beat_out && (m_dec_tkind == `HHB_KIND_SOB || m_dec_tkind == `HHB_KIND_EOB)) begin
-        a_no_partial :
-        assert (data_beats == 0);
+        a_no_partial : assert (data_beats == 0);
       end
     end
   end
