@@ -429,6 +429,13 @@ only for the codewords loaded before it to leave. The bound checker asserts
 this bound and that codewords retire in load order, none lost and none
 duplicated.
 
+The bound is counted in windows, at most 2 J (I + 1) + 2 of them, each no
+longer than the longest layer plus the pipeline. ``dv/formal/hhb_ldpc.sby``
+proves it by k-induction on one sequencer and the window controller at a small
+size: 4 layers of one edge each, 2 cycles of pipeline, two slots and limits of
+1 or 2 iterations, with the lane array's parity and change flags left free.
+The same proof shows that a slot without a codeword is never sequenced.
+
 Resets
 ------
 
