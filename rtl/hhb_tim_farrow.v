@@ -166,23 +166,26 @@ module hhb_tim_farrow #(
   endfunction
   // verilator lint_on UNUSEDSIGNAL
 
+  // the branch is added above the rounding position, so one carry-save sum does both
+  // verilator lint_off UNUSEDSIGNAL
   function signed [BRANCH_W-1:0] horner_add;
     input signed [BRANCH_W-1:0] branch;
     input signed [HORNER_W-1:0] product;
-    reg signed [HORNER_W-1:0] rounded;
-    reg signed [HORNER_W-MU_W:0] total;
+    reg signed [HORNER_W:0] total;
+    reg signed [HORNER_W-MU_W:0] value;
     begin
-      rounded = product + $signed(HORNER_ROUND);
-      total = {rounded[HORNER_W-1], rounded[HORNER_W-1:MU_W]} +
-          {{(HORNER_W - MU_W - BRANCH_W + 1) {branch[BRANCH_W-1]}}, branch};
-      if (total[HORNER_W-MU_W:BRANCH_W-1] == {(HORNER_W - MU_W - BRANCH_W + 2) {1'b0}} ||
-          total[HORNER_W-MU_W:BRANCH_W-1] == {(HORNER_W - MU_W - BRANCH_W + 2) {1'b1}}) begin
-        horner_add = total[BRANCH_W-1:0];
+      total = {product[HORNER_W-1], product} + $signed({1'b0, HORNER_ROUND}) +
+          {{(HORNER_W - MU_W - BRANCH_W + 1) {branch[BRANCH_W-1]}}, branch, {MU_W{1'b0}}};
+      value = total[HORNER_W:MU_W];
+      if (value[HORNER_W-MU_W:BRANCH_W-1] == {(HORNER_W - MU_W - BRANCH_W + 2) {1'b0}} ||
+          value[HORNER_W-MU_W:BRANCH_W-1] == {(HORNER_W - MU_W - BRANCH_W + 2) {1'b1}}) begin
+        horner_add = value[BRANCH_W-1:0];
       end else begin
-        horner_add = {total[HORNER_W-MU_W], {(BRANCH_W - 1) {!total[HORNER_W-MU_W]}}};
+        horner_add = {value[HORNER_W-MU_W], {(BRANCH_W - 1) {!value[HORNER_W-MU_W]}}};
       end
     end
   endfunction
+  // verilator lint_on UNUSEDSIGNAL
 
   function signed [SMP_W-1:0] sat_out;
     input signed [BRANCH_W-1:0] value;

@@ -81,6 +81,8 @@ module hhb_tim_seq #(
   localparam [3:0] PASS2_TAIL = 4'd10;
   localparam integer PASS1_BACK = 4 * 12;
   localparam integer PASS2_BACK = 4 * (2 * LEAD + 14);
+  localparam [POS_W-1:0] PASS1_SPAN = {{(POS_W - 32) {1'b0}}, PASS1_BACK[31:0]};
+  localparam [POS_W-1:0] PASS2_SPAN = {{(POS_W - 32) {1'b0}}, PASS2_BACK[31:0]};
 
   // read engine states
   localparam [3:0] ST_IDLE = 4'd0;
@@ -95,6 +97,7 @@ module hhb_tim_seq #(
   localparam [3:0] ST_SOR = 4'd9;
   localparam [3:0] ST_DISCARD = 4'd10;
   localparam [3:0] ST_EOB = 4'd11;
+  localparam [3:0] ST_ALIGN = 4'd12;
 
   // marker fields
   wire mark_is_end = s_mark_data[MARK_W-1];
@@ -112,6 +115,8 @@ module hhb_tim_seq #(
   reg signed [POS_W-1:0] start_reg;
   reg [ANSWER_W-1:0] answer_reg;
   reg [PRODUCT_W-1:0] product_reg;
+  reg [POS_W-1:0] back_reg;
+  reg [POS_W-1:0] uw_start_reg;
 
   wire [23:0] step_field = job_reg[`HHB_JOB_STEP];
   wire [STEP_W-1:0] nominal_step = {step_field, 2'b00};
@@ -377,6 +382,7 @@ module hhb_tim_seq #(
           end
         end
         ST_JOB: begin
+          back_reg <= {20'd0, step_field} * PASS1_SPAN;
           if (m_job_ready) begin
             state_reg <= ST_SOB;
           end
@@ -387,7 +393,7 @@ module hhb_tim_seq #(
           end
         end
         ST_OPEN: begin
-          start_reg <= -$signed({20'd0, step_field}) * PASS1_BACK;
+          start_reg <= -$signed(back_reg);
           if (end_known && (mark_pos == base_reg)) begin
             state_reg <= ST_EOB;
           end else if (end_known || (write_count != base_reg)) begin
@@ -421,10 +427,15 @@ module hhb_tim_seq #(
         end
         ST_SETUP: begin
           product_reg <= answer_reg * step_field;
-          state_reg   <= ST_PRESET;
+          back_reg <= {20'd0, step_field} * PASS2_SPAN;
+          state_reg <= ST_ALIGN;
+        end
+        ST_ALIGN: begin
+          uw_start_reg <= {1'b0, uw_position};
+          state_reg <= ST_PRESET;
         end
         ST_PRESET: begin
-          start_reg <= uw_position - $signed({20'd0, step_field}) * PASS2_BACK;
+          start_reg <= $signed(uw_start_reg) - $signed(back_reg);
           pass2_reg <= 1'b1;
           state_reg <= ST_SOR;
         end
