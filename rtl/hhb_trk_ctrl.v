@@ -137,6 +137,7 @@ module hhb_trk_ctrl (
           end
         end
         ST_FILL: begin
+          // the codeword count below ends the zero beats
         end
         default: begin
           if (take_eob) begin
