@@ -468,9 +468,39 @@ tagged operation handshake of the floating-point unit in the reference document
 on FPnew usage (section 2, configuration and ports). A job transfers when valid
 and ready are both high. A job is the descriptor of one burst together with the
 settings taken when it starts and the results that units append. Each unit
-queues its jobs, takes the head job when the SOB with the same tag arrives, and
-passes it on when the EOB of that burst leaves. ``busy`` is high while the unit
-holds a job or a beat of a burst.
+queues its jobs and takes the head job when the SOB with the same tag arrives.
+``busy`` is high while the unit holds a job or a beat of a burst.
+
+A unit that needs its job to process the burst waits for it at the SOB, so
+every unit from ``hhb_rsmp`` to ``hhb_trk`` and ``hhb_dil`` offers the job on
+its job output before the burst's SOB leaves, and the SOB waits until the job
+has been transferred. Passing it with the EOB instead would deadlock, because
+the receiving unit would hold the SOB while the sender waits to pass the EOB.
+``hhb_ldpc`` passes its job after the burst's EOB has left, because its results
+are complete only then, and ``hhb_out`` does not wait for the job at the SOB.
+
+Results that a unit knows only at the end of a burst travel on a result port of
+their own instead. ``hhb_tim`` and ``hhb_trk`` each push one record per burst,
+empty bursts included, when the burst's EOB leaves, and ``hhb_out`` keeps each
+in a 16-entry FIFO and reads one record of each when it builds the burst's
+status record. A unit holds its EOB while its record cannot be pushed.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Bits
+     - Field
+   * - ``hhb_tim`` ``m_res_data``
+     - [15:0], [16]
+     - timing rate offset (signed, LSB 2^-20), OVF (a sample of the burst was dropped)
+   * - ``hhb_trk`` ``m_res_data``
+     - [15:0], [16]
+     - tracked frequency (signed, cycles per symbol, LSB 2^-16), TRUNC
+
+``hhb_out`` reports OVF as the OR of the job's OVF bit and the record's, and
+takes TRUNC, the tracked frequency and the timing rate offset from the records.
+The job fields of the same names are not used for the status.
 
 .. list-table::
    :header-rows: 1
@@ -515,7 +545,7 @@ holds a job or a beat of a burst.
      - NO_UW
      - acq
    * - [377]
-     - TRUNC
+     - TRUNC (unused, see the result ports)
      - trk
    * - [378]
      - OVF
@@ -539,10 +569,10 @@ holds a job or a beat of a burst.
      - SNR A^2 / sigma^2, unsigned, LSB 2^-8, saturated
      - acq
    * - [522:507]
-     - tracked frequency, signed, cycles per symbol, LSB 2^-16
+     - tracked frequency (unused, see the result ports)
      - trk
    * - [538:523]
-     - timing rate offset, signed, LSB 2^-20
+     - timing rate offset (unused, see the result ports)
      - tim
    * - [546:539], [552:547], [568:553], [576:569]
      - failed codewords, largest and total iterations, codewords decoded
