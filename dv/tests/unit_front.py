@@ -174,35 +174,38 @@ def write_tim(case, result, out_dir, rng):
     write_jobs(os.path.join(out_dir, "tim_job.txt"), result["tim_jobs"])
 
 
-def write_acq(case, result, out_dir, rng):
-    """Inputs and expected outputs of the acquisition bench."""
+def write_acq(case, result, out_dir):
+    """Inputs and expected outputs of the acquisition bench.
+
+    Each input line is mode, answer count, kind and data.  Mode 0 beats wait
+    until that many answers have been accepted.  Mode 1 marks pass-1 beats
+    past the samples that the search needs: the bench sends them only until
+    the burst's answer has been accepted, as the timing unit does.
+    """
     lines = []
     burst_index = -1
     answered = 0
     in_pass1 = False
-    keep = 0
     sent = 0
     for kind, data in result["mf"]:
+        mode = 0
         need = 0
         if kind == KIND_SOB:
             burst_index += 1
             in_pass1 = True
             sent = 0
             search = result["searches"][burst_index]
-            keep = 0 if search is None else min(
-                result["pass1"][burst_index],
-                search["needed"] + int(rng.integers(0, case.get("answer_delay", 64))))
         elif kind == KIND_DATA and in_pass1:
-            # the timing unit stops pass 1 at some point after the answer
             sent += 1
-            if sent > keep:
-                continue
+            if search is not None and sent > search["needed"]:
+                mode = 1
+                need = answered + 1
         else:
             if in_pass1 and result["answers"][burst_index] is not None:
                 answered += 1
                 need = answered
             in_pass1 = False
-        lines.append("%x %x %x\n" % (need, kind, data))
+        lines.append("%x %x %x %x\n" % (mode, need, kind, data))
     with open(os.path.join(out_dir, "acq_mf_in.txt"), "w") as handle:
         handle.writelines(lines)
     write_jobs(os.path.join(out_dir, "acq_job_in.txt"), result["tim_jobs"])
@@ -308,7 +311,7 @@ def main():
             failed += 1
             continue
         write_tim(case, result, vec_dir, rng)
-        write_acq(case, result, vec_dir, rng)
+        write_acq(case, result, vec_dir)
         if args.vectors_only:
             continue
         for unit in case.get("units", sorted(BENCHES)):
