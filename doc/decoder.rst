@@ -197,7 +197,7 @@ For every burst the unit sends, in this order:
      - ``m_dec_tdata``
    * - start
      - SOB
-     - [15:0] tag of the input SOB, other bits zero
+     - [15:0] tag of the input SOB, [17:16] ``ZSEL`` of the burst's job, other bits zero
    * - information column c of a codeword, for c = 0 to 23 - J
      - DATA
      - bit l (l < Z) is 1 when the final posterior of bit c Z + l is negative, bits Z to 127 zero

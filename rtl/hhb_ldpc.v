@@ -193,7 +193,13 @@ module hhb_ldpc (
     if (accept_first) begin
       rq_push_data = {cur_rate_reg, cur_zsel_reg, alloc_base, alloc_slot, {TAG_W{1'b0}}, RQ_CW};
     end else begin
-      rq_push_data = {{(RQ_W - TAG_W - 2) {1'b0}}, s_cw_tdata[TAG_W-1:0], in_sob ? RQ_SOB : RQ_EOB};
+      rq_push_data = {
+        2'b00,
+        in_sob ? job_in_data[`HHB_JOB_ZSEL] : 2'b00,
+        3'b000,
+        s_cw_tdata[TAG_W-1:0],
+        in_sob ? RQ_SOB : RQ_EOB
+      };
     end
   end
 
@@ -421,7 +427,7 @@ module hhb_ldpc (
           if (ret_sob) begin
             out_valid_reg  <= 1'b1;
             out_kind_reg   <= `HHB_KIND_SOB;
-            out_data_reg   <= {{(DEC_W - TAG_W) {1'b0}}, rq_tag};
+            out_data_reg   <= {{(DEC_W - TAG_W - 2) {1'b0}}, rq_zsel, rq_tag};
             fail_reg       <= 8'd0;
             iter_max_reg   <= {ITER_W{1'b0}};
             iter_total_reg <= 16'd0;

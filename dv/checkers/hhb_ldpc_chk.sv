@@ -228,7 +228,7 @@ module hhb_ldpc_chk #(
       if (beat_out && (m_dec_tkind == `HHB_KIND_SOB || m_dec_tkind == `HHB_KIND_EOB)) begin
         a_marker_order :
         assert (marker_head < marker_tail && marker_tag[marker_head%QUEUE] == m_dec_tdata[15:0] &&
-                marker_kind[marker_head%QUEUE] == m_dec_tkind && m_dec_tdata[127:16] == '0);
+                marker_kind[marker_head%QUEUE] == m_dec_tkind && m_dec_tdata[127:18] == '0);
         marker_head <= marker_head + 1;
       end
       if (beat_out && m_dec_tkind == `HHB_KIND_DATA) begin
