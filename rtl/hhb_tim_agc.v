@@ -299,7 +299,7 @@ module hhb_tim_agc #(
   assign step_push_data = i_hold_reg ? {STEP_W{1'b0}} :
       {change_sum[GAIN_PROD_W-1], change_sum[GAIN_PROD_W-1:STEP_SHIFT]};
 
-  function signed [SMP_W-1:0] sat_scaled;
+  function automatic signed [SMP_W-1:0] sat_scaled;
     input signed [SCALED_W-1:0] value;
     reg signed [SCALED_W-1:0] rounded;
     reg [SCALED_W-GAIN_SHIFT-SMP_W:0] top;

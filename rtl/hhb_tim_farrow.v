@@ -34,7 +34,8 @@ module hhb_tim_farrow #(
   reg [LATENCY-1:0] valid_pipe_reg;
   reg [SIDE_W-1:0] side_pipe_reg[0:LATENCY-1];
   reg [MU_W-1:0] mu_pipe_reg[0:MU_STAGES-1];
-  integer stage;
+  integer side_stage;
+  integer mu_stage;
 
   always @(posedge clk) begin
     if (rst) begin
@@ -46,15 +47,15 @@ module hhb_tim_farrow #(
 
   always @(posedge clk) begin
     side_pipe_reg[0] <= s_side;
-    for (stage = 1; stage < LATENCY; stage = stage + 1) begin
-      side_pipe_reg[stage] <= side_pipe_reg[stage-1];
+    for (side_stage = 1; side_stage < LATENCY; side_stage = side_stage + 1) begin
+      side_pipe_reg[side_stage] <= side_pipe_reg[side_stage-1];
     end
   end
 
   always @(posedge clk) begin
     mu_pipe_reg[0] <= s_mu;
-    for (stage = 1; stage < MU_STAGES; stage = stage + 1) begin
-      mu_pipe_reg[stage] <= mu_pipe_reg[stage-1];
+    for (mu_stage = 1; mu_stage < MU_STAGES; mu_stage = mu_stage + 1) begin
+      mu_pipe_reg[mu_stage] <= mu_pipe_reg[mu_stage-1];
     end
   end
 
@@ -79,44 +80,50 @@ module hhb_tim_farrow #(
       reg signed [SMP_W-1:0] out_reg;
       reg signed [SUM_W-1:0] half_sum[0:ORDER-1][0:1];
 
-      integer p;
-      integer i;
+      integer prod_branch;
+      integer prod_tap;
+      integer half_branch;
+      integer half_tap;
+      integer reg_branch;
+      integer out_branch;
+      integer delay_stage;
 
       // stage 1: branch products, the token register holds the window
       always @(posedge clk) begin
-        for (p = 0; p < ORDER; p = p + 1) begin
-          for (i = 0; i < FARROW_TAPS; i = i + 1) begin
-            prod_reg[p][i] <= $signed(s_window[(i*32)+(part*SMP_W)+:SMP_W]) *
-                $signed(FARROW_COEF[((p*FARROW_TAPS)+i)*FARROW_COEF_W+:FARROW_COEF_W]);
+        for (prod_branch = 0; prod_branch < ORDER; prod_branch = prod_branch + 1) begin
+          for (prod_tap = 0; prod_tap < FARROW_TAPS; prod_tap = prod_tap + 1) begin
+            prod_reg[prod_branch][prod_tap] <=
+                $signed(s_window[(prod_tap*32)+(part*SMP_W)+:SMP_W]) * $signed(
+                FARROW_COEF[((prod_branch*FARROW_TAPS)+prod_tap)*FARROW_COEF_W+:FARROW_COEF_W]);
           end
         end
       end
 
       // stage 2: half sums
       always @(*) begin
-        for (p = 0; p < ORDER; p = p + 1) begin
-          half_sum[p][0] = {SUM_W{1'b0}};
-          half_sum[p][1] = {SUM_W{1'b0}};
-          for (i = 0; i < HALF_TAPS; i = i + 1) begin
-            half_sum[p][0] = half_sum[p][0] + {{(SUM_W - PROD_W) {prod_reg[p][i][PROD_W-1]}},
-                                               prod_reg[p][i]};
-            half_sum[p][1] = half_sum[p][1] +
-                {{(SUM_W - PROD_W) {prod_reg[p][i+HALF_TAPS][PROD_W-1]}}, prod_reg[p][i+HALF_TAPS]};
+        for (half_branch = 0; half_branch < ORDER; half_branch = half_branch + 1) begin
+          half_sum[half_branch][0] = {SUM_W{1'b0}};
+          half_sum[half_branch][1] = {SUM_W{1'b0}};
+          for (half_tap = 0; half_tap < HALF_TAPS; half_tap = half_tap + 1) begin
+            half_sum[half_branch][0] = half_sum[half_branch][0] + {{(SUM_W - PROD_W) {prod_reg[half_branch][half_tap][PROD_W-1]}},
+                                               prod_reg[half_branch][half_tap]};
+            half_sum[half_branch][1] = half_sum[half_branch][1] +
+                {{(SUM_W - PROD_W) {prod_reg[half_branch][half_tap+HALF_TAPS][PROD_W-1]}}, prod_reg[half_branch][half_tap+HALF_TAPS]};
           end
         end
       end
 
       always @(posedge clk) begin
-        for (p = 0; p < ORDER; p = p + 1) begin
-          half_reg[p][0] <= half_sum[p][0];
-          half_reg[p][1] <= half_sum[p][1] + $signed(BRANCH_ROUND);
+        for (reg_branch = 0; reg_branch < ORDER; reg_branch = reg_branch + 1) begin
+          half_reg[reg_branch][0] <= half_sum[reg_branch][0];
+          half_reg[reg_branch][1] <= half_sum[reg_branch][1] + $signed(BRANCH_ROUND);
         end
       end
 
       // stage 3: branch outputs
       always @(posedge clk) begin
-        for (p = 0; p < ORDER; p = p + 1) begin
-          branch_reg[p] <= sat_branch(half_reg[p][0] + half_reg[p][1]);
+        for (out_branch = 0; out_branch < ORDER; out_branch = out_branch + 1) begin
+          branch_reg[out_branch] <= sat_branch(half_reg[out_branch][0] + half_reg[out_branch][1]);
         end
       end
 
@@ -125,11 +132,11 @@ module hhb_tim_farrow #(
         v2_pipe_reg <= branch_reg[2];
         v1_pipe_reg[0] <= branch_reg[1];
         v0_pipe_reg[0] <= branch_reg[0];
-        for (i = 1; i < 3; i = i + 1) begin
-          v1_pipe_reg[i] <= v1_pipe_reg[i-1];
+        for (delay_stage = 1; delay_stage < 3; delay_stage = delay_stage + 1) begin
+          v1_pipe_reg[delay_stage] <= v1_pipe_reg[delay_stage-1];
         end
-        for (i = 1; i < 5; i = i + 1) begin
-          v0_pipe_reg[i] <= v0_pipe_reg[i-1];
+        for (delay_stage = 1; delay_stage < 5; delay_stage = delay_stage + 1) begin
+          v0_pipe_reg[delay_stage] <= v0_pipe_reg[delay_stage-1];
         end
       end
 
@@ -151,7 +158,7 @@ module hhb_tim_farrow #(
   // the rounding constant is already in the sum
   // verilator lint_off UNUSEDSIGNAL
   // the low bits are dropped by the rounding shift
-  function signed [BRANCH_W-1:0] sat_branch;
+  function automatic signed [BRANCH_W-1:0] sat_branch;
     input signed [SUM_W-1:0] sum;
     reg signed [SUM_W-BRANCH_SHIFT-1:0] value;
     begin
@@ -168,7 +175,7 @@ module hhb_tim_farrow #(
 
   // the branch is added above the rounding position, so one carry-save sum does both
   // verilator lint_off UNUSEDSIGNAL
-  function signed [BRANCH_W-1:0] horner_add;
+  function automatic signed [BRANCH_W-1:0] horner_add;
     input signed [BRANCH_W-1:0] branch;
     input signed [HORNER_W-1:0] product;
     reg signed [HORNER_W:0] total;
@@ -187,7 +194,7 @@ module hhb_tim_farrow #(
   endfunction
   // verilator lint_on UNUSEDSIGNAL
 
-  function signed [SMP_W-1:0] sat_out;
+  function automatic signed [SMP_W-1:0] sat_out;
     input signed [BRANCH_W-1:0] value;
     reg signed [BRANCH_W-1:0] rounded;
     reg signed [BRANCH_W-OUT_SHIFT:0] shifted;

@@ -67,17 +67,21 @@ module hhb_tim_mf #(
       wire signed [SUM_W-1:0] total = group_reg[0] + group_reg[1] + group_reg[2] + group_reg[3];
       wire [SUM_W-OUT_SHIFT-SMP_W:0] total_top = total[SUM_W-1:OUT_SHIFT+SMP_W-1];
 
-      integer i;
-      integer d;
+      integer line_tap;
+      integer pair_tap;
+      integer prod_tap;
+      integer group;
+      integer group_tap;
+      integer reg_group;
 
       always @(posedge clk) begin
         if (rst) begin
-          for (i = 0; i < LENGTH; i = i + 1) begin
-            line_reg[i] <= {SMP_W{1'b0}};
+          for (line_tap = 0; line_tap < LENGTH; line_tap = line_tap + 1) begin
+            line_reg[line_tap] <= {SMP_W{1'b0}};
           end
         end else if (shift) begin
-          for (i = 0; i < LENGTH - 1; i = i + 1) begin
-            line_reg[i] <= line_reg[i+1];
+          for (line_tap = 0; line_tap < LENGTH - 1; line_tap = line_tap + 1) begin
+            line_reg[line_tap] <= line_reg[line_tap+1];
           end
           line_reg[LENGTH-1] <= s_data[part*SMP_W+:SMP_W];
         end
@@ -86,31 +90,32 @@ module hhb_tim_mf #(
       // symmetric pre-add, index is the distance from the centre
       always @(posedge clk) begin
         pair_reg[0] <= {line_reg[MF_HALF][SMP_W-1], line_reg[MF_HALF]};
-        for (d = 1; d <= MF_HALF; d = d + 1) begin
-          pair_reg[d] <= {line_reg[MF_HALF-d][SMP_W-1], line_reg[MF_HALF-d]} +
-              {line_reg[MF_HALF+d][SMP_W-1], line_reg[MF_HALF+d]};
+        for (pair_tap = 1; pair_tap <= MF_HALF; pair_tap = pair_tap + 1) begin
+          pair_reg[pair_tap] <= {line_reg[MF_HALF-pair_tap][SMP_W-1], line_reg[MF_HALF-pair_tap]} +
+              {line_reg[MF_HALF+pair_tap][SMP_W-1], line_reg[MF_HALF+pair_tap]};
         end
       end
 
       always @(posedge clk) begin
-        for (d = 0; d <= MF_HALF; d = d + 1) begin
-          prod_reg[d] <= pair_reg[d] * $signed(MF_COEF[d*MF_COEF_W+:MF_COEF_W]);
+        for (prod_tap = 0; prod_tap <= MF_HALF; prod_tap = prod_tap + 1) begin
+          prod_reg[prod_tap] <= pair_reg[prod_tap] *
+              $signed(MF_COEF[prod_tap*MF_COEF_W+:MF_COEF_W]);
         end
       end
 
       // adder tree, the rounding constant is in group 0
       always @(*) begin
-        for (i = 0; i < GROUPS; i = i + 1) begin
-          group_sum[i] = (i == 0) ? $signed(OUT_ROUND) : {SUM_W{1'b0}};
-          for (d = i; d <= MF_HALF; d = d + GROUPS) begin
-            group_sum[i] = group_sum[i] + {{(SUM_W - PROD_W) {prod_reg[d][PROD_W-1]}}, prod_reg[d]};
+        for (group = 0; group < GROUPS; group = group + 1) begin
+          group_sum[group] = (group == 0) ? $signed(OUT_ROUND) : {SUM_W{1'b0}};
+          for (group_tap = group; group_tap <= MF_HALF; group_tap = group_tap + GROUPS) begin
+            group_sum[group] = group_sum[group] + {{(SUM_W - PROD_W) {prod_reg[group_tap][PROD_W-1]}}, prod_reg[group_tap]};
           end
         end
       end
 
       always @(posedge clk) begin
-        for (i = 0; i < GROUPS; i = i + 1) begin
-          group_reg[i] <= group_sum[i];
+        for (reg_group = 0; reg_group < GROUPS; reg_group = reg_group + 1) begin
+          group_reg[reg_group] <= group_sum[reg_group];
         end
       end
 

@@ -228,7 +228,7 @@ module hhb_tim_ted (
   assign m_step_valid = queued_valid || g_valid_reg;
   assign m_step_data  = queued_valid ? queued_data : step_sum;
 
-  function signed [SUM_W-1:0] wide;
+  function automatic signed [SUM_W-1:0] wide;
     input signed [PROD_W-1:0] value;
     begin
       wide = {{(SUM_W - PROD_W) {value[PROD_W-1]}}, value};
