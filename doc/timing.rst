@@ -180,7 +180,9 @@ Pass 1 ends when ``hhb_acq`` answers. Beats of pass 1 that have not been
 offered on ``m_mf`` by then are dropped, and a beat already offered is still
 transferred. If the burst's samples end first, pass 1 forwards all K1 outputs
 and then waits for the answer. The number of pass-1 beats in the stream can
-therefore be any prefix of the sequence that includes y_0.
+therefore be any prefix of the sequence that includes y_0. Because pass 1
+waits, ``hhb_acq`` must answer every non-empty burst, also one that ends before
+its search window is complete.
 
 Replay
 ------
@@ -220,7 +222,8 @@ Timing loop
 -----------
 
 The loop runs in pass 2 only, on the matched-filter outputs y_j for j >= -2.
-Its state is cleared when SOR is sent.
+Its state (gain, integral, detector history and queued corrections) is
+cleared by every marker, so each pass 2 starts from the values below.
 
 AGC
 ~~~
@@ -364,7 +367,9 @@ the tag as well.
 Jobs
 ----
 
-The read engine takes the head job when it starts a burst at its SOB. It reads
+Up to four jobs are queued, and ``s_job_ready`` is high while the queue has
+room. The read engine takes the head job when it starts a burst at its SOB,
+and a SOB waits in the marker FIFO until a job is queued. It reads
 ``TAG``, ``STEP``, ``TIM_K1``, ``TIM_K2``, ``AGC_K``, ``AGC_TARGET`` and
 ``AGC_FLOOR``, and offers the job on ``m_job`` before it sends the SOB. The
 SOB waits until the job has been transferred. Passing the job with the EOB
