@@ -181,7 +181,8 @@ A burst arrives as an SOB, then 24 DATA beats for each codeword, then an EOB.
 Beat c of a codeword holds the LLRs of column c in lanes 0 to Z - 1, and lanes
 Z to 127 are ignored. An LLR is taken as its 6-bit two's complement value. The
 input must hold whole codewords, and the bound checker flags an EOB that
-arrives within a codeword.
+arrives within a codeword. Beats of other kinds between codewords are
+discarded.
 
 The SOB is accepted together with the head of the job queue. The unit keeps
 ``RATE``, ``ZSEL``, ``MAX_ITER`` and ``OFFSET`` of that job for every codeword
@@ -385,9 +386,11 @@ lanes.
 Cycle budget
 ~~~~~~~~~~~~
 
-An iteration is 2 J windows, so with E edges it costs at most 2 E + 14 J
-cycles when both slots run the same code, and the same when a slot decodes
-alone. At rate 5/6 (layer degrees 22, 22, 23 and 21) an iteration takes at most
+An iteration is 2 J windows, and a window lasts at most D + 7 cycles, D being
+the largest layer degree of the codes in flight. A slot that decodes alone
+spends 2 E + 14 J cycles per iteration on a code of E edges. Two slots share
+the windows, so both advance by one iteration in at most 2 J (D + 7) cycles.
+At rate 5/6 (layer degrees 22, 22, 23 and 21) an iteration takes at most
 8 x 30 = 240 cycles, 16 iterations 3,840 cycles, and a failing codeword at the
 limit 4,080 cycles with its final check pass. Loading, the wait for the first
 window of the right parity (at most 60 cycles) and retirement add less than
