@@ -141,10 +141,17 @@ Plusargs are ``vec`` (vector folder), ``test`` (name on the result line),
 which an extra beat still fails the test, default 2,000), ``ready_pct``
 (probability of ``m_axis_tready`` in percent, default 100), ``stall_every`` and
 ``stall_len`` (a stall of ``stall_len`` cycles every ``stall_every`` cycles),
-``seed``, ``irq_low`` (1 by default, which fails the test if ``irq`` rises while no
+``seed``, ``dump`` (1 writes every observed transfer to
+``<stream>.observed.txt`` in the vector folder), ``irq_low`` (1 by default, which fails the test if ``irq`` rises while no
 interrupt is enabled), ``apb_gap`` (idle cycles between APB transfers, 0 by
 default, so transfers are back to back) and ``apb_verbose`` (prints every APB
 command).
+
+After a run with ``+dump=1``, ``dv/tests/replay.py <folder>`` feeds the
+observed input of ``hhb_dil``, ``hhb_ldpc`` and ``hhb_out`` to their models
+and compares the answers with the observed outputs. A unit that disagrees with
+the model on its own input is the first one at fault, whatever happened
+upstream.
 
 Decoder testbench
 -----------------

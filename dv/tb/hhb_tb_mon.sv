@@ -28,6 +28,8 @@ module hhb_tb_mon #(
   reg     [W-1:0] exp_data;
   reg             have_exp;
   reg             reported;
+  integer         dump;
+  integer         dump_fd;
 
   task automatic fetch;
     begin
@@ -46,6 +48,8 @@ module hhb_tb_mon #(
     if (!$value$plusargs("vec=%s", dir)) dir = ".";
     path = {dir, "/", NAME, ".txt"};
     fd   = $fopen(path, "r");
+    if (!$value$plusargs("dump=%d", dump)) dump = 0;
+    dump_fd = (dump != 0) ? $fopen({dir, "/", NAME, ".observed.txt"}, "w") : 0;
     if (fd == 0) begin
       $display("ERROR %s: cannot open %s", NAME, path);
       error_count = 1;
@@ -57,6 +61,9 @@ module hhb_tb_mon #(
 
   // compare every transfer in order, sampled half a cycle ahead of its edge
   always @(negedge clk) begin
+    if (valid === 1'b1 && ready === 1'b1 && dump_fd != 0) begin
+      $fdisplay(dump_fd, "%h %h", kind, data);
+    end
     if (valid === 1'b1 && ready === 1'b1 && fd != 0) begin
       if (!have_exp) begin
         if (!reported) begin

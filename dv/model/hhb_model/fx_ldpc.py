@@ -9,6 +9,7 @@ LLR_W = 6
 POST_MAX = 127
 MAX_ITER = 32
 CWE_PASS = 8
+ZSEL_SHIFT = 16
 
 
 def _sat(values):
@@ -139,7 +140,8 @@ def run(jobs, stream_in):
         z = codes.Z_OF_ZSEL[job["zsel"]]
         info_cols = codes.COLS - codes.layers(job["rate"])
         words = decoded.get(number, [])
-        stream.append((KIND_SOB, tag))
+        # the output packer takes Z from the start marker
+        stream.append((KIND_SOB, tag | job["zsel"] << ZSEL_SHIFT))
         for post, iterations, result in words:
             hard = (post < 0).reshape(codes.COLS, z)
             for col in range(info_cols):
