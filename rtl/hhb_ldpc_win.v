@@ -15,42 +15,45 @@ module hhb_ldpc_win #(
 );
 
   // a window covers the pipeline of its longest layer, so it ends drained
-  localparam [COUNT_W-1:0] EXTRA = WIN_EXTRA[COUNT_W-1:0];
+  localparam [COUNT_W-1:0] LAST_EXTRA = WIN_EXTRA[COUNT_W-1:0] - 1'b1;
 
   reg [COUNT_W-1:0] count_reg;
-  reg [COUNT_W-1:0] length_reg;
   reg parity_reg;
-  reg [EDGE_W-1:0] degree_all;
+  reg [GROUPS*COUNT_W-1:0] last_reg;
+  wire [GROUPS-1:0] group_done;
 
   assign win_start = (count_reg == {COUNT_W{1'b0}});
-  assign win_end   = !win_start && (count_reg == length_reg - 1'b1);
   assign rec_load  = (count_reg == {{(COUNT_W - 1) {1'b0}}, 1'b1});
 
-  integer group_index;
-  always @(*) begin
-    degree_all = {EDGE_W{1'b0}};
-    for (group_index = 0; group_index < GROUPS; group_index = group_index + 1) begin
-      if (degree_max[group_index*EDGE_W+:EDGE_W] > degree_all) begin
-        degree_all = degree_max[group_index*EDGE_W+:EDGE_W];
+  // each group's last cycle is kept apart, so the end needs no maximum
+  genvar group;
+  generate
+    for (group = 0; group < GROUPS; group = group + 1) begin : g_group
+      wire [COUNT_W-1:0] degree = {{(COUNT_W - EDGE_W) {1'b0}}, degree_max[group*EDGE_W+:EDGE_W]};
+
+      always @(posedge clk) begin
+        if (rst) begin
+          last_reg[group*COUNT_W+:COUNT_W] <= LAST_EXTRA;
+        end else if (win_start) begin
+          last_reg[group*COUNT_W+:COUNT_W] <= degree + LAST_EXTRA;
+        end
       end
+
+      assign group_done[group] = (count_reg >= last_reg[group*COUNT_W+:COUNT_W]);
     end
-  end
+  endgenerate
+
+  assign win_end = !win_start && (&group_done);
 
   always @(posedge clk) begin
     if (rst) begin
       count_reg  <= {COUNT_W{1'b0}};
-      length_reg <= EXTRA;
       parity_reg <= 1'b0;
+    end else if (win_end) begin
+      count_reg  <= {COUNT_W{1'b0}};
+      parity_reg <= ~parity_reg;
     end else begin
-      if (win_start) begin
-        length_reg <= {1'b0, degree_all} + EXTRA;
-      end
-      if (win_end) begin
-        count_reg  <= {COUNT_W{1'b0}};
-        parity_reg <= ~parity_reg;
-      end else begin
-        count_reg <= count_reg + 1'b1;
-      end
+      count_reg <= count_reg + 1'b1;
     end
   end
 

@@ -129,8 +129,8 @@ module hhb_ldpc_formal (
   // windows never outgrow the pipeline of one layer
   always @(posedge clk) begin
     if (!rst) begin
-      assert (u_win.length_reg >= 6'(EXTRA) && u_win.length_reg <= 6'(WINDOW));
-      assert (win_start || win_count < u_win.length_reg);
+      assert (u_win.last_reg >= 6'(EXTRA - 1) && u_win.last_reg <= 6'(WINDOW - 1));
+      assert (win_start || win_count <= u_win.last_reg);
       assert (win_count < 6'(WINDOW));
     end
   end
