@@ -445,7 +445,8 @@ module hhb_tim_seq #(
           end
         end
         ST_DISCARD: begin
-          free_reg <= write_count;
+          // samples after a known end belong to the next burst
+          free_reg <= end_known ? mark_pos : write_count;
           if (end_known) begin
             state_reg <= ST_EOB;
           end
