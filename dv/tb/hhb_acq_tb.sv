@@ -178,6 +178,7 @@ module hhb_acq_tb;
   integer mf_mode;
   integer mf_need;
   integer mf_sent;
+  reg mf_taken;
   reg [KIND_W-1:0] mf_kind;
   reg [IQ_W-1:0] mf_data;
 
@@ -188,6 +189,7 @@ module hhb_acq_tb;
     mf_done     = 1'b0;
     mf_sent     = 0;
     mf_need     = 0;
+    mf_taken    = 1'b0;
     if (!$value$plusargs("vec=%s", dir)) dir = ".";
     mf_fd = $fopen({dir, "/acq_mf_in.txt"}, "r");
     if (mf_fd == 0) begin
@@ -197,19 +199,29 @@ module hhb_acq_tb;
       while (rst_n !== 1'b1) @(posedge clk);
       mf_count = $fscanf(mf_fd, "%h %h %h %h\n", mf_mode, mf_need, mf_kind, mf_data);
       while (mf_count == 4) begin
-        if (mf_mode == 0 || answers < mf_need) begin
-          while (answers < mf_need && mf_mode == 0) @(posedge clk);
-          while (($urandom % 100) >= valid_pct) @(posedge clk);
-          s_mf_tvalid <= 1'b1;
-          s_mf_tkind  <= mf_kind;
-          s_mf_tdata  <= mf_data;
-          @(posedge clk);
-          while (s_mf_tready !== 1'b1) @(posedge clk);
-          mf_sent = mf_sent + 1;
-          s_mf_tvalid <= 1'b0;
+        @(negedge clk);
+        if (mf_taken) s_mf_tvalid = 1'b0;
+        mf_taken = 1'b0;
+        if (s_mf_tvalid !== 1'b1) begin
+          // optional pass-1 beats end once the answer has been taken
+          while (mf_count == 4 && mf_mode == 1 && answers >= mf_need)
+          mf_count = $fscanf(mf_fd, "%h %h %h %h\n", mf_mode, mf_need, mf_kind, mf_data);
+          if (mf_count == 4 && (mf_mode == 1 || answers >= mf_need)
+              && ($urandom % 100) < valid_pct) begin
+            s_mf_tvalid = 1'b1;
+            s_mf_tkind  = mf_kind;
+            s_mf_tdata  = mf_data;
+          end
         end
-        mf_count = $fscanf(mf_fd, "%h %h %h %h\n", mf_mode, mf_need, mf_kind, mf_data);
+        #1;
+        if (s_mf_tvalid === 1'b1 && s_mf_tready === 1'b1) begin
+          mf_taken = 1'b1;
+          mf_sent  = mf_sent + 1;
+          mf_count = $fscanf(mf_fd, "%h %h %h %h\n", mf_mode, mf_need, mf_kind, mf_data);
+        end
       end
+      @(negedge clk);
+      s_mf_tvalid = 1'b0;
       mf_done = 1'b1;
     end
   end
@@ -233,12 +245,17 @@ module hhb_acq_tb;
       while (rst_n !== 1'b1) @(posedge clk);
       job_count = $fscanf(job_fd, "%h %h\n", job_kind, job_word);
       while (job_count == 2) begin
-        s_job_valid <= 1'b1;
-        s_job_data  <= job_word;
-        @(posedge clk);
-        while (s_job_ready !== 1'b1) @(posedge clk);
-        s_job_valid <= 1'b0;
-        job_count = $fscanf(job_fd, "%h %h\n", job_kind, job_word);
+        @(negedge clk);
+        s_job_valid = 1'b1;
+        s_job_data  = job_word;
+        #1;
+        while (s_job_ready !== 1'b1) begin
+          @(negedge clk);
+          #1;
+        end
+        @(negedge clk);
+        s_job_valid = 1'b0;
+        job_count   = $fscanf(job_fd, "%h %h\n", job_kind, job_word);
       end
       job_done = 1'b1;
     end

@@ -177,6 +177,10 @@ module hhb_tim_tb;
     end
   end
 
+  // handshake drivers change their outputs on the falling edge and see a
+  // transfer from the ready level there, which is free of scheduling races
+  // between simulators
+
   // jobs: job_order 0 offers each job as early as the unit takes it, 1 after
   // its burst's SOB has entered and 2 after its EOB has entered, as hhb_rsmp does
   integer job_fd;
@@ -202,13 +206,18 @@ module hhb_tim_tb;
         while ((job_order == 1 && in_sob_count <= job_index)
                || (job_order == 2 && in_eob_count <= job_index))
         @(posedge clk);
-        s_job_valid <= 1'b1;
-        s_job_data  <= job_word;
-        @(posedge clk);
-        while (s_job_ready !== 1'b1) @(posedge clk);
-        s_job_valid <= 1'b0;
-        job_index = job_index + 1;
-        job_count = $fscanf(job_fd, "%h %h\n", job_kind_in, job_word);
+        @(negedge clk);
+        s_job_valid = 1'b1;
+        s_job_data  = job_word;
+        #1;
+        while (s_job_ready !== 1'b1) begin
+          @(negedge clk);
+          #1;
+        end
+        @(negedge clk);
+        s_job_valid = 1'b0;
+        job_index   = job_index + 1;
+        job_count   = $fscanf(job_fd, "%h %h\n", job_kind_in, job_word);
       end
       job_done = 1'b1;
     end
@@ -240,13 +249,18 @@ module hhb_tim_tb;
                          uw_frac_in);
       while (uw_count == 5) begin
         while (!(mf_bursts == uw_burst + 1 && pass1_beats >= uw_after)) @(posedge clk);
-        s_uw_valid <= 1'b1;
-        s_uw_found <= uw_found_in[0];
-        s_uw_pos   <= uw_pos_in;
-        s_uw_frac  <= uw_frac_in;
-        @(posedge clk);
-        while (s_uw_ready !== 1'b1) @(posedge clk);
-        s_uw_valid <= 1'b0;
+        @(negedge clk);
+        s_uw_valid = 1'b1;
+        s_uw_found = uw_found_in[0];
+        s_uw_pos   = uw_pos_in;
+        s_uw_frac  = uw_frac_in;
+        #1;
+        while (s_uw_ready !== 1'b1) begin
+          @(negedge clk);
+          #1;
+        end
+        @(negedge clk);
+        s_uw_valid = 1'b0;
         uw_count = $fscanf(uw_fd, "%d %d %h %h %h\n", uw_burst, uw_after, uw_found_in, uw_pos_in,
                            uw_frac_in);
       end
