@@ -322,9 +322,12 @@ on-time interpolant of symbol s, so the correction computed from symbol k's
 error first moves the on-time interpolant of symbol k + D + 6. The
 matched-filter output of symbol k + D is the first output that the correction
 changes, which is how the delay of D symbols is counted. The delay is the same
-at every rate. For the gain calculator's delay correction the loop is modelled
-exactly by these equations, in which a correction reaches the detector through
-the matched filter's taps between symbols k + D and k + D + 12.
+at every rate. In a loop model where the error of symbol k first moves the
+estimate of symbol k + 1 + D', this loop has D' = D + 5 = 13 for the on-time
+positions. The detector sees the move through the matched filter, whose taps
+spread it over the outputs of symbols k + D to k + D + 12 around that centre,
+so a delay correction table that must hold the bandwidth to within a few
+percent is best computed from the equations of this chapter.
 
 The delay is counted at the matched-filter output, not at the interpolant,
 because e_k is available only after interpolant 2k + 12. Counted at the
