@@ -279,3 +279,41 @@ Cover points
      - ``no_uw``
    * - decimation 2 and 128, Farrow ratio 2.0
      - ``modcods``
+
+Runs
+----
+
+The FER measurement was run with the figures below (2,000 bursts per point,
+Verilator). The decoder bench was bit exact at every point.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Es/N0 (dB)
+     - FER, RTL
+     - FER, floating point
+   * - 1.25
+     - 0.5055
+     - 0.4635
+   * - 1.50
+     - 0.1025
+     - 0.0760
+   * - 1.75
+     - 0.0080
+     - 0.0070
+   * - 2.00
+     - 0.0005
+     - 0
+   * - 2.25
+     - 0
+     - 0
+
+The required Es/N0 at FER 1e-2 is 1.73 dB for the RTL and 1.71 dB for the
+floating-point decoder, a gap of 0.02 dB against the 0.3 dB allowed.
+
+``check_codes`` passes. In the top-level runs of ``main_qpsk`` (both builds)
+and ``back_to_back`` (hub) in Verilator, the input, control, resampler and UW
+answer streams matched the model, and ``replay.py`` found ``hhb_dil``,
+``hhb_ldpc`` and ``hhb_out`` in agreement with the model on their observed
+inputs. The timing stream and everything after it did not match, and the known
+failures are listed in the known-issues list of the project.
