@@ -315,5 +315,18 @@ floating-point decoder, a gap of 0.02 dB against the 0.3 dB allowed.
 and ``back_to_back`` (hub) in Verilator, the input, control, resampler and UW
 answer streams matched the model, and ``replay.py`` found ``hhb_dil``,
 ``hhb_ldpc`` and ``hhb_out`` in agreement with the model on their observed
-inputs. The timing stream and everything after it did not match, and the known
-failures are listed in the known-issues list of the project.
+inputs. The timing stream and everything after it did not match.
+
+.. list-table:: Known failures
+   :header-rows: 1
+
+   * - Test
+     - Failure
+   * - ``ldpc_short``
+     - ``hhb_ldpc`` keeps ``busy`` high after its last burst has left, even after one empty burst, in both simulators
+   * - every top-level case in Verilator
+     - reads in back-to-back APB transfers return the data of the previous read, which Icarus does not show; with ``+apb_gap=1`` the reads are correct
+   * - every top-level case
+     - ``hhb_tim`` drops samples at the burst buffer (``CNT_OVF`` 2263 in ``main_qpsk``), sets ``OVF`` and sends the SOR after 281 pass-1 samples
+   * - ``main_qpsk`` in Icarus
+     - about 25 minutes per build at the measured speed, too long for the ten-minute target
