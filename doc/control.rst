@@ -315,8 +315,10 @@ previous gains.
 
 Both second-order loops are taken to follow the loop model below, in which the
 error of symbol k first moves the estimate of symbol k + 1 + D. The timing loop
-has D = 8. The PLL applies a correction two symbols after its error
-(`Tracking`, section Loop filter and NCO), so it has D = 1. Kd is the detector
+has D = 13 (`Timing recovery`, section PI loop filter and NCO step, which counts
+``HHB_TIM_LOOP_DELAY`` at the matched-filter output and places the centre of the
+move five symbols later). The PLL applies a correction two symbols after its
+error (`Tracking`, section Loop filter and NCO), so it has D = 1. Kd is the detector
 gain, so the loop gains of the model are K1 Kd and K2 Kd.
 
 .. code-block:: text
@@ -327,8 +329,8 @@ gain, so the loop gains of the model are K1 Kd and K2 Kd.
 
 The noise bandwidth Bn Ts is the integral of ``|H(f)|^2`` over f from 0 to 0.5
 cycles per symbol, where H is the closed-loop transfer from theta_in to est.
-With D = 0 the usual formulas give the programmed BnTs. With the delay, the
-bandwidth is 14 % to 85 % high for BnTs from 0.005 to 0.02 in the timing loop,
+With D = 0 the usual formulas give the programmed BnTs. With D = 13 the
+bandwidth of the timing loop is 24 % to 240 % high for BnTs from 0.005 to 0.02,
 so both gains are multiplied by a correction factor c that restores the
 programmed bandwidth.
 
@@ -425,8 +427,9 @@ which returns the entry used for the register codes b and z.
 
 The supported range is BnTs from 0.002 to 0.02 for the timing loop and from
 0.002 to 0.06 for the PLL and the AGC, with damping from 0.5 to 1.0. Over it the
-model bandwidth of the computed gains is within 8 % of the programmed BnTs for
-the timing loop and within 3 % for the PLL. Outside it the arithmetic is the
+model bandwidth of the computed gains is within 6 % of the programmed BnTs for
+the timing loop at damping 0.6 to 1.0 (16 % at damping 0.5) and within 3 % for
+the PLL. Outside it the arithmetic is the
 same, but the bandwidth is not held.
 
 Soft reset
