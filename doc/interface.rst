@@ -54,7 +54,7 @@ the files of each build, and the soft list contains no decoder file.
    * - ``s_apb_pready``
      - out
      - 1
-     - low during either reset, otherwise high in the access phase
+     - low while ``rst_n`` is low, otherwise high in the access phase
    * - ``s_apb_prdata``
      - out
      - 32
@@ -395,7 +395,9 @@ Internal streams
 
 Every stream between units is a valid/ready stream with a beat kind beside the
 data. Markers are beats of their own and carry the burst tag in
-``tdata[15:0]`` with the other data bits zero. Markers are never dropped, and
+``tdata[15:0]`` with the other data bits zero, except the SOB on the decoded
+stream, which also carries the burst's ``ZSEL`` in ``tdata[17:16]`` because
+``hhb_out`` receives that burst's job only after its EOB. Markers are never dropped, and
 every burst, empty or not, appears as exactly one SOB and one EOB.
 
 .. list-table::
@@ -478,6 +480,12 @@ has been transferred. Passing it with the EOB instead would deadlock, because
 the receiving unit would hold the SOB while the sender waits to pass the EOB.
 ``hhb_ldpc`` passes its job after the burst's EOB has left, because its results
 are complete only then, and ``hhb_out`` does not wait for the job at the SOB.
+
+The job port from ``hhb_ctl`` to ``hhb_rsmp`` offers a job only in the cycle
+of the sample that starts the burst, or pops it late, so ``m_job_valid`` can
+fall without a transfer, and ``s_job_ready`` of ``hhb_rsmp`` does not depend
+on ``s_smp_sob`` or ``s_job_valid`` in the same cycle. ``hhb_out`` holds one
+job and takes it whenever it is offered.
 
 Results that a unit knows only at the end of a burst travel on a result port of
 their own instead. ``hhb_tim`` and ``hhb_trk`` each push one record per burst,
