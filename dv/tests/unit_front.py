@@ -16,7 +16,7 @@ import numpy as np
 ROOT = os.path.abspath(os.path.join(os.path.dirname(__file__), "..", ".."))
 sys.path.insert(0, os.path.join(ROOT, "dv", "model"))
 
-from hhb_model import channel, fx_acq, fx_ctl, fx_rsmp, fx_tim, tx  # noqa: E402
+from hhb_model import channel, fx_acq, fx_ctl, fx_front, fx_rsmp, fx_tim, measure, tx  # noqa: E402
 from hhb_model.job import pack_job  # noqa: E402
 
 KIND_DATA, KIND_SOB, KIND_EOB, KIND_SOR = range(4)
@@ -59,7 +59,7 @@ def burst_symbols(rng, job, burst):
 
 
 def make_burst(index, burst, case):
-    """Job, raw input words and the data symbols of one burst of a case."""
+    """Job, raw input words, data symbols and every sent symbol of one burst."""
     rng = np.random.default_rng(case.get("seed", 1) * 1000 + index)
     r, hb, step = rate_split(burst)
     uw_len = burst.get("uw_len", 32)
@@ -79,7 +79,7 @@ def make_burst(index, burst, case):
     if case.get("gains") == "chapter":
         job.update(fx_tim.chapter_gains(case.get("bnts", 0.01)))
     if late:
-        return job, [], None
+        return job, [], None, None
     symbols, data = burst_symbols(rng, job, burst)
     sps = 80e6 / burst["rate"]
     length = burst.get("len", int(math.ceil((len(symbols) + 4) * sps)))
@@ -90,7 +90,7 @@ def make_burst(index, burst, case):
                            esn0_db=burst.get("esn0"), seed=int(rng.integers(1 << 30)),
                            full_scale=burst.get("full_scale", False))
     words = channel.stream([on_air], length)
-    return job, words, data
+    return job, words, data, symbols
 
 
 def model(case):
@@ -98,7 +98,7 @@ def model(case):
     jobs = []
     stream = []
     for index, burst in enumerate(case["bursts"]):
-        job, words, _ = make_burst(index, burst, case)
+        job, words, _, _ = make_burst(index, burst, case)
         jobs.append(job)
         stream.append((KIND_SOB, job["tag"]))
         stream.extend((KIND_DATA, word) for word in words)
@@ -268,6 +268,50 @@ def run_bench(exe, name, vec_dir, plusargs, out_dir, wall):
     return passed
 
 
+def measure_targets(gains, bursts_per_rate, bnts=0.01):
+    """Recovered-symbol EVM and timing-loop BnTs of the model at three rates."""
+    rates = (20e6, 2.5e6, 0.3125e6)
+    print("EVM, no noise, 200 ppm, %s gains" % gains)
+    for rate in rates:
+        values = []
+        for index in range(bursts_per_rate):
+            case = {"seed": 40 + index, "gains": gains, "bnts": bnts}
+            burst = {"rate": rate, "ppm": 200, "timing": (0.37 * index) % 1.0,
+                     "freq": 0.01, "ncw": 2, "lead": 4 + index % 8, "amplitude": 32.0}
+            job, words, data, _ = make_burst(0, burst, case)
+            stream = [(KIND_SOB, job["tag"])] + [(KIND_DATA, w) for w in words] + \
+                [(KIND_EOB, job["tag"])]
+            out = fx_front.run([job], stream)
+            symbols = measure.iq_symbols(out["sym"])
+            values.append(measure.evm_db(symbols[:len(data)], data, lag=0))
+        print("  %9.4f Msym/s  worst %6.1f dB  mean %6.1f dB" %
+              (rate / 1e6, max(values), 10 * np.log10(np.mean(10 ** (np.array(values) / 10)))))
+
+    step_ppm = 2000
+    print("BnTs, programmed %.4f, rate step %d ppm, %s gains" % (bnts, step_ppm, gains))
+    for rate in rates:
+        errors = []
+        for index in range(bursts_per_rate):
+            case = {"seed": 60 + index, "gains": gains, "bnts": bnts}
+            burst = {"rate": rate, "ppm": step_ppm, "timing": (0.29 * index) % 1.0,
+                     "ncw": 4, "lead": 4, "amplitude": 32.0}
+            job, words, _, symbols = make_burst(0, burst, case)
+            stream = [(KIND_SOB, job["tag"])] + [(KIND_DATA, w) for w in words] + \
+                [(KIND_EOB, job["tag"])]
+            out = fx_front.run([job], stream)
+            replay = measure.burst_segments(out["mf"], after_sor=True)[0]
+            # pass-2 symbol 8 is the first unique-word symbol
+            lead = burst["lead"]
+            sent = symbols[lead - fx_tim.REPLAY_LEAD:] if lead >= fx_tim.REPLAY_LEAD else \
+                np.concatenate([np.zeros(fx_tim.REPLAY_LEAD - lead), symbols])
+            count = min(len(replay), len(sent)) - 8
+            errors.append(measure.timing_error(replay[:count], sent[:count], lag=0))
+        value, k1, k2, delay = measure.measure_bnts(errors, step_ppm * 1e-6,
+                                                    delays=[fx_tim.LOOP_DELAY])
+        print("  %9.4f Msym/s  BnTs %.5f (%+.1f %%), fitted k1 %.5f k2 %.6f delay %d" %
+              (rate / 1e6, value, 100.0 * (value / bnts - 1.0), k1, k2, delay))
+
+
 def load_cases(pattern):
     cases = []
     for path in sorted(glob.glob(os.path.join(ROOT, "dv", "tests", "cases", "*.json"))):
@@ -285,9 +329,15 @@ def main():
     parser.add_argument("--sim", choices=SIMS, help="one simulator only")
     parser.add_argument("--vectors-only", action="store_true")
     parser.add_argument("--case-file", help="one case description outside the case folder")
+    parser.add_argument("--measure", choices=("chapter", "control"),
+                        help="print EVM and BnTs of the model with these loop gains")
+    parser.add_argument("--bursts", type=int, default=8, help="bursts per rate to measure")
     parser.add_argument("--build-dir", default=os.path.join(ROOT, "build", "vfront"))
     args = parser.parse_args()
     out_dir = os.path.abspath(args.build_dir)
+    if args.measure:
+        measure_targets(None if args.measure == "control" else "chapter", args.bursts)
+        return 0
     if args.case_file:
         with open(args.case_file) as handle:
             cases = [json.load(handle)]

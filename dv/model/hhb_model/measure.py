@@ -209,7 +209,7 @@ def noise_bandwidth(k1, k2, delay, points=1 << 16):
 
 
 def fit_loop(error, step, delay, weight=None):
-    """Gains (k1, k2) of the loop model that best match an error trajectory.
+    """Gains (k1, k2) and residual of the loop model that best matches an error trajectory.
 
     error is the measured timing error per symbol after a timing-rate step
     of step symbol periods per symbol at symbol 0.  An initial timing
@@ -224,6 +224,9 @@ def fit_loop(error, step, delay, weight=None):
 
     def cost(params):
         k1, k2 = np.exp(params[:2])
+        _, denominator = _loop_polynomials(k1, k2, delay)
+        if np.any(np.abs(np.roots(denominator)) >= 1.0):
+            return np.sqrt(weight) * 1e3
         with np.errstate(all="ignore"):
             model = loop_response(k1, k2, delay, ramp + params[2] * level)
         model = np.nan_to_num(model, nan=1e3, posinf=1e3, neginf=-1e3)
@@ -235,18 +238,19 @@ def fit_loop(error, step, delay, weight=None):
         result = optimize.least_squares(cost, start, method="lm")
         if best is None or result.cost < best.cost:
             best = result
-    return tuple(np.exp(best.x[:2]))
+    k1, k2 = np.exp(best.x[:2])
+    return k1, k2, best.cost
 
 
-def measure_bnts(errors, step, delay):
+def measure_bnts(errors, step, delays=range(4, 17)):
     """Measured BnTs from timing-error trajectories after a rate step.
 
     errors is a list of (numerator, denominator) pairs as returned by
     timing_error, one per burst, all starting at the symbol where the step
     begins.  They are averaged over the ensemble to remove pattern jitter,
-    a second-order PI loop with the given delay in symbols is fitted to the
-    average, and the noise bandwidth of the fitted loop is returned together
-    with the fitted gains.
+    a second-order PI loop is fitted to the average for every loop delay in
+    delays, and the noise bandwidth of the best fit is returned together
+    with its gains and delay.
     """
     length = min(len(numerator) for numerator, _ in errors)
     numerator = np.zeros(length)
@@ -255,5 +259,11 @@ def measure_bnts(errors, step, delay):
         numerator += num[:length]
         denominator += den[:length]
     error = numerator / np.maximum(denominator, 1e-30)
-    k1, k2 = fit_loop(error, step, delay, weight=denominator)
-    return noise_bandwidth(k1, k2, delay), k1, k2
+    best = None
+    for delay in delays:
+        for sign in (1.0, -1.0):
+            k1, k2, cost = fit_loop(error, sign * step, delay, weight=denominator)
+            if best is None or cost < best[0]:
+                best = (cost, k1, k2, delay)
+    _, k1, k2, delay = best
+    return noise_bandwidth(k1, k2, delay), k1, k2, delay
