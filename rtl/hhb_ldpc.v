@@ -287,6 +287,12 @@ module hhb_ldpc (
   // decoding core
   reg [1:0] ret_state_reg;
   reg [COL_W-1:0] ret_col_reg;
+
+  // the codeword being retired, kept apart from the queue head to shorten the read path
+  reg ret_slot_reg;
+  reg [1:0] ret_base_reg;
+  reg [1:0] ret_zsel_reg;
+  reg [COL_W-1:0] ret_last_col_reg;
   wire ret_free;
   wire [GROUPS-1:0] ret_mask;
 
@@ -323,7 +329,7 @@ module hhb_ldpc (
       .wr_last      (wr_last_reg),
       .free_start   (ret_free),
       .free_mask    (ret_mask),
-      .free_slot    (rq_slot),
+      .free_slot    (ret_slot_reg),
       .hd_col       (ret_col_reg),
       .hd_data      (hd_data),
       .slot_idle    (slot_idle),
@@ -372,24 +378,27 @@ module hhb_ldpc (
   reg [7:0] done_reg;
 
   wire out_free = !out_valid_reg || m_dec_tready;
-  wire [2:0] head_entry = {rq_base, 1'b0} | {2'b00, rq_slot};
+  wire [2:0] head_entry = {rq_base, rq_slot};
   wire head_done = slot_done[head_entry];
-  wire [ITER_W-1:0] head_iter = slot_iter[head_entry*ITER_W+:ITER_W];
-  wire head_pass = slot_pass[head_entry];
-  wire [COL_W-1:0] last_info_col = (rq_rate == `HHB_RATE_1_2) ? 5'd11 :
+  wire [COL_W-1:0] head_last_col = (rq_rate == `HHB_RATE_1_2) ? 5'd11 :
       (rq_rate == `HHB_RATE_2_3) ? 5'd15 : (rq_rate == `HHB_RATE_3_4) ? 5'd17 : 5'd19;
 
-  assign ret_mask = (rq_zsel == `HHB_Z_32) ? (4'b0001 << rq_base) :
-      (rq_zsel == `HHB_Z_64) ? (4'b0011 << rq_base) : 4'b1111;
+  wire [2:0] ret_entry = {ret_base_reg, ret_slot_reg};
+  wire [ITER_W-1:0] head_iter = slot_iter[ret_entry*ITER_W+:ITER_W];
+  wire head_pass = slot_pass[ret_entry];
+
+  assign ret_mask = (ret_zsel_reg == `HHB_Z_32) ? (4'b0001 << ret_base_reg) :
+      (ret_zsel_reg == `HHB_Z_64) ? (4'b0011 << ret_base_reg) : 4'b1111;
 
   // hard decisions of the head codeword, lane l of the codeword in bit l
   wire [DEC_W-1:0] head_bits;
-  wire [2:0] head_groups = (rq_zsel == `HHB_Z_32) ? 3'd1 : (rq_zsel == `HHB_Z_64) ? 3'd2 : 3'd4;
+  wire [2:0] head_groups = (ret_zsel_reg == `HHB_Z_32) ? 3'd1 :
+      (ret_zsel_reg == `HHB_Z_64) ? 3'd2 : 3'd4;
 
   generate
     for (group = 0; group < GROUPS; group = group + 1) begin : g_head
-      wire [1:0] source_group = rq_base + group[1:0];
-      wire [2:0] source_entry = {source_group, rq_slot};
+      wire [1:0] source_group = ret_base_reg + group[1:0];
+      wire [2:0] source_entry = {source_group, ret_slot_reg};
       assign head_bits[group*GROUP_LANES+:GROUP_LANES] = (group < head_groups) ?
           hd_data[source_entry*GROUP_LANES+:GROUP_LANES] : {GROUP_LANES{1'b0}};
     end
@@ -405,6 +414,15 @@ module hhb_ldpc (
   assign job_held_pop = job_out && m_job_ready;
 
   assign ret_free = ret_cwe;
+
+  always @(posedge clk) begin
+    if (ret_start) begin
+      ret_slot_reg     <= rq_slot;
+      ret_base_reg     <= rq_base;
+      ret_zsel_reg     <= rq_zsel;
+      ret_last_col_reg <= head_last_col;
+    end
+  end
   assign rq_pop = ret_sob || ret_eob || ret_cwe;
 
   always @(posedge clk) begin
@@ -448,7 +466,7 @@ module hhb_ldpc (
             out_kind_reg  <= `HHB_KIND_DATA;
             out_data_reg  <= head_bits;
             ret_col_reg   <= ret_col_reg + 1'b1;
-            if (ret_col_reg == last_info_col) begin
+            if (ret_col_reg == ret_last_col_reg) begin
               ret_state_reg <= RS_CWE;
             end
           end
