@@ -229,7 +229,10 @@ module hhb_acq_tb;
   // jobs from the timing unit, offered as early as the unit takes them
   integer job_fd;
   integer job_count;
+  // verilator lint_off UNUSEDSIGNAL
+  // the kind column of the job file is always DATA
   reg [KIND_W-1:0] job_kind;
+  // verilator lint_on UNUSEDSIGNAL
   reg [JOB_W-1:0] job_word;
 
   initial begin

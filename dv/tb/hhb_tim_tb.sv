@@ -9,7 +9,6 @@ module hhb_tim_tb;
   localparam integer JOB_W = `HHB_JOB_W;
   localparam integer KIND_W = `HHB_KIND_W;
   localparam integer IQ_W = `HHB_IQ_W;
-  localparam integer MAX_BURSTS = 4096;
 
   reg                  clk;
   reg                  rst_n;
@@ -186,9 +185,15 @@ module hhb_tim_tb;
   integer job_fd;
   integer job_count;
   integer job_index;
+  // verilator lint_off UNDRIVEN
+  // set by a plusarg, which lint does not see
   integer job_order;
+  // verilator lint_on UNDRIVEN
   reg [JOB_W-1:0] job_word;
+  // verilator lint_off UNUSEDSIGNAL
+  // the kind column of the job file is always DATA
   reg [KIND_W-1:0] job_kind_in;
+  // verilator lint_on UNUSEDSIGNAL
 
   initial begin
     s_job_valid = 1'b0;
@@ -228,7 +233,7 @@ module hhb_tim_tb;
   integer uw_count;
   integer uw_burst;
   integer uw_after;
-  reg [3:0] uw_found_in;
+  reg uw_found_in;
   reg [15:0] uw_pos_in;
   reg [15:0] uw_frac_in;
 
@@ -251,7 +256,7 @@ module hhb_tim_tb;
         while (!(mf_bursts == uw_burst + 1 && pass1_beats >= uw_after)) @(posedge clk);
         @(negedge clk);
         s_uw_valid = 1'b1;
-        s_uw_found = uw_found_in[0];
+        s_uw_found = uw_found_in;
         s_uw_pos   = uw_pos_in;
         s_uw_frac  = uw_frac_in;
         #1;
@@ -310,6 +315,8 @@ module hhb_tim_tb;
     end
   end
 
+  // verilator lint_off BLKSEQ
+  // the checker walks the vector file within one clock, so it updates in place
   always @(posedge clk) begin
     if (m_mf_tvalid === 1'b1 && m_mf_tready === 1'b1 && mf_fd != 0) begin
       if (m_mf_tkind != `HHB_KIND_DATA && have_exp && exp_pass1 && exp_kind == `HHB_KIND_DATA) begin
@@ -350,8 +357,10 @@ module hhb_tim_tb;
     end
   end
 
+  // verilator lint_on BLKSEQ
+
   always @(posedge clk) begin
-    if (rst_n === 1'b1 && ovf_sample === 1'b1) ovf_count = ovf_count + 1;
+    if (rst_n === 1'b1 && ovf_sample === 1'b1) ovf_count <= ovf_count + 1;
   end
 
   // finish on completion or time-out

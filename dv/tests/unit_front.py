@@ -332,11 +332,13 @@ def main():
     parser.add_argument("--measure", choices=("chapter", "control"),
                         help="print EVM and BnTs of the model with these loop gains")
     parser.add_argument("--bursts", type=int, default=8, help="bursts per rate to measure")
+    parser.add_argument("--bnts", type=float, default=0.01, help="programmed timing-loop BnTs")
     parser.add_argument("--build-dir", default=os.path.join(ROOT, "build", "vfront"))
     args = parser.parse_args()
     out_dir = os.path.abspath(args.build_dir)
     if args.measure:
-        measure_targets(None if args.measure == "control" else "chapter", args.bursts)
+        measure_targets(None if args.measure == "control" else "chapter", args.bursts,
+                        args.bnts)
         return 0
     if args.case_file:
         with open(args.case_file) as handle:
