@@ -198,7 +198,10 @@ Later tests add case files only.
 
 Icarus runs the full design at about a hundred cycles per second, so only the
 main path (``main_qpsk`` in both builds) and the decoder bench run in both
-simulators. The other top-level cases list Verilator alone.
+simulators. The other top-level cases list Verilator alone. ``main_qpsk`` makes
+every APB transfer back to back, and the other top-level cases leave one idle
+cycle between transfers (``apb_gap`` 1), so a fault in back-to-back transfers
+fails the main path only.
 
 .. list-table::
    :header-rows: 1
