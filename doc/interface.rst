@@ -421,6 +421,9 @@ every burst, empty or not, appears as exactly one SOB and one EOB.
    * - CWE
      - 4
      - codeword end with its decoding result, on the decoded stream only
+   * - EOP
+     - 5
+     - end of pass 1 without an answer, on the timing-to-acquisition stream only
 
 .. list-table::
    :header-rows: 1
@@ -440,7 +443,7 @@ every burst, empty or not, appears as exactly one SOB and one EOB.
    * - matched
      - tim to acq
      - 32
-     - pass 1 samples at 2 samples per symbol, then SOR and pass 2 on-time symbols
+     - pass 1 samples at 2 samples per symbol, then SOR and pass 2 on-time symbols (see below)
    * - symbols
      - acq to trk
      - 32
@@ -457,6 +460,15 @@ every burst, empty or not, appears as exactly one SOB and one EOB.
      - ldpc to out
      - 128
      - per codeword (24 - J) beats of Z hard bits, bit c Z + l in [l], then a CWE beat
+
+On the timing-to-acquisition stream, pass 1 of a burst ends when ``hhb_acq``
+answers on its UW answer port. A burst whose samples run out first sends EOP
+after its last pass-1 sample, and ``hhb_acq`` answers at the EOP if it has not
+answered before it (found when a threshold crossing has been seen, not found
+otherwise). This keeps a burst shorter than the search window from waiting
+for an answer that would never come. The beats of a burst are SOB, pass-1
+samples, an optional EOP, then either SOR, pass-2 symbols and EOB (found), or
+EOB (not found).
 
 LLRs are 6-bit two's complement values from -31 to +31. A positive LLR favours
 bit 0. The CWE beat carries the iterations used in [5:0] and the syndrome

@@ -12,6 +12,7 @@
 `define HHB_KIND_EOB 3'd2
 `define HHB_KIND_SOR 3'd3
 `define HHB_KIND_CWE 3'd4
+`define HHB_KIND_EOP 3'd5
 
 // stream data widths
 `define HHB_TAG_W 16
