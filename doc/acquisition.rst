@@ -243,7 +243,7 @@ from n_p in samples. With num = m+ - m- and den = 2 m0 - m- - m+:
    elif den <= |num|:    q = 32768
    else:                 q = floor(|num| 2^15 / den)            0 .. 32768
 
-q is the parabola offset |delta| with LSB 2^-16 sample. The parabola is biased
+q is the magnitude of the parabola offset with LSB 2^-16 sample. The parabola is biased
 for the raised-cosine shape of the correlation, so q is corrected by the
 65-entry table ``BIAS`` with linear interpolation:
 
@@ -274,7 +274,7 @@ Search results
    UW_METRIC = 65535                            if E2(n_p) == 0
              = floor(m0 2^17 / E2(n_p))         otherwise
 
-``UW_METRIC`` is 2 |C| / E2 at the peak with LSB 2^-16, saturated. On a found
+``UW_METRIC`` is 2 Mc / E2 at the peak with LSB 2^-16, saturated. On a found
 burst ``UW_POS`` = pos and ``UW_FRAC`` = frac. Otherwise the three fields are
 written zero, except on an empty burst.
 
