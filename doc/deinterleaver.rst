@@ -105,6 +105,15 @@ n_i = base + r + i Rs + min(i, max(0, e - c0)).
 Rs and e are computed per burst by a serial shift-subtract divider of 12
 steps when the job is taken.
 
+The index walk is ``hhb_dil_addr``. ``dv/formal/hhb_dil_addr.sby`` checks it
+by bounded model checking to a depth of 14 cycles, at every m and d with
+N = 24 and N = 48 (C <= N). Each LLR index must lie in the codeword and be
+new within it, the indices of one symbol must differ, and the last symbol
+must complete the codeword. The depth covers a whole codeword at N = 24 for
+every m and at N = 48 for m = 4, and the first 13 symbols otherwise. The
+bound checker asserts the same write-once and completeness rules on the RAM
+writes at full size in every simulation.
+
 Storage
 -------
 
