@@ -118,11 +118,12 @@ def model(case):
         yi, yq = fx_tim.pass1(job, xi, xq)
         pass1_counts.append(len(yi))
         result = fx_acq.search(job, list(zip(yi.tolist(), yq.tolist())))
-        if result is None:
-            raise ValueError("burst %d ends before the search outcome, which the "
-                             "timing and acquisition chapters leave undefined" % job["tag"])
         searches.append(result)
-        answers.append((result["found"], result["pos"] & 0xFFFF, result["frac"]))
+        if result is None:
+            # samples ran out before an outcome, answered after the EOB
+            answers.append((0, 0, 0))
+        else:
+            answers.append((result["found"], result["pos"] & 0xFFFF, result["frac"]))
     tim_jobs, mf_stream, _ = fx_tim.run(rsmp_jobs, rsmp_stream, answers)
     acq_jobs, sym_stream, acq_answers = fx_acq.run(tim_jobs, mf_stream)
     assert acq_answers == answers
@@ -167,8 +168,11 @@ def write_tim(case, result, out_dir, rng):
         for index, (search, answer) in enumerate(zip(result["searches"], result["answers"])):
             if answer is None:
                 continue
-            after = min(result["pass1"][index],
-                        search["needed"] + int(rng.integers(0, case.get("answer_delay", 64))))
+            if search is None:
+                after = result["pass1"][index]
+            else:
+                after = min(result["pass1"][index],
+                            search["needed"] + int(rng.integers(0, case.get("answer_delay", 64))))
             handle.write("%d %d %x %x %x\n" % (index, after, answer[0], answer[1], answer[2]))
     write_stream(os.path.join(out_dir, "mf.txt"), result["mf"])
     write_jobs(os.path.join(out_dir, "tim_job.txt"), result["tim_jobs"])
@@ -203,7 +207,8 @@ def write_acq(case, result, out_dir):
         else:
             if in_pass1 and result["answers"][burst_index] is not None:
                 answered += 1
-                need = answered
+                if result["searches"][burst_index] is not None:
+                    need = answered
             in_pass1 = False
         lines.append("%x %x %x %x\n" % (mode, need, kind, data))
     with open(os.path.join(out_dir, "acq_mf_in.txt"), "w") as handle:
@@ -307,7 +312,7 @@ def measure_targets(gains, bursts_per_rate, bnts=0.01):
             count = min(len(replay), len(sent)) - 8
             errors.append(measure.timing_error(replay[:count], sent[:count], lag=0))
         value, k1, k2, delay = measure.measure_bnts(errors, step_ppm * 1e-6,
-                                                    delays=[fx_tim.LOOP_DELAY])
+                                                    delays=[fx_tim.LOOP_DELAY + fx_tim.STEP_LAG - 1])
         print("  %9.4f Msym/s  BnTs %.5f (%+.1f %%), fitted k1 %.5f k2 %.6f delay %d" %
               (rate / 1e6, value, 100.0 * (value / bnts - 1.0), k1, k2, delay))
 

@@ -147,16 +147,17 @@ def search(job, samples):
             continue
         value, energy = metric(n)
         if value > 0 and (value << 17) >= threshold * energy:
-            if n + CONFIRM + 1 >= count:
+            span_end = min(n + 2 * (length - 1), last_candidate) + CONFIRM
+            if span_end + 1 >= count:
                 return None
             peak = n
             best = value
-            for k in range(n + 1, n + CONFIRM + 1):
+            for k in range(n + 1, span_end + 1):
                 if metric(k)[0] > best:
                     best = metric(k)[0]
                     peak = k
             result = _found(peak, metric, length)
-            result["needed"] = n + CONFIRM + 2
+            result["needed"] = span_end + 2
             return result
     if count > last_candidate:
         return {"found": 0, "pos": 0, "frac": 0, "metric": 0,
@@ -184,6 +185,8 @@ def _found(peak, metric, length):
     base = peak - 2 * (length - 1)
     if num >= 0 or corr == 0:
         pos, frac = base, corr
+    elif base == 0:
+        pos, frac = 0, 0
     else:
         pos, frac = base - 1, 65536 - corr
     uw_metric = DIV_MAX if energy == 0 else divide(m0 << 17, energy)
@@ -282,7 +285,8 @@ def process(job, burst):
     if empty:
         return None, out, symbols
     result = search(job, burst["pass1"])
-    answer = None
+    # a burst whose samples end before an outcome is answered not found
+    answer = (0, 0, 0)
     if result is not None:
         answer = (result["found"], result["pos"] & 0xFFFF, result["frac"])
     if result is None or not result["found"]:

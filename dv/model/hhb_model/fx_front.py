@@ -31,7 +31,8 @@ def run(jobs, input_stream):
         yi, yq = fx_tim.pass1(job, xi, xq)
         result = fx_acq.search(job, list(zip(yi.tolist(), yq.tolist())))
         if result is None:
-            answers.append(None)
+            # samples ran out before an outcome, answered after the EOB
+            answers.append((0, 0, 0))
         else:
             answers.append((result["found"], result["pos"] & 0xFFFF,
                             result["frac"]))

@@ -13,6 +13,7 @@ import gen_tim_tables  # noqa: E402
 KIND_DATA, KIND_SOB, KIND_EOB, KIND_SOR = range(4)
 REPLAY_LEAD = 8
 LOOP_DELAY = 8
+STEP_LAG = 6
 AGC_DELAY = 8
 MF_HALF = 12
 FRAC_BITS = 24
@@ -206,10 +207,11 @@ def pass2(job, xi, xq, pos, frac, uw_len):
     symbols = []
     positions = {}
 
+    # the step into the on-time interpolant of symbol s carries v[s - D - 6]
     def w(s):
-        if s < LOOP_DELAY:
+        if s < LOOP_DELAY + STEP_LAG:
             return 4 * step
-        return 4 * step + rnd(step * rnd(v[s - LOOP_DELAY], 14), 22)
+        return 4 * step + rnd(step * rnd(v[s - LOOP_DELAY - STEP_LAG], 14), 22)
 
     def symbol_gain(s):
         if s not in gain:
@@ -255,7 +257,7 @@ def pass2(job, xi, xq, pos, frac, uw_len):
             e = rnd((u[centre - 2][0] - ui) * u[centre - 1][0]
                     + (u[centre - 2][1] - uq) * u[centre - 1][1], 14)
             error[s] = e
-            # the integral is read before its update, as the chapter lists it
+            # the integral is read before its update, in the chapter's order
             v[s] = clamp((k1 * e << 6) + integral, V_BOUND)
             integral = clamp(integral + k2 * e, I_BOUND)
             if s == last:
@@ -269,7 +271,7 @@ def pass2(job, xi, xq, pos, frac, uw_len):
 
         if last is not None and centre >= 2 * last:
             break
-        q_pos += w(j >> 1)
+        q_pos += w((j + 1) >> 1)
         j += 1
 
     for s in range(last + 1):
