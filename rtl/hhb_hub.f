@@ -19,6 +19,10 @@ rtl/hhb_ctl_issue.v
 rtl/hhb_ctl_muldiv.v
 rtl/hhb_ctl_queue.v
 rtl/hhb_ctl_regs.v
+rtl/hhb_dil.v
+rtl/hhb_dil_addr.v
+rtl/hhb_dil_buf.v
+rtl/hhb_dil_drain.v
 rtl/hhb_ldpc.v
 rtl/hhb_ldpc_cnu.v
 rtl/hhb_ldpc_core.v

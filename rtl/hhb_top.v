@@ -124,6 +124,14 @@ module hhb_top #(
   wire [DEC_BEAT_W-1:0] dec_tdata;
   wire [    KIND_W-1:0] dec_tkind;
 
+  // end-of-burst results
+  wire                  tim_res_valid;
+  wire                  tim_res_ready;
+  wire [          16:0] tim_res_data;
+  wire                  trk_res_valid;
+  wire                  trk_res_ready;
+  wire [          16:0] trk_res_data;
+
   // status events
   wire                  status_valid;
   wire [           3:0] status_flags;
@@ -200,6 +208,9 @@ module hhb_top #(
       .m_mf_tready (mf_tready),
       .m_mf_tdata  (mf_tdata),
       .m_mf_tkind  (mf_tkind),
+      .m_res_valid (tim_res_valid),
+      .m_res_ready (tim_res_ready),
+      .m_res_data  (tim_res_data),
       .s_uw_valid  (uw_valid),
       .s_uw_ready  (uw_ready),
       .s_uw_found  (uw_found),
@@ -253,6 +264,9 @@ module hhb_top #(
       .m_llr_tready(llr_tready),
       .m_llr_tdata (llr_tdata),
       .m_llr_tkind (llr_tkind),
+      .m_res_valid (trk_res_valid),
+      .m_res_ready (trk_res_ready),
+      .m_res_data  (trk_res_data),
       .busy        (unit_busy[BUSY_TRK])
   );
 
@@ -331,6 +345,12 @@ module hhb_top #(
       .s_job_valid   (dec_job_valid),
       .s_job_ready   (dec_job_ready),
       .s_job_data    (dec_job_data),
+      .s_tres_valid  (tim_res_valid),
+      .s_tres_ready  (tim_res_ready),
+      .s_tres_data   (tim_res_data),
+      .s_kres_valid  (trk_res_valid),
+      .s_kres_ready  (trk_res_ready),
+      .s_kres_data   (trk_res_data),
       .m_axis_tdata  (m_axis_tdata),
       .m_axis_tvalid (m_axis_tvalid),
       .m_axis_tready (m_axis_tready),
