@@ -19,6 +19,8 @@ CORDIC_STEPS = 16
 BITS_PER_SYMBOL = {0: 2, 1: 3, 2: 4}
 Z_OF_ZSEL = {0: 32, 1: 64, 2: 128}
 LLR_W = 6
+WEIGHT_SCALE = 9949
+WEIGHT_MAX = 8191
 
 
 @functools.lru_cache(maxsize=None)
@@ -116,8 +118,11 @@ def track(job, symbols):
         theta = (base + (phi[n] >> PHI_SHIFT)) % (1 << 16)
         residual = (angle - theta) % (1 << 16)
         error = phase_error(residual, mod, flags[n], magnitude, threshold)
-        integral += k2 * error
-        update = 64 * k1 * error + integral
+        weight = min((magnitude * WEIGHT_SCALE + (1 << 15)) >> 16, WEIGHT_MAX)
+        gain1 = (k1 * weight + (1 << 11)) >> 12
+        gain2 = (k2 * weight + (1 << 11)) >> 12
+        integral += gain2 * error
+        update = 64 * gain1 * error + integral
         phi.append((phi[n + 1] + update) % (1 << PHI_BITS))
         base = (base + freq) % (1 << 16)
 
@@ -138,22 +143,28 @@ def pack_llrs(row):
 
 
 def process(job, symbols):
-    """Output job and LLR beats (DATA words) of one burst."""
+    """Output job, LLR beats (DATA words) and burst results of one burst.
+
+    The job leaves ahead of the burst, so it carries TRUNC = 0 and
+    FREQ_TRACK = FREQ_COARSE, and the tracked frequency and truncation flag
+    are returned as burst results.
+    """
     out = dict(job)
     out["trunc"] = 0
+    out["freq_track"] = job["freq_coarse"]
+    results = {"trunc": 0, "freq_track": sat16(job["freq_coarse"])}
     if job["no_uw"] or job["late"]:
-        out["freq_track"] = sat16(job["freq_coarse"])
-        return out, []
+        return out, [], results
     w_i, w_q, integral, total = track(job, symbols)
-    out["freq_track"] = sat16(job["freq_coarse"] + ((integral + (1 << 21)) >> 22))
+    results["freq_track"] = sat16(job["freq_coarse"] + ((integral + (1 << 21)) >> 22))
     words = []
     if w_i:
         llr = demap.llrs(w_i, w_q, job["mod"], job["ring"], job["snr"])
         words = [pack_llrs(row) for row in llr]
     if len(words) < total:
-        out["trunc"] = 1
+        results["trunc"] = 1
         words.extend([0] * (total - len(words)))
-    return out, words
+    return out, words, results
 
 
 def split_bursts(stream):
@@ -175,7 +186,7 @@ def run(jobs, stream_in):
     jobs_out = []
     stream_out = []
     for job, (tag, symbols) in zip(jobs, bursts):
-        out, words = process(job, symbols)
+        out, words, _ = process(job, symbols)
         jobs_out.append(out)
         stream_out.append((KIND_SOB, tag))
         stream_out.extend((KIND_DATA, word) for word in words)
