@@ -66,10 +66,18 @@ Ports
      - out
      - 3
      - DATA, SOB or EOB
+   * - ``m_res_valid``, ``m_res_ready``
+     - out, in
+     - 1 each
+     - burst result handshake
+   * - ``m_res_data``
+     - out
+     - 17
+     - burst result, see `Burst result`_
    * - ``busy``
      - out
      - 1
-     - a job or a beat is held
+     - a job, a beat or a result is held
 
 Job fields
 ----------
@@ -105,9 +113,41 @@ head job is taken when the SOB of its burst reaches the input, and it is
 offered on ``m_job`` when the SOB is accepted. The SOB leaves ``m_llr`` only
 after the job has been transferred. The job is passed ahead of the burst
 rather than with the EOB, because ``hhb_dil`` takes its job at the SOB and
-holds only two codewords, so waiting for the EOB would deadlock. For the same
-reason the truncation flag and the final loop frequency are not known when
-the job leaves, and ``TRUNC`` and ``FREQ_TRACK`` carry the values above.
+holds only two codewords, so waiting for the EOB would deadlock.
+
+The truncation flag and the tracked frequency are known only at the end of
+the burst and leave on ``m_res``. The job fields ``TRUNC`` and
+``FREQ_TRACK`` keep the start-of-burst values given above and are not used
+downstream.
+
+Burst result
+------------
+
+One result record leaves ``m_res`` for every burst, empty bursts included.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bits
+     - Field
+     - Value
+   * - [15:0]
+     - tracked frequency
+     - signed, cycles per symbol, LSB 2^-16, see `Tracked frequency`_
+   * - [16]
+     - TRUNC
+     - 1 when zero beats completed the burst
+
+The record is loaded when the EOB of its burst is accepted on ``m_llr``, and
+``m_res_valid`` is high from the next cycle until ``m_res_ready`` is seen.
+The data stays stable while it waits. An EOB is not offered on ``m_llr`` while
+the record of the previous burst is still held, so the records leave in burst
+order and each one is taken before the next burst ends. A receiver that keeps
+``m_res_ready`` low therefore stops the unit at the next EOB, and the input
+stops behind it as the output queue fills.
+
+For an empty burst (``NO_UW`` or ``LATE``) the record holds ``FREQ_COARSE``
+of the job and TRUNC 0.
 
 Symbol sequence
 ---------------
@@ -149,12 +189,16 @@ Beats on ``m_llr`` for one burst:
 
    * - Case
      - Beats
+     - TRUNC
    * - ``NO_UW`` or ``LATE`` set in the job
      - SOB, EOB (input symbols, if any, are dropped)
+     - 0
    * - EOB after the last data symbol
      - SOB, ``NCW`` x S data beats, EOB (symbols after the last data symbol are dropped)
+     - 0
    * - EOB before the last data symbol
      - SOB, one data beat per data symbol received, zero beats for the missing ones, EOB
+     - 1
 
 Pilot symbols produce no beat. A zero beat has every lane zero. Unused lanes
 (bits 23:12 for QPSK, 23:18 for 8PSK) are zero. The markers carry the tag of
@@ -228,11 +272,11 @@ cycles). AT[i] = round(2^18 atan(2^-i) / (2 pi)):
      - 1
 
 The angle a is unsigned with LSB 2^-16 cycles. mag is close to
-G |yn| x 4 with the CORDIC gain G = 1.64676. The loop weight of the symbol is
+G ``|yn|`` x 4 with the CORDIC gain G = 1.64676. The loop weight of the symbol is
 
 ``W = min((mag x 9949 + 2^15) >> 16, 8191)``
 
-which is |yn| with 1.0 at 4096, clamped just below 2.0. 9949 is
+which is ``|yn|`` with 1.0 at 4096, clamped just below 2.0. 9949 is
 round(2^14 / G).
 
 Phase-locked loop
@@ -341,6 +385,25 @@ by Kd. With the loop delay the phase error obeys the characteristic equation
 
 with k1 = ``PLL_K1`` 2^-16 and k2 = ``PLL_K2`` 2^-22.
 
+Loop bandwidth
+~~~~~~~~~~~~~~
+
+For low-SNR operation a BnTs of 0.005 in ``PLL_LOOP`` is recommended rather
+than the reset value of 0.01. With QPSK at Es/N0 = 1.5 dB the loop shows cycle
+slips at BnTs 0.01, and fewer at 0.005.
+
+Tracked frequency
+~~~~~~~~~~~~~~~~~
+
+The frequency in the burst result is
+
+``sat16(FREQ_COARSE + ((I + 2^21) >> 22))``
+
+where I is the integrator after the last symbol that entered the loop. For a
+burst in which no symbol entered the loop, I = 0 and the result equals
+``FREQ_COARSE``. The integrator has settled several cycles before the EOB
+reaches the output queue.
+
 Derotation
 ----------
 
@@ -373,7 +436,7 @@ burst the radii are computed in Q2.14 with exact integer steps:
    * - Step
      - Value
    * - X
-     - 2^26 + 3 ``RING``^2
+     - ``2^26 + 3 RING^2``
    * - S
      - floor(sqrt(64 X)), exact integer square root
    * - R1
@@ -439,7 +502,7 @@ for I and Q separately, which is the symbol scaled by the ring radius with LSB
 
 ``Ds = Qj - 2 Ps``
 
-Ds equals |w - s|^2 - |w|^2 with LSB 2^-12. For bit i:
+Ds equals ``|w - s|^2 - |w|^2`` with LSB 2^-12. For bit i:
 
 ``delta_i = min(Ds over labels with b_i = 1) - min(Ds over labels with b_i = 0)``
 
@@ -474,6 +537,7 @@ Resets
 ------
 
 ``rst_n`` low or ``soft_rst`` high empties the job queue, the output queue, the
-outgoing job register and the datapath in one cycle and returns the unit to
-idle. While either is asserted ``s_sym_tready``, ``s_job_ready``,
-``m_llr_tvalid`` and ``m_job_valid`` are low.
+outgoing job register, the result register and the datapath in one cycle and
+returns the unit to idle. While either is asserted ``s_sym_tready``,
+``s_job_ready``, ``m_llr_tvalid``, ``m_job_valid`` and ``m_res_valid`` are
+low.

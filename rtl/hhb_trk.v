@@ -18,6 +18,9 @@ module hhb_trk (
     input  wire                       m_llr_tready,
     output wire [`HHB_LLR_BEAT_W-1:0] m_llr_tdata,
     output wire [    `HHB_KIND_W-1:0] m_llr_tkind,
+    output wire                       m_res_valid,
+    input  wire                       m_res_ready,
+    output wire [               16:0] m_res_data,
     output wire                       busy
 );
 
@@ -34,6 +37,8 @@ module hhb_trk (
   localparam integer OUT_W = KIND_W + LLR_BEAT_W;
   localparam integer CREDIT_W = 6;
   localparam integer INFO_W = KIND_W + 2;
+  localparam integer FREQ_W = 16;
+  localparam integer RES_W = FREQ_W + 1;
 
   // info field carried beside each beat
   localparam integer INFO_FILL = 0;
@@ -90,6 +95,7 @@ module hhb_trk (
   wire              credit_ok;
   wire              setup_done;
   wire              burst_start;
+  wire              trunc;
   wire              p_valid;
   wire [KIND_W-1:0] p_kind;
   wire              p_pilot;
@@ -116,6 +122,7 @@ module hhb_trk (
       .empty       (work_empty),
       .job_pop     (job_pop),
       .burst_start (burst_start),
+      .trunc       (trunc),
       .p_valid     (p_valid),
       .p_kind      (p_kind),
       .p_pilot     (p_pilot),
@@ -186,6 +193,7 @@ module hhb_trk (
   wire [INFO_W-1:0] pll_info;
   wire [      15:0] pll_w_i;
   wire [      15:0] pll_w_q;
+  wire [FREQ_W-1:0] freq_track;
 
   hhb_trk_pll #(
       .INFO_W (INFO_W),
@@ -210,7 +218,8 @@ module hhb_trk (
       .m_valid     (pll_valid),
       .m_info      (pll_info),
       .m_w_i       (pll_w_i),
-      .m_w_q       (pll_w_q)
+      .m_w_q       (pll_w_q),
+      .freq_track  (freq_track)
   );
 
   // demapper
@@ -304,20 +313,24 @@ module hhb_trk (
   // one admission is already registered in p_valid when credit_ok is used
   assign credit_ok = (credit_reg + {{(CREDIT_W - 1) {1'b0}}, admit}) < OUT_DEPTH[CREDIT_W-1:0];
 
-  // llr port and outgoing job
+  // llr port, outgoing job and burst result
   reg               m_job_valid_reg;
   reg               eob_pending_reg;
+  reg               res_valid_reg;
+  reg  [ RES_W-1:0] res_data_reg;
 
   wire [KIND_W-1:0] head_kind = out_head[OUT_W-1:LLR_BEAT_W];
   wire              head_sob = (head_kind == `HHB_KIND_SOB);
   wire              head_eob = (head_kind == `HHB_KIND_EOB);
 
   // The job leaves ahead of its SOB because the deinterleaver takes its job at
-  // the SOB. Passing it with the EOB would deadlock against that.
-  assign m_llr_tvalid = out_valid && !(head_sob && m_job_valid_reg) && !rst;
-  assign m_llr_tdata  = out_head[LLR_BEAT_W-1:0];
-  assign m_llr_tkind  = head_kind;
-  assign out_pop      = m_llr_tvalid && m_llr_tready;
+  // the SOB. Passing it with the EOB would deadlock against that. The EOB waits
+  // for the previous result to be taken, so its own result has a free register.
+  assign m_llr_tvalid = out_valid && !(head_sob && m_job_valid_reg) &&
+      !(head_eob && res_valid_reg) && !rst;
+  assign m_llr_tdata = out_head[LLR_BEAT_W-1:0];
+  assign m_llr_tkind = head_kind;
+  assign out_pop = m_llr_tvalid && m_llr_tready;
 
   wire eob_leaves = out_pop && head_eob;
   wire eob_admit = p_valid && (p_kind == `HHB_KIND_EOB);
@@ -332,10 +345,15 @@ module hhb_trk (
     started_job[`HHB_JOB_FREQ_TRACK] = work_job_reg[`HHB_JOB_FREQ_COARSE];
   end
 
+  // the loop settles several clocks before the EOB reaches the output queue
   always @(posedge clk) begin
+    if (eob_leaves) begin
+      res_data_reg <= {trunc, freq_track};
+    end
     if (rst) begin
       m_job_valid_reg <= 1'b0;
       eob_pending_reg <= 1'b0;
+      res_valid_reg   <= 1'b0;
     end else begin
       if (burst_start) begin
         m_job_valid_reg <= 1'b1;
@@ -347,14 +365,21 @@ module hhb_trk (
       end else if (eob_leaves) begin
         eob_pending_reg <= 1'b0;
       end
+      if (eob_leaves) begin
+        res_valid_reg <= 1'b1;
+      end else if (m_res_ready) begin
+        res_valid_reg <= 1'b0;
+      end
     end
   end
 
   assign m_job_valid = m_job_valid_reg && !rst;
   assign m_job_data = started_job;
   assign eob_pending = eob_pending_reg || eob_admit;
+  assign m_res_valid = res_valid_reg && !rst;
+  assign m_res_data = res_data_reg;
 
-  assign busy = job_valid || ctrl_active || eob_pending_reg || m_job_valid_reg ||
+  assign busy = job_valid || ctrl_active || eob_pending_reg || m_job_valid_reg || res_valid_reg ||
       (credit_reg != {CREDIT_W{1'b0}}) || p_valid;
 
 endmodule

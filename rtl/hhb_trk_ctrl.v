@@ -19,6 +19,7 @@ module hhb_trk_ctrl (
     input  wire                   empty,
     output wire                   job_pop,
     output wire                   burst_start,
+    output wire                   trunc,
     output wire                   p_valid,
     output wire [`HHB_KIND_W-1:0] p_kind,
     output wire                   p_pilot,
@@ -50,6 +51,7 @@ module hhb_trk_ctrl (
   reg [       3:0] lp_count_reg;
   reg              in_pilot_reg;
   reg              gap_reg;
+  reg              trunc_reg;
 
   reg              p_valid_reg;
   reg [KIND_W-1:0] p_kind_reg;
@@ -101,6 +103,7 @@ module hhb_trk_ctrl (
       lp_count_reg  <= 4'd0;
       in_pilot_reg  <= 1'b0;
       gap_reg       <= 1'b0;
+      trunc_reg     <= 1'b0;
     end else begin
       gap_reg <= take_symbol;
       case (state_reg)
@@ -116,6 +119,7 @@ module hhb_trk_ctrl (
             np_count_reg  <= 12'd0;
             lp_count_reg  <= 4'd0;
             in_pilot_reg  <= 1'b0;
+            trunc_reg     <= 1'b0;
             state_reg     <= empty ? ST_TAIL : ST_RUN;
           end
         end
@@ -133,6 +137,7 @@ module hhb_trk_ctrl (
               in_pilot_reg <= 1'b1;
             end
           end else if (in_eob) begin
+            trunc_reg <= 1'b1;
             state_reg <= ST_FILL;
           end
         end
@@ -175,6 +180,7 @@ module hhb_trk_ctrl (
 
   assign job_pop     = take_job;
   assign burst_start = take_sob;
+  assign trunc       = trunc_reg;
   assign p_valid     = p_valid_reg;
   assign p_kind      = p_kind_reg;
   assign p_pilot     = p_pilot_reg;

@@ -23,7 +23,8 @@ module hhb_trk_pll #(
     output wire              m_valid,
     output wire [INFO_W-1:0] m_info,
     output wire [      15:0] m_w_i,
-    output wire [      15:0] m_w_q
+    output wire [      15:0] m_w_q,
+    output wire [      15:0] freq_track
 );
 
   `include "gen/hhb_trk_tables.vh"
@@ -40,38 +41,46 @@ module hhb_trk_pll #(
   localparam integer ROT_SHIFT = 14;
   localparam integer QUARTER = 256;
   localparam integer OUTER_SECTORS = 12;
+  localparam integer FREQ_SHIFT = 22;
+  localparam integer OFFSET_W = INTEG_W - FREQ_SHIFT + 1;
+  localparam integer INTEG_HIGH_W = INTEG_W - NCO_W;
   localparam [PHASE_W-1:0] PILOT_ANGLE = 16'd8192;
   localparam [PHASE_W-1:0] INDEX_HALF = 16'd32;
   localparam signed [ROT_PRODUCT_W:0] ROT_HALF = 33'sd8192;
   localparam signed [ROT_PRODUCT_W:0] SAMPLE_MAX = 33'sd32767;
   localparam signed [ROT_PRODUCT_W:0] SAMPLE_MIN = -33'sd32768;
+  localparam signed [OFFSET_W-1:0] FREQ_MAX = 32767;
+  localparam signed [OFFSET_W-1:0] FREQ_MIN = -32768;
 
   // loop state
-  reg        [ PHASE_W-1:0] base_reg;
-  reg        [   NCO_W-1:0] phi_acc_reg;
-  reg        [   NCO_W-1:0] phi_prev_reg;
-  reg                       ahead_reg;
-  reg signed [ INTEG_W-1:0] integ_reg;
+  reg  [     PHASE_W-1:0] base_reg;
+  reg  [       NCO_W-1:0] phi_acc_reg;
+  reg  [       NCO_W-1:0] phi_prev_reg;
+  reg                     ahead_reg;
+  reg  [       NCO_W-1:0] integ_low_reg;
+  reg  [INTEG_HIGH_W-1:0] integ_high_reg;
+  reg  [INTEG_HIGH_W-1:0] integ_high_step_reg;
+  reg                     integ_carry_reg;
 
   // stage a: residual angle and total phase
-  reg                       a_valid_reg;
-  reg        [  INFO_W-1:0] a_info_reg;
-  reg                       a_loop_reg;
-  reg                       a_pilot_reg;
-  reg                       a_outer_reg;
-  reg        [  GAIN_W-1:0] a_gain_prop_reg;
-  reg        [  GAIN_W-1:0] a_gain_integ_reg;
-  reg        [ PHASE_W-1:0] a_residual_reg;
-  reg        [ PHASE_W-1:0] a_theta_reg;
-  reg        [SAMPLE_W-1:0] a_yn_i_reg;
-  reg        [SAMPLE_W-1:0] a_yn_q_reg;
+  reg                     a_valid_reg;
+  reg  [      INFO_W-1:0] a_info_reg;
+  reg                     a_loop_reg;
+  reg                     a_pilot_reg;
+  reg                     a_outer_reg;
+  reg  [      GAIN_W-1:0] a_gain_prop_reg;
+  reg  [      GAIN_W-1:0] a_gain_integ_reg;
+  reg  [     PHASE_W-1:0] a_residual_reg;
+  reg  [     PHASE_W-1:0] a_theta_reg;
+  reg  [    SAMPLE_W-1:0] a_yn_i_reg;
+  reg  [    SAMPLE_W-1:0] a_yn_q_reg;
 
-  wire                      enter = s_valid && s_loop;
+  wire                    enter = s_valid && s_loop;
   // only the top 16 bits of the nco phase reach the derotation
   /* verilator lint_off UNUSEDSIGNAL */
-  wire       [   NCO_W-1:0] phi_now = ahead_reg ? phi_prev_reg : phi_acc_reg;
+  wire [       NCO_W-1:0] phi_now = ahead_reg ? phi_prev_reg : phi_acc_reg;
   /* verilator lint_on UNUSEDSIGNAL */
-  wire       [ PHASE_W-1:0] theta = base_reg + phi_now[NCO_W-1:NCO_TOP];
+  wire [     PHASE_W-1:0] theta = base_reg + phi_now[NCO_W-1:NCO_TOP];
 
   always @(posedge clk) begin
     a_info_reg       <= s_info;
@@ -174,25 +183,37 @@ module hhb_trk_pll #(
     {(INTEG_W - GAIN_PRODUCT_W) {c_integ_reg[GAIN_PRODUCT_W-1]}}, c_integ_reg
   };
   wire [NCO_W-1:0] prop_step = {c_prop_reg[NCO_W-PROP_SHIFT-1:0], {PROP_SHIFT{1'b0}}};
-  wire [NCO_W-1:0] phi_step = prop_step + integ_reg[NCO_W-1:0] + integ_step[NCO_W-1:0];
+  wire [NCO_W-1:0] phi_step = prop_step + integ_low_reg + integ_step[NCO_W-1:0];
+  wire [NCO_W:0] integ_low_sum = {1'b0, integ_low_reg} + {1'b0, integ_step[NCO_W-1:0]};
   wire younger = a_loop_reg || b_loop_reg;
 
   always @(posedge clk) begin
     if (rst || burst_start) begin
-      base_reg     <= phase;
-      phi_acc_reg  <= {NCO_W{1'b0}};
-      phi_prev_reg <= {NCO_W{1'b0}};
-      ahead_reg    <= 1'b0;
-      integ_reg    <= {INTEG_W{1'b0}};
+      base_reg            <= phase;
+      phi_acc_reg         <= {NCO_W{1'b0}};
+      phi_prev_reg        <= {NCO_W{1'b0}};
+      ahead_reg           <= 1'b0;
+      integ_low_reg       <= {NCO_W{1'b0}};
+      integ_high_reg      <= {INTEG_HIGH_W{1'b0}};
+      integ_high_step_reg <= {INTEG_HIGH_W{1'b0}};
+      integ_carry_reg     <= 1'b0;
     end else begin
       if (enter) begin
         base_reg <= base_reg + freq_coarse;
       end
       if (c_loop_reg) begin
-        phi_acc_reg  <= phi_acc_reg + phi_step;
-        phi_prev_reg <= phi_acc_reg;
-        integ_reg    <= integ_reg + integ_step;
+        phi_acc_reg   <= phi_acc_reg + phi_step;
+        phi_prev_reg  <= phi_acc_reg;
+        integ_low_reg <= integ_low_sum[NCO_W-1:0];
       end
+
+      // The integrator bits above the nco width feed only the frequency
+      // readout, so they are added one clock later from a registered carry.
+      // This keeps the loop adders at the nco width.
+      integ_carry_reg <= c_loop_reg && integ_low_sum[NCO_W];
+      integ_high_step_reg <= c_loop_reg ? integ_step[INTEG_W-1:NCO_W] : {INTEG_HIGH_W{1'b0}};
+      integ_high_reg <= integ_high_reg + integ_high_step_reg +
+          {{(INTEG_HIGH_W - 1) {1'b0}}, integ_carry_reg};
 
       // A symbol that enters after the update of its predecessor must still
       // see the phase without that update, so the old value is kept.
@@ -203,6 +224,31 @@ module hhb_trk_pll #(
       end
     end
   end
+
+  // tracked frequency
+  reg signed [OFFSET_W-1:0] freq_offset_reg;
+  reg [PHASE_W-1:0] freq_track_reg;
+
+  wire [INTEG_W-1:0] integ = {integ_high_reg, integ_low_reg};
+  wire signed [OFFSET_W-1:0] integ_top = {integ[INTEG_W-1], integ[INTEG_W-1:FREQ_SHIFT]};
+  wire signed [OFFSET_W-1:0] integ_round = {{(OFFSET_W - 1) {1'b0}}, integ[FREQ_SHIFT-1]};
+  wire signed [OFFSET_W-1:0] coarse_wide = {
+    {(OFFSET_W - PHASE_W) {freq_coarse[PHASE_W-1]}}, freq_coarse
+  };
+  wire signed [OFFSET_W-1:0] freq_sum = freq_offset_reg + coarse_wide;
+
+  always @(posedge clk) begin
+    freq_offset_reg <= integ_top + integ_round;
+    if (freq_sum > FREQ_MAX) begin
+      freq_track_reg <= 16'h7fff;
+    end else if (freq_sum < FREQ_MIN) begin
+      freq_track_reg <= 16'h8000;
+    end else begin
+      freq_track_reg <= freq_sum[PHASE_W-1:0];
+    end
+  end
+
+  assign freq_track = freq_track_reg;
 
   // derotation: sine lookup
   reg                        r1_valid_reg;

@@ -18,6 +18,9 @@ module hhb_trk_chk (
     input wire                       m_llr_tready,
     input wire [`HHB_LLR_BEAT_W-1:0] m_llr_tdata,
     input wire [    `HHB_KIND_W-1:0] m_llr_tkind,
+    input wire                       m_res_valid,
+    input wire                       m_res_ready,
+    input wire [               16:0] m_res_data,
     input wire                       busy,
     input wire                       job_valid,
     input wire                       job_pop,
@@ -30,6 +33,9 @@ module hhb_trk_chk (
     input wire [                5:0] credit,
     input wire                       take_symbol,
     input wire                       take_sob,
+    input wire                       take_fill,
+    input wire [               55:0] pll_integ,
+    input wire                       eob_held,
     input wire                       pll_ahead,
     input wire                       pll_a_loop,
     input wire                       pll_b_loop,
@@ -38,10 +44,12 @@ module hhb_trk_chk (
 
   localparam [5:0] CREDIT_MAX = 6'd32;
   localparam [5:0] LLR_MOST_NEGATIVE = 6'b100000;
+  localparam integer RES_TRUNC = 16;
 
   wire rst = !rst_n || soft_rst;
 
   wire llr_take = m_llr_tvalid && m_llr_tready;
+  wire res_take = m_res_valid && m_res_ready;
   wire is_sob = (m_llr_tkind == `HHB_KIND_SOB);
   wire is_eob = (m_llr_tkind == `HHB_KIND_EOB);
   wire is_data = (m_llr_tkind == `HHB_KIND_DATA);
@@ -67,16 +75,56 @@ module hhb_trk_chk (
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
+  // tracked frequency from the loop integrator
+  function [15:0] tracked_frequency;
+    input [15:0] coarse;
+    input [55:0] integ;
+    reg signed [63:0] sum;
+    begin
+      sum = $signed({{48{coarse[15]}}, coarse}) +
+          (($signed({{8{integ[55]}}, integ}) + 64'sd2097152) >>> 22);
+      if (sum > 64'sd32767) begin
+        tracked_frequency = 16'h7fff;
+      end else if (sum < -64'sd32768) begin
+        tracked_frequency = 16'h8000;
+      end else begin
+        tracked_frequency = sum[15:0];
+      end
+    end
+  endfunction
+
   // output burst framing
   reg                  in_burst_reg;
   reg [          19:0] data_count_reg;
   reg [          19:0] eob_count_reg;
   reg [          15:0] sob_tag_reg;
   reg [`HHB_JOB_W-1:0] sent_job_reg;
+  reg                  filled_reg;
+  reg                  record_owed_reg;
+  reg [          16:0] record_reg;
+  reg                  record_empty_reg;
+  reg [          15:0] record_coarse_reg;
 
   always @(posedge clk) begin
     if (m_job_valid && m_job_ready) begin
       sent_job_reg <= m_job_data;
+    end
+    if (take_sob) begin
+      filled_reg <= 1'b0;
+    end else if (take_fill) begin
+      filled_reg <= 1'b1;
+    end
+    if (llr_take && is_eob) begin
+      record_reg <= {filled_reg, tracked_frequency(work_job[`HHB_JOB_FREQ_COARSE], pll_integ)};
+      record_empty_reg <= work_job[`HHB_JOB_NO_UW] || work_job[`HHB_JOB_LATE];
+      record_coarse_reg <= work_job[`HHB_JOB_FREQ_COARSE];
+    end
+    if (rst) begin
+      record_owed_reg <= 1'b0;
+    end else if (llr_take && is_eob) begin
+      record_owed_reg <= 1'b1;
+    end else if (res_take) begin
+      record_owed_reg <= 1'b0;
     end
     if (rst) begin
       in_burst_reg   <= 1'b0;
@@ -124,7 +172,14 @@ module hhb_trk_chk (
   ))
   else $error("s_job changed before it was taken");
 
-  assert property (@(posedge clk) rst |-> !s_sym_tready && !s_job_ready && !m_llr_tvalid && !m_job_valid)
+  assert property (@(posedge clk) disable iff (rst)
+    m_res_valid && !m_res_ready |=> m_res_valid && $stable(
+      m_res_data
+  ))
+  else $error("m_res record changed before it was taken");
+
+  assert property (@(posedge clk)
+    rst |-> !s_sym_tready && !s_job_ready && !m_llr_tvalid && !m_job_valid && !m_res_valid)
   else $error("handshake active during reset");
 
   // output framing and contents
@@ -173,6 +228,23 @@ module hhb_trk_chk (
   ))
   else $error("data beats of the burst differ from NCW x N / m");
 
+  // one record per burst, pushed as the EOB leaves and taken before the next EOB
+  assert property (@(posedge clk) disable iff (rst) llr_take && is_eob |-> !record_owed_reg)
+  else $error("EOB left while the previous record was still offered");
+
+  assert property (@(posedge clk) disable iff (rst) llr_take && is_eob |=> m_res_valid)
+  else $error("no record offered after the EOB left");
+
+  assert property (@(posedge clk) disable iff (rst) m_res_valid |-> record_owed_reg)
+  else $error("record offered without an EOB");
+
+  assert property (@(posedge clk) disable iff (rst) m_res_valid |-> m_res_data == record_reg)
+  else $error("record differs from TRUNC and the loop integrator of its burst");
+
+  assert property (@(posedge clk) disable iff (rst)
+    m_res_valid && record_empty_reg |-> m_res_data == {1'b0, record_coarse_reg})
+  else $error("empty burst record differs from FREQ_COARSE with TRUNC 0");
+
   // input side
   assert property (@(posedge clk) disable iff (rst) take_symbol |=> !take_symbol)
   else $error("two symbols in consecutive clocks");
@@ -206,6 +278,9 @@ module hhb_trk_chk (
   cover property (@(posedge clk) disable iff (rst) m_job_valid && !m_job_ready);
   cover property (@(posedge clk) disable iff (rst) pll_ahead);
   cover property (@(posedge clk) disable iff (rst) credit == CREDIT_MAX);
+  cover property (@(posedge clk) disable iff (rst) m_res_valid && !m_res_ready);
+  cover property (@(posedge clk) disable iff (rst) m_res_valid && m_res_data[RES_TRUNC]);
+  cover property (@(posedge clk) disable iff (rst) eob_held);
 
 endmodule
 
@@ -227,6 +302,9 @@ bind hhb_trk hhb_trk_chk u_trk_chk (
     .m_llr_tready  (m_llr_tready),
     .m_llr_tdata   (m_llr_tdata),
     .m_llr_tkind   (m_llr_tkind),
+    .m_res_valid   (m_res_valid),
+    .m_res_ready   (m_res_ready),
+    .m_res_data    (m_res_data),
     .busy          (busy),
     .job_valid     (job_valid),
     .job_pop       (job_pop),
@@ -236,6 +314,9 @@ bind hhb_trk hhb_trk_chk u_trk_chk (
     .credit        (credit_reg),
     .take_symbol   (u_ctrl.take_symbol),
     .take_sob      (u_ctrl.take_sob),
+    .take_fill     (u_ctrl.take_fill),
+    .pll_integ     ({u_pll.integ_high_reg, u_pll.integ_low_reg}),
+    .eob_held      (out_valid && head_eob && res_valid_reg),
     .pll_ahead     (u_pll.ahead_reg),
     .pll_a_loop    (u_pll.a_loop_reg),
     .pll_b_loop    (u_pll.b_loop_reg),
