@@ -1,0 +1,263 @@
+Reference model
+===============
+
+The reference model is a Python package, ``hhb_model`` in ``dv/model``. Its
+bit-accurate part follows the unit chapters to the bit and produces the
+expected value of every beat and job field at every unit boundary. Its
+floating-point part runs the same chain without rounding and gives the
+reference figures for EVM, loop bandwidth and error rate. The testbench's
+channelizer model, which turns bursts into the 12-bit input samples, is part
+of the package. Expected values in every test come from this model.
+
+Streams and jobs
+----------------
+
+A stream is a list of ``(kind, data)`` tuples, with the kind codes of
+`Interface` (section Internal streams) and ``data`` a non-negative integer of
+the stream's width. I/Q data carries I in [15:0] and Q in [31:16], each in two's
+complement. A job is a dictionary keyed by the lower-case field names of
+``rtl/hhb_defs.vh`` without the ``HHB_JOB_`` prefix, holding the register-format
+integers, with the signed fields as signed integers. ``pack_job()`` and
+``unpack_job()`` in ``job.py`` convert between the dictionary and the 640-bit
+record.
+
+Every unit model is a function over a whole sequence of bursts,
+``run(jobs, stream_in)``, which returns the jobs and the stream after the
+unit. Empty bursts, flushes and the order of bursts are therefore modelled
+exactly as the chapters state them.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Module
+     - Contents
+   * - ``channel.py``
+     - channelizer model of the testbench
+   * - ``fx_ctl.py``
+     - descriptor queue, burst issue and loop gain calculator
+   * - ``fx_rsmp.py``
+     - CIC, fine gain, droop FIR and halfbands
+   * - ``fx_tim.py``
+     - Farrow interpolator, matched filter, pass 1, replay, AGC, Gardner and PI loop
+   * - ``fx_acq.py``
+     - unique-word search, fractional timing and the burst estimates
+   * - ``fx_trk.py``
+     - normalization, angle PLL, derotation and demapping
+   * - ``fx_front.py``
+     - the four front-end units in sequence
+   * - ``fx_dil.py``, ``fx_ldpc.py``, ``fx_out.py``
+     - deinterleaver, decoder and output unit
+   * - ``fl_front.py``, ``fl_ldpc.py``
+     - floating-point front end and decoder
+   * - ``measure.py``
+     - recovered-symbol EVM and measured timing-loop bandwidth
+
+Every constant table is imported from its generator in ``rtl/gen`` or read
+from the table that the generator wrote, so the model and the RTL share their
+constants and nothing else.
+
+Channelizer model
+-----------------
+
+``channel.render()`` sums a list of bursts into the 80 Msps input and rounds
+each component to the nearest integer, ties away from zero, with saturation to
+-2048..2047. Each burst is described by the parameters below.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Parameter
+     - Meaning
+   * - ``symbols``
+     - complex symbols, unit mean energy
+   * - ``rate``
+     - nominal symbol rate in symbols per second
+   * - ``start``
+     - input sample of the centre of symbol 0
+   * - ``amplitude``
+     - RMS of the noiseless signal in input LSBs
+   * - ``freq``, ``phase``
+     - carrier offset in cycles per symbol, carrier phase at symbol 0 in radians
+   * - ``ppm``
+     - transmit clock offset, positive when the symbols arrive faster
+   * - ``timing``
+     - delay of every symbol in symbol periods
+   * - ``esn0_db``, ``seed``
+     - Es/N0 over the burst span, and the seed of its noise
+   * - ``full_scale``
+     - RMS set to full scale, so that the peaks saturate
+
+Symbol k is centred at input sample ``start + (k + timing) 80e6 / (rate (1 +
+1e-6 ppm))``. Its root-raised-cosine pulse has roll-off 0.2 and unit energy
+and is truncated to +/-24 symbols, outside which less than -50 dB of its
+energy lies. With unit-energy pulses, the matched filter of `Timing recovery`
+returns the symbol value times the amplitude. The noise is complex white
+Gaussian over the whole 80 MHz band, with variance A^2 (80e6 / rate) / (Es/N0)
+for amplitude A, so Es/N0 holds at the matched-filter output.
+``channel.stream()`` packs the result into the 32-bit input words.
+
+Front-end model
+---------------
+
+``fx_front.run(jobs, stream)`` takes the jobs and the input stream of
+``hhb_ctl`` and returns the streams and jobs after ``hhb_rsmp``, ``hhb_tim``,
+``hhb_acq`` and ``hhb_trk`` under the names of the top-level monitors
+(``rsmp``, ``rsmp_job``, ``mf``, ``tim_job``, ``uw``, ``sym``, ``acq_job``,
+``llr``, ``trk_job``). It runs pass 1 and the search of each burst first,
+because pass 2 depends on the answer.
+
+The matched stream of the model holds every pass-1 output. The RTL stops
+pass 1 when the answer arrives, so its pass-1 part can be any prefix that
+contains the samples the search needs. A comparison of this stream must
+therefore skip the expected pass-1 beats that were not sent, up to the next
+marker. Every other stream is compared beat for beat.
+
+The answer is modelled as ``(found, pos, frac)``. A burst whose pass-1 samples
+end before an outcome is answered not found. The job field ``UW_FRAC`` holds the
+answer's unsigned fraction as the 16-bit two's complement value that
+``job.py`` declares for it. The tracking job leaves ahead of its burst, so its
+``TRUNC`` and ``FREQ_TRACK`` fields carry 0 and ``FREQ_COARSE``, and
+``fx_trk.process()`` returns the real values as burst results.
+
+Floating-point front end
+------------------------
+
+``fl_front.run_burst(job, samples)`` runs one burst from complex input
+samples through the same stages with the same filter coefficients, in floating
+point and without rounding or saturation. The search uses the parabola and the
+bias table of `Acquisition`, the loop has the delays and gains of `Timing
+recovery`, and the estimates are the exact Luise-Reggiannini frequency and the
+correlation phase, amplitude and SNR. It returns the symbols that follow the
+unique word, the estimates and the symbols derotated by them.
+
+Measurements
+------------
+
+The recovered-symbol EVM is taken on the symbols of the acquisition-to-tracking
+stream against the transmitted data symbols. A least-squares fit of one
+complex gain g and one frequency f minimizes the sum of
+|r_k - g exp(j 2 pi f k) s_k|^2, and the EVM is that minimum relative to the
+power of the fitted reference, in dB. The frequency is found from the peak of
+the spectrum of r_k s_k* and refined by a bounded scalar search.
+``measure.evm_db()`` does this on any array of complex symbols, whether from the
+model or captured from the RTL.
+
+The timing-loop bandwidth is measured from the loop's response to a step in
+the timing rate. Bursts are sent with a clock offset of 2000 ppm, so the
+replayed symbols see a rate step at the start of pass 2. For every pass-2
+on-time output r_k the timing error is estimated against the known symbols as
+
+.. code-block:: text
+
+   tau_k = Re(conj(d_k) (r_k - s_k)) / |d_k|^2
+   d_k   = sum over m != 0 of s_{k-m} g'(m)
+
+after the gain and frequency fit above, where g' is the derivative of the
+raised-cosine pulse. Numerators and denominators are summed over an ensemble
+of bursts with random data to remove the pattern jitter. The loop model of
+`Control` (section Loop gain calculator) is fitted to the averaged error by
+least squares, with the gains and an initial offset free and the delay fixed
+at the value that `Timing recovery` states for the on-time positions (13
+symbols). The measured BnTs is the noise bandwidth of the fitted loop, the
+integral of |H(f)|^2 from 0 to 0.5 cycles per symbol. ``measure.measure_bnts()``
+takes the error terms of ``measure.timing_error()`` from any source.
+
+The command below measures both figures on the bit-accurate model at 20, 2.5
+and 0.3125 Msym/s, with no noise and 200 ppm for the EVM.
+
+.. code-block:: text
+
+   python3 dv/tests/unit_front.py --measure chapter --bursts 8 --bnts 0.01
+
+``chapter`` sets the timing and AGC gains from the formulas of `Timing
+recovery` at the recommended AGC target, and ``control`` takes them from the
+gain calculator at the reset register values. The input amplitude is 32 LSBs,
+at which the AGC starts near its target.
+
+Unit testbenches
+----------------
+
+``hhb_tim`` and ``hhb_acq`` have testbenches of their own, ``dv/tb/hhb_tim_tb.sv``
+and ``dv/tb/hhb_acq_tb.sv``, which run in Icarus and in Verilator.
+``dv/tests/unit_front.py`` builds each case of ``dv/tests/cases`` whose suite
+is ``front``, writes the vectors into ``build/vfront/vec``, and runs both
+benches in both simulators.
+
+.. code-block:: text
+
+   python3 dv/tests/unit_front.py [--case NAME] [--unit tim|acq] [--sim icarus|verilator]
+
+.. list-table::
+   :header-rows: 1
+
+   * - File
+     - Bench
+     - Contents
+   * - ``tim_in.txt``
+     - tim
+     - idle cycles, kind and data of every resampled beat
+   * - ``tim_job_in.txt``, ``acq_job_in.txt``
+     - tim, acq
+     - input jobs
+   * - ``tim_uw_in.txt``
+     - tim
+     - burst index, pass-1 beats to wait for, found, pos and frac of each answer
+   * - ``acq_mf_in.txt``
+     - acq
+     - mode, answer count, kind and data of every matched beat
+   * - ``mf.txt``, ``tim_job.txt``
+     - tim
+     - expected matched stream and jobs
+   * - ``uw.txt``, ``sym.txt``, ``acq_job.txt``
+     - acq
+     - expected answers, symbol stream and jobs
+
+The timing bench plays ``hhb_rsmp`` and ``hhb_acq``. It sends each resampled
+beat at the rate of its burst, offers every job as early as the unit takes it,
+and gives each answer once the burst's pass-1 beats that the search needs, and
+a random number more, have been received. The acquisition bench plays
+``hhb_tim``. It sends the pass-1 beats that the search needs and keeps sending
+pass-1 beats only until the answer has been accepted, and it holds the SOR or
+the EOB that follows an answered pass 1 until then. Both benches drive their
+handshakes on the falling clock edge, apply random ready and valid patterns
+from a fixed seed, compare every output beat and job field with the model, and
+stop with a message when the cycle watchdog expires.
+
+Results
+-------
+
+The figures below were measured on the bit-accurate model with the chapter
+gains, no noise, 200 ppm clock offset for the EVM, and four bursts per rate.
+The gains include the delay correction of the gain table, which assumes a loop
+delay of 8 symbols.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Rate (Msym/s)
+     - EVM at BnTs 0.01, worst and mean
+     - EVM at BnTs 0.005, worst and mean
+     - BnTs measured at 0.01
+     - BnTs measured at 0.005
+   * - 20
+     - -33.4 dB, -34.0 dB
+     - -33.8 dB, -35.7 dB
+     - 0.01159 (+15.9 %)
+     - 0.00524 (+4.7 %)
+   * - 2.5
+     - -33.3 dB, -34.3 dB
+     - -36.0 dB, -36.9 dB
+     - 0.01146 (+14.6 %)
+     - 0.00524 (+4.8 %)
+   * - 0.3125
+     - -33.8 dB, -34.3 dB
+     - -36.8 dB, -37.4 dB
+     - 0.01168 (+16.8 %)
+     - 0.00520 (+4.1 %)
+
+Neither target is met at BnTs 0.01. The bandwidth is high because the loop of
+`Timing recovery` acts with a delay of 13 symbols at the on-time positions
+while the correction table is computed for 8. The floating-point front end
+gives -34.9, -35.4 and -35.3 dB on one burst at the same rates and BnTs 0.01,
+so the EVM there is set by the jitter that the pattern noise of the Gardner
+detector leaves in the loop, not by the arithmetic.
