@@ -15,7 +15,8 @@ def run(jobs, input_stream):
 
     jobs are the jobs of hhb_ctl and input_stream its SOB, DATA, EOB stream.
     The keys of the result are the names of the top-level monitors: rsmp,
-    rsmp_job, mf, tim_job, uw, sym, acq_job, llr and trk_job.  The matched
+    rsmp_job, mf, tim_job, uw, sym, acq_job, llr, trk_job and trk_res (the
+    result records of hhb_trk, frequency in [15:0] and TRUNC in [16]).  The matched
     stream holds every pass-1 output, the longest prefix the RTL can send.
     tim_extra holds the pass-2 loop trace of every burst.
     """
@@ -41,7 +42,7 @@ def run(jobs, input_stream):
     acq_jobs, sym_stream, acq_answers = fx_acq.run(tim_jobs, mf_stream)
     if acq_answers != answers:
         raise AssertionError("search answers differ between passes")
-    trk_jobs, llr_stream = fx_trk.run(acq_jobs, sym_stream)
+    trk_jobs, llr_stream, trk_results = fx_trk.run(acq_jobs, sym_stream, with_results=True)
     return {
         "rsmp": rsmp_stream,
         "rsmp_job": rsmp_jobs,
@@ -52,5 +53,6 @@ def run(jobs, input_stream):
         "acq_job": acq_jobs,
         "llr": llr_stream,
         "trk_job": trk_jobs,
+        "trk_res": trk_results,
         "tim_extra": tim_extra,
     }

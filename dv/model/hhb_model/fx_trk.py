@@ -181,14 +181,24 @@ def split_bursts(stream):
     return bursts
 
 
-def run(jobs, stream_in):
+def result_beat(results):
+    """Burst result record: tracked frequency in [15:0], TRUNC in [16]."""
+    return (KIND_DATA, (results["trunc"] << 16) | (results["freq_track"] & 0xFFFF))
+
+
+def run(jobs, stream_in, with_results=False):
+    """Jobs and LLR stream of every burst, and the result records if asked."""
     bursts = split_bursts(stream_in)
     jobs_out = []
     stream_out = []
+    records = []
     for job, (tag, symbols) in zip(jobs, bursts):
-        out, words, _ = process(job, symbols)
+        out, words, results = process(job, symbols)
         jobs_out.append(out)
+        records.append(result_beat(results))
         stream_out.append((KIND_SOB, tag))
         stream_out.extend((KIND_DATA, word) for word in words)
         stream_out.append((KIND_EOB, tag))
+    if with_results:
+        return jobs_out, stream_out, records
     return jobs_out, stream_out
