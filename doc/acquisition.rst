@@ -46,7 +46,7 @@ Ports
    * - ``s_mf_tkind``
      - in
      - 3
-     - DATA, SOB, EOB or SOR
+     - DATA, SOB, EOB, SOR or EOP
    * - ``s_job_valid``, ``s_job_ready``, ``s_job_data``
      - in, out, in
      - 1, 1, 640
@@ -221,15 +221,25 @@ alone:
    * - not found
      - sample ``last`` present and no crossing up to it
      - found = 0, pos = 0, frac = 0
-   * - stream ended
-     - EOB before either condition
-     - found = 0, pos = 0, frac = 0, after the EOB
+   * - pass 1 ended
+     - EOP, and neither condition met by the samples ahead of it
+     - found = 0, pos = 0, frac = 0
 
 Every burst with at least one pass-1 sample gets exactly one answer, and an
-empty burst gets none. The answer stays offered until accepted. A burst whose
-samples run out before an outcome can only be closed by ``hhb_tim`` sending the
-EOB first, so ``hhb_tim`` must accept an answer that arrives after the pass-1
-EOB.
+empty burst gets none. The answer stays offered until accepted.
+
+A burst whose samples run out before an outcome is closed by the EOP that
+``hhb_tim`` sends after its last pass-1 sample. The unit then takes no further
+beat until it has answered. The samples already taken still pass through the
+correlator and the peak search, and the answer is the outcome they decide, or
+not found when they decide none. The answer therefore depends on the samples
+ahead of the EOP and never on how far the search had come when the EOP
+arrived. A found answer can follow the EOP, and ``hhb_tim`` then sends the SOR
+as usual. An answer offered before the EOP is kept.
+
+``hhb_tim`` sends an EOB without a prior answer only for an empty burst. A
+non-empty burst that ends this way is handled as if an EOP preceded the EOB,
+and is answered after it.
 
 Fractional timing
 -----------------
@@ -385,13 +395,18 @@ the data symbols and the EOB on ``m_sym``. Markers carry the job tag in
      - not found
      - SOB, EOB
      - search fields zero, ``NO_UW`` = 1
-   * - pass 1 ended by EOB before an outcome
+   * - pass 1, EOP, answer found, SOR, pass 2, EOB
+     - found
+     - SOB, data symbols, EOB
+     - search and estimation fields, ``NO_UW`` = 0
+   * - pass 1, EOP, answer not found, EOB
      - not found
      - SOB, EOB
      - search fields zero, ``NO_UW`` = 1
 
 Pass-1 beats that arrive after the answer are taken and ignored. An SOR is only
-legal after a found answer.
+legal after a found answer, and an EOP only in pass 1 before the answer has
+been accepted.
 
 The job is passed on before the SOB leaves rather than with the EOB, because
 ``hhb_trk`` needs the estimates for the first symbol. Passing it with the EOB
@@ -402,9 +417,10 @@ arrived.
 Flow control
 ------------
 
-The input side takes one beat per clock during pass 1. In pass 2, data symbols
-and the EOB wait for room in the symbol FIFO, which holds 512 entries (data
-symbols and one end entry per burst). The job of a replayed burst enters the
+The input side takes one beat per clock during pass 1, except between an EOP
+and the acceptance of the answer. In pass 2, data symbols and the EOB wait for
+room in the symbol FIFO, which holds 512 entries (data symbols and one end
+entry per burst). The job of a replayed burst enters the
 queue of finished jobs, which holds two jobs, as soon as its estimation ends.
 Its data symbols can therefore leave before its EOB arrives, and a full FIFO
 never waits on its own burst, since at most 300 symbols arrive during the

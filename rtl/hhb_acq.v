@@ -47,6 +47,7 @@ module hhb_acq (
   localparam [2:0] IN_PASS2 = 3'd3;
   localparam [2:0] IN_FINISH = 3'd4;
   localparam [2:0] IN_CLOSE = 3'd5;
+  localparam [2:0] IN_EOP = 3'd6;
 
   localparam [1:0] OUT_JOB = 2'd0;
   localparam [1:0] OUT_SOB = 2'd1;
@@ -88,7 +89,7 @@ module hhb_acq (
 
   // input side
   reg  [ 2:0] in_state_reg;
-  reg         had_data_reg;
+  reg         answer_due_reg;
   reg         eob_pending_reg;
   reg         fields_written_reg;
   reg         job_pushed_reg;
@@ -100,6 +101,7 @@ module hhb_acq (
   wire        is_sob = (s_mf_tkind == `HHB_KIND_SOB);
   wire        is_eob = (s_mf_tkind == `HHB_KIND_EOB);
   wire        is_sor = (s_mf_tkind == `HHB_KIND_SOR);
+  wire        is_eop = (s_mf_tkind == `HHB_KIND_EOP);
   wire        in_lead = (beat_count_reg < REPLAY_LEAD);
   wire        in_word = !in_lead && (beat_count_reg <= uw_end);
   wire        word_last = (beat_count_reg == uw_end);
@@ -144,8 +146,11 @@ module hhb_acq (
   wire pass2_eob = (in_state_reg == IN_PASS2) && mf_take && is_eob;
   wire estimate_start = (word_sample && word_last) || (pass2_eob && (in_lead || in_word));
   wire pipes_empty = !corr_busy && !peak_busy;
-  wire drained = pipes_empty && (peak_answered || (peak_open && !had_data_reg));
-  wire search_finish = (in_state_reg == IN_DRAIN) && pipes_empty && peak_open && had_data_reg;
+  wire drained = pipes_empty && (peak_answered || (peak_open && !answer_due_reg));
+
+  // an early end still lets the samples already taken decide, to keep timing out of the outcome
+  wire pass1_ended = (in_state_reg == IN_DRAIN) || (in_state_reg == IN_EOP);
+  wire search_finish = pass1_ended && pipes_empty && peak_open && answer_due_reg;
   wire close_eob = (in_state_reg == IN_CLOSE) && eob_pending_reg;
   wire close_job = (in_state_reg == IN_CLOSE) && !eob_pending_reg;
   wire in_replay = (in_state_reg == IN_PASS2) || (in_state_reg == IN_FINISH);
@@ -156,7 +161,7 @@ module hhb_acq (
   always @(posedge clk) begin
     if (reset) begin
       in_state_reg       <= IN_IDLE;
-      had_data_reg       <= 1'b0;
+      answer_due_reg     <= 1'b0;
       eob_pending_reg    <= 1'b0;
       beat_count_reg     <= 8'd0;
       fields_written_reg <= 1'b0;
@@ -172,20 +177,28 @@ module hhb_acq (
         IN_IDLE: begin
           if (burst_start) begin
             in_state_reg       <= IN_PASS1;
-            had_data_reg       <= 1'b0;
+            answer_due_reg     <= 1'b0;
             fields_written_reg <= 1'b0;
             job_pushed_reg     <= 1'b0;
           end
         end
         IN_PASS1: begin
           if (pass1_sample) begin
-            had_data_reg <= 1'b1;
+            answer_due_reg <= 1'b1;
           end
           if (mf_take && is_eob) begin
             in_state_reg <= IN_DRAIN;
           end else if (mf_take && is_sor) begin
             in_state_reg   <= IN_PASS2;
             beat_count_reg <= 8'd0;
+          end else if (mf_take && is_eop) begin
+            in_state_reg   <= IN_EOP;
+            answer_due_reg <= 1'b1;
+          end
+        end
+        IN_EOP: begin
+          if (peak_answered) begin
+            in_state_reg <= IN_PASS1;
           end
         end
         IN_DRAIN: begin
@@ -238,7 +251,7 @@ module hhb_acq (
       pair_delay_reg  <= {load_last, 1'b0};
       window_last_reg <= window_next;
     end else begin
-      if (in_state_reg == IN_DRAIN && drained && had_data_reg) begin
+      if (in_state_reg == IN_DRAIN && drained && answer_due_reg) begin
         job_reg[`HHB_JOB_NO_UW]     <= 1'b1;
         job_reg[`HHB_JOB_UW_METRIC] <= peak_metric;
         job_reg[`HHB_JOB_UW_POS]    <= peak_position;

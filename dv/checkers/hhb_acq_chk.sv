@@ -48,24 +48,22 @@ module hhb_acq_chk #(
       rst |-> !s_mf_tready && !s_job_ready && !m_job_valid && !m_uw_valid && !m_sym_tvalid);
 
   // handshakes hold until accepted
-  a_sym_hold :
-  assert property (@(posedge clk) disable iff (rst)
-      m_sym_tvalid && !m_sym_tready |=> m_sym_tvalid && $stable(m_sym_tdata) && $stable(m_sym_tkind));
-  a_job_hold :
-  assert property (@(posedge clk) disable iff (rst)
-      m_job_valid && !m_job_ready |=> m_job_valid && $stable(m_job_data));
-  a_uw_hold :
-  assert property (@(posedge clk) disable iff (rst)
-      m_uw_valid && !m_uw_ready |=>
-      m_uw_valid && $stable(m_uw_found) && $stable(m_uw_pos) && $stable(m_uw_frac));
+  property p_held(valid, ready, data);
+    @(posedge clk) disable iff (rst) valid && !ready |=> valid && $stable(
+        data
+    );
+  endproperty
 
-  // inputs hold until taken
+  a_sym_hold :
+  assert property (p_held(m_sym_tvalid, m_sym_tready, {m_sym_tdata, m_sym_tkind}));
+  a_job_hold :
+  assert property (p_held(m_job_valid, m_job_ready, m_job_data));
+  a_uw_hold :
+  assert property (p_held(m_uw_valid, m_uw_ready, {m_uw_found, m_uw_pos, m_uw_frac}));
   a_mf_in_hold :
-  assert property (@(posedge clk) disable iff (rst)
-      s_mf_tvalid && !s_mf_tready |=> s_mf_tvalid && $stable(s_mf_tdata) && $stable(s_mf_tkind));
+  assert property (p_held(s_mf_tvalid, s_mf_tready, {s_mf_tdata, s_mf_tkind}));
   a_job_in_hold :
-  assert property (@(posedge clk) disable iff (rst)
-      s_job_valid && !s_job_ready |=> s_job_valid && $stable(s_job_data));
+  assert property (p_held(s_job_valid, s_job_ready, s_job_data));
 
   // symbol stream kinds and markers
   a_sym_kind :
@@ -119,15 +117,42 @@ module hhb_acq_chk #(
   assert property (@(posedge clk) disable iff (rst)
       burst_start |-> job_valid_reg && s_mf_tdata[15:0] == job_tag_reg);
 
+  logic mf_take;
+  logic uw_take;
+  assign mf_take = s_mf_tvalid && s_mf_tready;
+  assign uw_take = m_uw_valid && m_uw_ready;
+
   logic [1:0] answers;
   logic found_seen;
+  logic in_open;
+  logic sample_seen;
+  logic eop_seen;
+  logic sor_seen;
   always_ff @(posedge clk) begin
     if (rst || burst_start) begin
-      answers    <= '0;
-      found_seen <= 1'b0;
-    end else if (m_uw_valid && m_uw_ready) begin
-      answers    <= answers + 2'd1;
-      found_seen <= m_uw_found;
+      answers     <= '0;
+      found_seen  <= 1'b0;
+      in_open     <= burst_start && !rst;
+      sample_seen <= 1'b0;
+      eop_seen    <= 1'b0;
+      sor_seen    <= 1'b0;
+    end else begin
+      if (uw_take) begin
+        answers    <= answers + 2'd1;
+        found_seen <= m_uw_found;
+      end
+      if (mf_take && in_open && !sor_seen && s_mf_tkind == `HHB_KIND_DATA) begin
+        sample_seen <= 1'b1;
+      end
+      if (mf_take && s_mf_tkind == `HHB_KIND_EOP) begin
+        eop_seen <= 1'b1;
+      end
+      if (mf_take && s_mf_tkind == `HHB_KIND_SOR) begin
+        sor_seen <= 1'b1;
+      end
+      if (mf_take && s_mf_tkind == `HHB_KIND_EOB) begin
+        in_open <= 1'b0;
+      end
     end
   end
 
@@ -135,7 +160,23 @@ module hhb_acq_chk #(
   assert property (@(posedge clk) disable iff (rst) m_uw_valid |-> answers == 2'd0);
   a_sor_after_found :
   assert property (@(posedge clk) disable iff (rst)
-      s_mf_tvalid && s_mf_tready && s_mf_tkind == `HHB_KIND_SOR |-> found_seen);
+      mf_take && s_mf_tkind == `HHB_KIND_SOR |-> found_seen);
+
+  // end of pass 1: one EOP at most, only before any answer and never in pass 2
+  a_eop_in_pass1 :
+  assert property (@(posedge clk) disable iff (rst)
+      mf_take && s_mf_tkind == `HHB_KIND_EOP |-> in_open && !sor_seen && !eop_seen);
+  a_eop_unanswered :
+  assert property (@(posedge clk) disable iff (rst)
+      mf_take && s_mf_tkind == `HHB_KIND_EOP |-> answers == 2'd0);
+  a_eop_holds_input :
+  assert property (@(posedge clk) disable iff (rst) eop_seen && answers == 2'd0 |-> !s_mf_tready);
+
+  // the answer is due at the EOP, and a non-empty burst never ends before it
+  a_eob_after_answer :
+  assert property (@(posedge clk) disable iff (rst)
+      mf_take && s_mf_tkind == `HHB_KIND_EOB && in_open && sample_seen |->
+      answers != 2'd0 || uw_take);
 
   // symbol FIFO
   a_fifo_bound :
@@ -148,7 +189,7 @@ module hhb_acq_chk #(
   assert property (@(posedge clk) disable iff (rst) fifo_inflight |-> fifo_ahead_ready);
 
   // estimation bound
-  int estimate_age;
+  int   estimate_age;
   logic estimating;
   always_ff @(posedge clk) begin
     if (rst || burst_start) begin
@@ -165,18 +206,25 @@ module hhb_acq_chk #(
   end
 
   a_estimate_bound :
-  assert property (@(posedge clk) disable iff (rst)
-      estimating |-> estimate_age < ESTIMATE_LIMIT);
+  assert property (@(posedge clk) disable iff (rst) estimating |-> estimate_age < ESTIMATE_LIMIT);
 
   // idle means nothing held
   a_idle_empty :
   assert property (@(posedge clk) disable iff (rst)
       !busy |-> !job_valid_reg && !m_job_valid && !m_sym_tvalid && !m_uw_valid);
 
-  c_found : cover property (@(posedge clk) disable iff (rst) m_uw_valid && m_uw_ready && m_uw_found);
+  c_found :
+  cover property (@(posedge clk) disable iff (rst) m_uw_valid && m_uw_ready && m_uw_found);
   c_not_found :
   cover property (@(posedge clk) disable iff (rst) m_uw_valid && m_uw_ready && !m_uw_found);
-  c_fifo_full : cover property (@(posedge clk) disable iff (rst) int'(fifo_stored) == SYM_DEPTH);
+  c_eop_not_found :
+  cover property (@(posedge clk) disable iff (rst) eop_seen && uw_take && !m_uw_found);
+  c_eop_found :
+  cover property (@(posedge clk) disable iff (rst) eop_seen && uw_take && m_uw_found);
+  c_eop_answer_held :
+  cover property (@(posedge clk) disable iff (rst) eop_seen && m_uw_valid && !m_uw_ready);
+  c_fifo_full :
+  cover property (@(posedge clk) disable iff (rst) int'(fifo_stored) == SYM_DEPTH);
 
 endmodule
 
