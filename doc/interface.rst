@@ -463,10 +463,11 @@ every burst, empty or not, appears as exactly one SOB and one EOB.
 
 On the timing-to-acquisition stream, pass 1 of a burst ends when ``hhb_acq``
 answers on its UW answer port. A burst whose samples run out first sends EOP
-after its last pass-1 sample, and ``hhb_acq`` answers not found at the EOP if
-it has not answered before it. This keeps a burst shorter than the search from
-waiting for an answer that would never come, and the outcome depends only on
-the order of the beats. The beats of a burst are SOB, pass-1
+after its last pass-1 sample. If ``hhb_acq`` has not answered before the EOP,
+it answers once the samples ahead of the EOP have been searched, with the
+outcome those samples decide, or not found if they decide nothing. This keeps a
+burst shorter than the search from waiting for an answer that would never
+come, and the outcome depends only on the beats. The beats of a burst are SOB, pass-1
 samples, an optional EOP, then either SOR, pass-2 symbols and EOB (found), or
 EOB (not found).
 
