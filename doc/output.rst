@@ -31,7 +31,15 @@ Ports
    * - ``s_job_valid``, ``s_job_ready``, ``s_job_data``
      - in, out, in
      - 1, 1, 640
-     - job of the burst, with every result field filled
+     - job of the burst
+   * - ``s_tres_valid``, ``s_tres_ready``, ``s_tres_data``
+     - in, out, in
+     - 1, 1, 17
+     - result record of ``hhb_tim``, [15:0] timing rate offset (signed, LSB 2^-20), [16] OVF
+   * - ``s_kres_valid``, ``s_kres_ready``, ``s_kres_data``
+     - in, out, in
+     - 1, 1, 17
+     - result record of ``hhb_trk``, [15:0] tracked frequency (signed, cycles per symbol, LSB 2^-16), [16] TRUNC
    * - ``m_axis_tdata``, ``m_axis_tvalid``, ``m_axis_tready``, ``m_axis_tlast``, ``m_axis_tuser``
      - out, out, in, out, out
      - 32, 1, 1, 1, 17
@@ -51,7 +59,7 @@ Ports
    * - ``busy``
      - out
      - 1
-     - a burst is open or a word is offered
+     - a burst is open, a word is offered or a result record is held
 
 The input of the other build is tied off at the top level. Its ready is held
 high.
@@ -83,8 +91,20 @@ points, because each unit upstream passes it on at a different point:
      - the job
 
 In the soft build the SOB waits until the job is held. In both builds the
-status record waits, after the EOB, until the job is held. A burst with no data
-beats between SOB and EOB sends its status only.
+status record waits, after the EOB, until the job is held and a record is
+present in each result FIFO. A burst with no data beats between SOB and EOB
+sends its status only.
+
+Result records
+~~~~~~~~~~~~~~
+
+``hhb_tim`` and ``hhb_trk`` push one record per burst, empty bursts included,
+when the burst's EOB leaves them. Each port feeds a FIFO of 16 records inside
+the unit, and its ready is low only while that FIFO is full. The status record
+of a burst begins in the cycle in which the job is held and both FIFOs hold a
+record, and exactly one record is popped from each FIFO in that cycle. Because
+every unit keeps bursts in order, the head records belong to the burst being
+closed.
 
 Hub build
 ~~~~~~~~~
@@ -120,8 +140,14 @@ Status record
      - [15:0]
      - tag of the SOB marker
    * - 0
-     - [16], [17], [18], [19]
-     - job ``LATE``, ``NO_UW``, ``TRUNC``, ``OVF``
+     - [16], [17]
+     - job ``LATE``, ``NO_UW``
+   * - 0
+     - [18]
+     - ``TRUNC`` of the ``hhb_trk`` record
+   * - 0
+     - [19]
+     - ``OVF``, the OR of the job's ``OVF`` and that of the ``hhb_tim`` record
    * - 0
      - [20]
      - ``ABORT``, 1 only for a record closed by the soft reset
@@ -135,11 +161,17 @@ Status record
      - [15:0], [31:16]
      - job UW metric, UW position
    * - 2
-     - [15:0], [31:16]
-     - job coarse frequency, tracked frequency
+     - [15:0]
+     - job coarse frequency
+   * - 2
+     - [31:16]
+     - tracked frequency of the ``hhb_trk`` record
    * - 3
-     - [15:0], [31:16]
-     - job timing rate offset, fractional timing
+     - [15:0]
+     - timing rate offset of the ``hhb_tim`` record
+   * - 3
+     - [31:16]
+     - job fractional timing
    * - 4
      - [15:0], [31:16]
      - job SNR, amplitude
@@ -165,17 +197,21 @@ and CWE beats take one cycle each. No value depends on the timing of
 Resets
 ------
 
-``rst_n`` clears every register and drops every word. ``soft_rst`` does not
-reset the unit. While it is high, the unit:
+``rst_n`` clears every register, drops every word and empties both result
+FIFOs. ``soft_rst`` does not reset the unit. While it is high, the unit:
 
 - sends the words already in its output register and skid entry, each held
   until it is accepted,
 - closes a burst whose SOB it has taken but whose status it has not begun with
   a status record in which ``ABORT`` is set, the tag and codewords sent are
-  those of the burst so far, and every job field is zero (the job is not
-  waited for), after dropping the words of the burst still in the packer,
-- finishes a status record it has already begun, unchanged,
-- accepts and drops every input beat and job offered while it is high.
+  those of the burst so far, and every job and result field is zero (neither
+  the job nor the records are waited for), after dropping the words of the
+  burst still in the packer,
+- finishes a status record it has already begun, unchanged, with the records
+  it popped when the record began,
+- empties both result FIFOs,
+- accepts and drops every input beat, job and result record offered while it
+  is high.
 
 A burst whose SOB arrives after ``soft_rst`` has fallen is handled normally.
 
@@ -185,5 +221,12 @@ Checks
 The bound checker ``dv/checkers/hhb_out_chk.sv`` holds the AXI4-Stream rules on
 ``m_axis``, six status words per record with TLAST on the last only and one tag
 throughout, ``status_valid`` on the last accepted status word, and one status
-record per job taken outside a soft reset.
+record per job taken outside a soft reset. On the result ports it checks that
+valid is held until ready with the data stable, that no record is pushed into a
+full FIFO, that each FIFO holds exactly the records pushed and not yet popped,
+and that exactly one record of each FIFO is popped per status record sent
+without ``ABORT``. It also checks that such a record carries ``TRUNC``, the
+tracked frequency and the timing rate offset of the records popped for it,
+``OVF`` whenever the ``hhb_tim`` record has it, and that ``status_flags``
+matches word 0 [19:16].
 

@@ -23,6 +23,12 @@ module hhb_out #(
     /* verilator lint_off UNUSEDSIGNAL */
     input  wire [     `HHB_JOB_W-1:0] s_job_data,
     /* verilator lint_on UNUSEDSIGNAL */
+    input  wire                       s_tres_valid,
+    output wire                       s_tres_ready,
+    input  wire [               16:0] s_tres_data,
+    input  wire                       s_kres_valid,
+    output wire                       s_kres_ready,
+    input  wire [               16:0] s_kres_data,
     output wire [               31:0] m_axis_tdata,
     output wire                       m_axis_tvalid,
     input  wire                       m_axis_tready,
@@ -44,9 +50,18 @@ module hhb_out #(
   localparam [2:0] LAST_STATUS_WORD = `HHB_STATUS_WORDS - 1;
   localparam [7:0] CW_MAX = 8'hFF;
 
+  // result records, value in [15:0] and flag in [16]
+  localparam integer RES_W = 17;
+  localparam integer RES_FLAG = 16;
+  localparam integer RES_DEPTH = 16;
+  localparam integer RES_LEVEL_W = 5;
+
+  localparam integer FLAG_TRUNC = 2;
+  localparam integer FLAG_OVF = 3;
+
   localparam [1:0] ST_IDLE = 2'd0;
   localparam [1:0] ST_DATA = 2'd1;
-  localparam [1:0] ST_JOB = 2'd2;
+  localparam [1:0] ST_WAIT = 2'd2;
   localparam [1:0] ST_STATUS = 2'd3;
 
   reg  [        1:0] state_reg;
@@ -58,7 +73,7 @@ module hhb_out #(
   reg  [        1:0] job_zsel_reg;
   reg  [        2:0] word_index_reg;
 
-  // status fields kept from the job
+  // status fields kept from the job and the result records
   reg  [        3:0] flags_reg;
   reg  [       15:0] uw_metric_reg;
   reg  [       15:0] uw_pos_reg;
@@ -90,7 +105,7 @@ module hhb_out #(
 
   wire               entry_ready = !skid_valid_reg;
   wire               in_data = (state_reg == ST_DATA);
-  wire               begun = in_data || (state_reg == ST_JOB);
+  wire               begun = in_data || (state_reg == ST_WAIT);
 
   // packer of the build
   generate
@@ -159,6 +174,58 @@ module hhb_out #(
   wire job_take = s_job_valid && s_job_ready && !soft_rst;
   wire status_word = (state_reg == ST_STATUS);
 
+  // result records of hhb_tim and hhb_trk, emptied by the soft reset
+  wire result_rst = !rst_n || soft_rst;
+  wire tres_valid;
+  wire [RES_W-1:0] tres_data;
+  wire tres_room;
+  wire kres_valid;
+  wire [RES_W-1:0] kres_data;
+  wire kres_room;
+  // fill levels are not read, the ready flags of the FIFOs give the room
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [RES_LEVEL_W-1:0] tres_level;
+  wire [RES_LEVEL_W-1:0] kres_level;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // both records are taken in the cycle the status record begins
+  wire result_pop = (state_reg == ST_WAIT) && !soft_rst && have_job_reg && tres_valid && kres_valid;
+
+  hhb_fifo #(
+      .WIDTH  (RES_W),
+      .DEPTH  (RES_DEPTH),
+      .LEVEL_W(RES_LEVEL_W)
+  ) u_tres_fifo (
+      .clk    (clk),
+      .rst    (result_rst),
+      .s_valid(s_tres_valid),
+      .s_ready(tres_room),
+      .s_data (s_tres_data),
+      .m_valid(tres_valid),
+      .m_ready(result_pop),
+      .m_data (tres_data),
+      .level  (tres_level)
+  );
+
+  hhb_fifo #(
+      .WIDTH  (RES_W),
+      .DEPTH  (RES_DEPTH),
+      .LEVEL_W(RES_LEVEL_W)
+  ) u_kres_fifo (
+      .clk    (clk),
+      .rst    (result_rst),
+      .s_valid(s_kres_valid),
+      .s_ready(kres_room),
+      .s_data (s_kres_data),
+      .m_valid(kres_valid),
+      .m_ready(result_pop),
+      .m_data (kres_data),
+      .level  (kres_level)
+  );
+
+  assign s_tres_ready = soft_rst || tres_room;
+  assign s_kres_ready = soft_rst || kres_room;
+
   // status words
   reg [WORD_W-1:0] status_data;
   always @(*) begin
@@ -204,18 +271,18 @@ module hhb_out #(
             word_index_reg <= 3'd0;
             state_reg      <= ST_STATUS;
           end else if ((pack_marker_valid && eob_take) || sob_early) begin
-            state_reg <= ST_JOB;
+            state_reg <= ST_WAIT;
           end
           if (pack_cw_done && cw_count_reg != CW_MAX) begin
             cw_count_reg <= cw_count_reg + 1'b1;
           end
         end
-        ST_JOB: begin
+        ST_WAIT: begin
           if (soft_rst) begin
             abort_reg      <= 1'b1;
             word_index_reg <= 3'd0;
             state_reg      <= ST_STATUS;
-          end else if (have_job_reg) begin
+          end else if (result_pop) begin
             word_index_reg <= 3'd0;
             state_reg      <= ST_STATUS;
           end
@@ -240,12 +307,12 @@ module hhb_out #(
     end else if (job_take) begin
       have_job_reg <= 1'b1;
       job_zsel_reg <= s_job_data[`HHB_JOB_ZSEL];
-    end else if (state_reg == ST_JOB && have_job_reg) begin
+    end else if (result_pop) begin
       have_job_reg <= 1'b0;
     end
   end
 
-  // job fields, zero for a record closed by the soft reset
+  // job and result fields, zero for a record closed by the soft reset
   always @(posedge clk) begin
     if (!rst_n || (begun && soft_rst)) begin
       flags_reg       <= 4'd0;
@@ -262,22 +329,22 @@ module hhb_out #(
       iter_total_reg  <= 16'd0;
     end else if (job_take) begin
       flags_reg <= {
-        s_job_data[`HHB_JOB_OVF],
-        s_job_data[`HHB_JOB_TRUNC],
-        s_job_data[`HHB_JOB_NO_UW],
-        s_job_data[`HHB_JOB_LATE]
+        s_job_data[`HHB_JOB_OVF], 1'b0, s_job_data[`HHB_JOB_NO_UW], s_job_data[`HHB_JOB_LATE]
       };
       uw_metric_reg <= s_job_data[`HHB_JOB_UW_METRIC];
       uw_pos_reg <= s_job_data[`HHB_JOB_UW_POS];
       freq_coarse_reg <= s_job_data[`HHB_JOB_FREQ_COARSE];
-      freq_track_reg <= s_job_data[`HHB_JOB_FREQ_TRACK];
-      tim_rate_reg <= s_job_data[`HHB_JOB_TIM_RATE];
       uw_frac_reg <= s_job_data[`HHB_JOB_UW_FRAC];
       snr_reg <= s_job_data[`HHB_JOB_SNR];
       amp_reg <= s_job_data[`HHB_JOB_AMP];
       cw_fail_reg <= s_job_data[`HHB_JOB_CW_FAIL];
       iter_max_reg <= s_job_data[`HHB_JOB_ITER_MAX];
       iter_total_reg <= s_job_data[`HHB_JOB_ITER_TOTAL];
+    end else if (result_pop) begin
+      flags_reg[FLAG_OVF] <= flags_reg[FLAG_OVF] || tres_data[RES_FLAG];
+      flags_reg[FLAG_TRUNC] <= kres_data[RES_FLAG];
+      freq_track_reg <= kres_data[RES_FLAG-1:0];
+      tim_rate_reg <= tres_data[RES_FLAG-1:0];
     end
   end
 
@@ -309,13 +376,15 @@ module hhb_out #(
 
   wire out_last = out_entry_reg[WORD_W+USER_W];
 
-  assign m_axis_tvalid  = out_valid_reg;
-  assign m_axis_tdata   = out_entry_reg[WORD_W-1:0];
-  assign m_axis_tuser   = out_entry_reg[WORD_W+USER_W-1:WORD_W];
-  assign m_axis_tlast   = out_last;
-  assign status_valid   = out_valid_reg && m_axis_tready && out_last;
-  assign status_flags   = out_entry_reg[ENTRY_W-FAIL_W-1:ENTRY_W-FAIL_W-FLAGS_W];
+  assign m_axis_tvalid = out_valid_reg;
+  assign m_axis_tdata = out_entry_reg[WORD_W-1:0];
+  assign m_axis_tuser = out_entry_reg[WORD_W+USER_W-1:WORD_W];
+  assign m_axis_tlast = out_last;
+  assign status_valid = out_valid_reg && m_axis_tready && out_last;
+  assign status_flags = out_entry_reg[ENTRY_W-FAIL_W-1:ENTRY_W-FAIL_W-FLAGS_W];
   assign status_cw_fail = out_entry_reg[ENTRY_W-1:ENTRY_W-FAIL_W];
-  assign busy           = (state_reg != ST_IDLE) || out_valid_reg || skid_valid_reg || pack_busy;
+
+  assign busy = (state_reg != ST_IDLE) || out_valid_reg || skid_valid_reg || pack_busy ||
+      tres_valid || kres_valid;
 
 endmodule

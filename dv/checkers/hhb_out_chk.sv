@@ -10,17 +10,33 @@ module hhb_out_chk #(
     input logic s_cw_tready,
     input logic s_job_valid,
     input logic s_job_ready,
+    input logic s_tres_valid,
+    input logic s_tres_ready,
+    input logic [16:0] s_tres_data,
+    input logic s_kres_valid,
+    input logic s_kres_ready,
+    input logic [16:0] s_kres_data,
+    input logic tres_valid,
+    input logic [16:0] tres_data,
+    input logic kres_valid,
+    input logic [16:0] kres_data,
+    input logic result_pop,
     input logic [31:0] m_axis_tdata,
     input logic m_axis_tvalid,
     input logic m_axis_tready,
     input logic m_axis_tlast,
     input logic [16:0] m_axis_tuser,
     input logic status_valid,
+    input logic [3:0] status_flags,
     input logic busy
 );
 
   localparam int STATUS_WORDS = `HHB_STATUS_WORDS;
   localparam int ABORT_BIT = `HHB_ST0_ABORT;
+  localparam int TRUNC_BIT = `HHB_ST0_TRUNC;
+  localparam int OVF_BIT = `HHB_ST0_OVF;
+  localparam int RES_DEPTH = 16;
+  localparam int RES_FLAG = 16;
 
   logic beat;
   assign beat = m_axis_tvalid && m_axis_tready;
@@ -92,11 +108,120 @@ module hhb_out_chk #(
   a_one_job_ahead :
   assert property (@(posedge clk) disable iff (!rst_n || soft_rst) jobs_taken <= records_sent + 1);
 
+  // result ports: held until ready, stable, never pushed past the depth
+  a_tres_hold :
+  assert property (@(posedge clk) disable iff (!rst_n || soft_rst)
+      s_tres_valid && !s_tres_ready |=> s_tres_valid && $stable(s_tres_data));
+  a_kres_hold :
+  assert property (@(posedge clk) disable iff (!rst_n || soft_rst)
+      s_kres_valid && !s_kres_ready |=> s_kres_valid && $stable(s_kres_data));
+
+  logic tres_push;
+  logic kres_push;
+  logic tres_pop;
+  logic kres_pop;
+  assign tres_push = s_tres_valid && s_tres_ready;
+  assign kres_push = s_kres_valid && s_kres_ready;
+  assign tres_pop  = result_pop && tres_valid;
+  assign kres_pop  = result_pop && kres_valid;
+
+  int tres_count;
+  int kres_count;
+  always_ff @(posedge clk) begin
+    if (!rst_n || soft_rst) begin
+      tres_count <= 0;
+      kres_count <= 0;
+    end else begin
+      tres_count <= tres_count + int'(tres_push) - int'(tres_pop);
+      kres_count <= kres_count + int'(kres_push) - int'(kres_pop);
+    end
+  end
+  a_tres_no_overflow :
+  assert property (@(posedge clk) disable iff (!rst_n || soft_rst) tres_push |-> tres_count < RES_DEPTH);
+  a_kres_no_overflow :
+  assert property (@(posedge clk) disable iff (!rst_n || soft_rst) kres_push |-> kres_count < RES_DEPTH);
+  a_tres_nothing_lost :
+  assert property (@(posedge clk) disable iff (!rst_n) tres_valid == (tres_count != 0));
+  a_kres_nothing_lost :
+  assert property (@(posedge clk) disable iff (!rst_n) kres_valid == (kres_count != 0));
+  a_pop_together :
+  assert property (@(posedge clk) disable iff (!rst_n) result_pop |-> tres_valid && kres_valid && !soft_rst);
+
+  // exactly one pop of each FIFO per status record without ABORT. A record
+  // begun before a soft reset still leaves afterwards, so these counts are
+  // kept across the soft reset.
+  int tres_pops;
+  int kres_pops;
+  int full_records;
+  logic [16:0] tres_used_reg;
+  logic [16:0] kres_used_reg;
+  logic record_abort_reg;
+  logic [3:0] record_flags_reg;
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      tres_pops        <= 0;
+      kres_pops        <= 0;
+      full_records     <= 0;
+      tres_used_reg    <= '0;
+      kres_used_reg    <= '0;
+      record_abort_reg <= 1'b0;
+      record_flags_reg <= '0;
+    end else begin
+      if (tres_pop) begin
+        tres_pops     <= tres_pops + 1;
+        tres_used_reg <= tres_data;
+      end
+      if (kres_pop) begin
+        kres_pops     <= kres_pops + 1;
+        kres_used_reg <= kres_data;
+      end
+      if (beat && m_axis_tuser[16] && status_index_reg == 3'd0) begin
+        record_abort_reg <= m_axis_tdata[ABORT_BIT];
+        record_flags_reg <= m_axis_tdata[OVF_BIT:16];
+        if (!m_axis_tdata[ABORT_BIT]) begin
+          full_records <= full_records + 1;
+        end
+      end
+    end
+  end
+  a_tres_pop_per_record :
+  assert property (@(posedge clk) disable iff (!rst_n) full_records <= tres_pops && tres_pops <= full_records + 1);
+  a_kres_pop_per_record :
+  assert property (@(posedge clk) disable iff (!rst_n) full_records <= kres_pops && kres_pops <= full_records + 1);
+
+  // the status carries the records popped for it
+  logic word0_beat;
+  logic full_word0_beat;
+  assign word0_beat = beat && m_axis_tuser[16] && status_index_reg == 3'd0;
+  assign full_word0_beat = word0_beat && !m_axis_tdata[ABORT_BIT];
+  a_trunc_from_record :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      full_word0_beat |-> m_axis_tdata[TRUNC_BIT] == kres_used_reg[RES_FLAG]);
+  a_ovf_from_record :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      full_word0_beat && tres_used_reg[RES_FLAG] |-> m_axis_tdata[OVF_BIT]);
+  a_abort_flags_zero :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      word0_beat && m_axis_tdata[ABORT_BIT] |-> m_axis_tdata[OVF_BIT:16] == 4'd0);
+  a_tracked_frequency :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      beat && m_axis_tuser[16] && status_index_reg == 3'd2 && !record_abort_reg |->
+      m_axis_tdata[31:16] == kres_used_reg[RES_FLAG-1:0]);
+  a_timing_rate :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      beat && m_axis_tuser[16] && status_index_reg == 3'd3 && !record_abort_reg |->
+      m_axis_tdata[15:0] == tres_used_reg[RES_FLAG-1:0]);
+  a_event_flags :
+  assert property (@(posedge clk) disable iff (!rst_n) status_valid |-> status_flags == record_flags_reg);
+
   c_abort :
   cover property (@(posedge clk) disable iff (!rst_n)
       beat && m_axis_tuser[16] && status_index_reg == 3'd0 && m_axis_tdata[ABORT_BIT]);
   c_stall : cover property (@(posedge clk) disable iff (!rst_n) m_axis_tvalid && !m_axis_tready);
   c_back_to_back_status : cover property (@(posedge clk) disable iff (!rst_n) status_valid ##1 status_valid);
+  c_tres_full : cover property (@(posedge clk) disable iff (!rst_n) s_tres_valid && !s_tres_ready);
+  c_kres_full : cover property (@(posedge clk) disable iff (!rst_n) s_kres_valid && !s_kres_ready);
+  c_wait_for_record : cover property (@(posedge clk) disable iff (!rst_n) !tres_valid ##1 result_pop);
 
 endmodule
 
@@ -110,11 +235,23 @@ bind hhb_out hhb_out_chk #(
     .s_cw_tready  (s_cw_tready),
     .s_job_valid  (s_job_valid),
     .s_job_ready  (s_job_ready),
+    .s_tres_valid (s_tres_valid),
+    .s_tres_ready (s_tres_ready),
+    .s_tres_data  (s_tres_data),
+    .s_kres_valid (s_kres_valid),
+    .s_kres_ready (s_kres_ready),
+    .s_kres_data  (s_kres_data),
+    .tres_valid   (tres_valid),
+    .tres_data    (tres_data),
+    .kres_valid   (kres_valid),
+    .kres_data    (kres_data),
+    .result_pop   (result_pop),
     .m_axis_tdata (m_axis_tdata),
     .m_axis_tvalid(m_axis_tvalid),
     .m_axis_tready(m_axis_tready),
     .m_axis_tlast (m_axis_tlast),
     .m_axis_tuser (m_axis_tuser),
     .status_valid (status_valid),
+    .status_flags (status_flags),
     .busy         (busy)
 );
