@@ -4,7 +4,7 @@ HUB_F := rtl/hhb_hub.f
 SOFT_F := rtl/hhb_soft.f
 VERILATOR_LINT := verilator --lint-only -Wall --top-module hhb_top -Irtl
 
-.PHONY: all lint elab test tables check-tables fer clean
+.PHONY: all lint elab test fer formal mutants clean
 
 all: lint elab test
 
@@ -28,3 +28,15 @@ fer:
 
 clean:
 	rm -rf $(BUILD_DIR)
+
+FORMAL_JOBS := hhb_queue hhb_dil_addr hhb_ldpc:prove hhb_ldpc:cover
+
+formal:
+	mkdir -p $(BUILD_DIR)/formal
+	cd dv/formal && for job in $(FORMAL_JOBS); do \
+	  name=$${job%%:*}; task=$$(echo $$job | sed -n 's/.*://p'); dir=$$(echo $$job | tr ':' '_'); \
+	  sby -f -d ../../$(BUILD_DIR)/formal/$$dir $$name.sby $$task > ../../$(BUILD_DIR)/formal/$$dir.log 2>&1; \
+	  grep -E "DONE \(PASS" ../../$(BUILD_DIR)/formal/$$dir.log > /dev/null \
+	    || { echo "formal: $$job did not pass, see $(BUILD_DIR)/formal/$$dir.log"; exit 1; }; \
+	  echo "formal: $$job passed"; \
+	done
