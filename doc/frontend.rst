@@ -47,7 +47,7 @@ Ports
    * - ``m_job_valid``, ``m_job_ready``, ``m_job_data``
      - out, in, out
      - 1, 1, 640
-     - jobs to ``hhb_tim``
+     - jobs to ``hhb_tim``, each ahead of its burst's SOB
    * - ``m_smp_tvalid``, ``m_smp_tdata``, ``m_smp_tkind``
      - out
      - 1, 32, 3
@@ -275,30 +275,48 @@ Jobs
 
 The unit reads the fields ``TAG``, ``CIC_R``, ``HB`` and ``LATE`` and writes
 no field. A job is taken at the handshake with ``hhb_ctl`` and is offered to
-``hhb_tim`` when its burst's EOB has left, unchanged. The unit holds up to
-four jobs. If ``hhb_tim`` does not take them, ``s_job_ready`` falls when four
-are held, so the next start is refused and becomes late in ``hhb_ctl``.
-Samples are never lost for this.
+``hhb_tim`` unchanged from the next cycle on. The burst's SOB leaves
+``m_smp`` only after its job has been transferred. While ``m_job_ready`` is
+low, the SOB and every beat after it wait in the sample queue, and the input
+is taken as usual.
 
-``s_job_ready`` is high when all of these hold:
+The unit holds at most one job for ``hhb_tim`` and the settings of at most
+four bursts, each from the job handshake until its EOB has left.
+``hhb_tim`` raises ``m_job_ready`` while its job queue has room (`Timing
+recovery`, section Jobs), and that room shrinks only at a transfer from this
+unit. A ready seen while no job is offered therefore still holds when the
+next job is offered, so a job taken under the rule below is transferred in
+the first cycle it is offered, before its SOB reaches the output. When the
+job queue of ``hhb_tim`` is full, starts are refused and become late in
+``hhb_ctl``. Samples are never lost for this.
 
-- fewer than four jobs are held,
-- no job was taken in the previous cycle,
-- the live CIC copy is not running a flush, which lasts at most 4R + 1 cycles
+``s_job_ready`` is a register. It is high in a cycle when all of these held in
+the previous cycle:
+
+- the settings of fewer than four bursts were held,
+- no job was taken,
+- no job was held for ``hhb_tim``, and ``m_job_ready`` was high,
+- the live CIC copy was not running a flush, which lasts at most 4R + 1 cycles
   after the EOB of a burst that ended by its length while the shadow copy was
   busy,
-- the sample queue holds at most 40 entries,
-- while a burst is active, the shadow copy is idle and its output queue holds
-  at most four entries.
+- the sample queue held at most 40 entries,
+- if a burst was active and did not end, or started, the shadow copy was idle
+  and not being loaded, and its output queue held at most four entries.
 
-The shadow copy is busy for 4R - 1 cycles after each burst end (R of the
-ending burst). The worst case for the queue follows a burst at R = 16 and
-HB = 2 with a burst at R = 1, where the outgoing burst needs about 150 cycles
-in the shared stages and the queue grows by about 75 entries, so 40 plus the
-growth stays below 128. ``s_job_ready`` depends on registered state only.
-Bursts of at least 300 input samples never see it low at their end, unless
-``hhb_tim`` holds its job port. A start
-that meets ``s_job_ready`` low is refused and reported late by ``hhb_ctl``.
+After a start ``s_job_ready`` is therefore low for at least two cycles. The
+shadow copy is busy for 4R - 1 cycles after each burst end (R of the ending
+burst). The worst case for the queue follows a burst at R = 16 and HB = 2
+with a burst at R = 1, where the outgoing burst needs about 150 cycles in the
+shared stages and the queue grows by about 75 entries, so 40 plus the growth
+stays below 128. Bursts of at least 300 input samples never see
+``s_job_ready`` low at their end, unless the job queue of ``hhb_tim`` is full.
+A start that meets ``s_job_ready`` low is refused and reported late by
+``hhb_ctl``.
+
+A neighbour that lowers ``m_job_ready`` without a transfer delays the SOB by
+as long, and the sample queue holds the burst meanwhile. Only the room that
+the worst case above leaves is available for this, and a longer delay would
+overflow the queue, which the bound checker flags.
 
 Resets
 ------

@@ -41,12 +41,12 @@ module hhb_rsmp (
   localparam integer DATA_LEVEL_W = 8;
   localparam integer SHADOW_DEPTH = 8;
   localparam integer SHADOW_LEVEL_W = 4;
-  localparam integer JOBS = 4;
-  localparam integer JOB_LEVEL_W = 3;
+  localparam integer BURSTS = 4;
+  localparam integer BURST_LEVEL_W = 3;
   localparam integer CFG_W = TAG_W + 5 + 2;
   localparam integer COUNT_W = 34;
   localparam integer LEFT_W = 6;
-  localparam [JOB_LEVEL_W-1:0] JOB_FULL = 3'd4;
+  localparam [BURST_LEVEL_W-1:0] BURSTS_FULL = 3'd4;
 
   // ready thresholds, see the front end chapter
   localparam [DATA_LEVEL_W-1:0] DATA_ROOM = 8'd40;
@@ -310,25 +310,20 @@ module hhb_rsmp (
       .level  (shadow_level)
   );
 
-  // jobs and per-burst settings
+  // per-burst settings, held from the job handshake until the EOB leaves
   wire cfg_pop;
   wire [CFG_W-1:0] cfg_head;
-  wire job_valid;
-  wire job_pop;
-  wire [JOB_LEVEL_W-1:0] job_level;
-
-  // queue flags that only the bound checker reads
-  /* verilator lint_off UNUSEDSIGNAL */
   wire cfg_valid;
-  wire [JOB_LEVEL_W-1:0] cfg_level;
+  wire [BURST_LEVEL_W-1:0] cfg_level;
+  // never full by construction, the bound checker reads the flag
+  /* verilator lint_off UNUSEDSIGNAL */
   wire cfg_room;
-  wire job_room;
   /* verilator lint_on UNUSEDSIGNAL */
 
   hhb_fifo #(
       .WIDTH  (CFG_W),
-      .DEPTH  (JOBS),
-      .LEVEL_W(JOB_LEVEL_W)
+      .DEPTH  (BURSTS),
+      .LEVEL_W(BURST_LEVEL_W)
   ) u_cfg_fifo (
       .clk    (clk),
       .rst    (rst),
@@ -341,32 +336,43 @@ module hhb_rsmp (
       .level  (cfg_level)
   );
 
-  hhb_fifo #(
-      .WIDTH  (JOB_W),
-      .DEPTH  (JOBS),
-      .LEVEL_W(JOB_LEVEL_W)
-  ) u_job_fifo (
-      .clk    (clk),
-      .rst    (rst),
-      .s_valid(job_take),
-      .s_ready(job_room),
-      .s_data (s_job_data),
-      .m_valid(job_valid),
-      .m_ready(job_pop),
-      .m_data (m_job_data),
-      .level  (job_level)
-  );
+  // job for hhb_tim, offered from the cycle after it is taken
+  reg job_valid_reg;
+  reg [JOB_W-1:0] job_data_reg;
+  wire job_pop = m_job_valid && m_job_ready;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      job_valid_reg <= 1'b0;
+    end else if (job_take) begin
+      job_valid_reg <= 1'b1;
+    end else if (job_pop) begin
+      job_valid_reg <= 1'b0;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (job_take) begin
+      job_data_reg <= s_job_data;
+    end
+  end
+
+  assign m_job_valid = job_valid_reg && !rst;
+  assign m_job_data  = job_data_reg;
 
   // a start that cuts a burst needs the shadow, any other start does not
   wire burst_next = start || (active_reg && !s_smp_eob);
   wire shadow_free_next = shadow_free && !shadow_load;
 
+  // m_job_ready is the room of the job queue in hhb_tim, which falls only at a
+  // transfer, so a ready seen while no job is offered holds for the next job
   always @(posedge clk) begin
     if (rst) begin
       job_ready_reg <= 1'b0;
     end else begin
-      job_ready_reg <= (job_level < JOB_FULL) && !job_take && !end_in_place && !flush_step &&
-          !end_pending_reg && (data_level <= DATA_ROOM) && (!burst_next || shadow_free_next);
+      job_ready_reg <= (cfg_level < BURSTS_FULL) && !job_take && !job_valid_reg && m_job_ready &&
+          !end_in_place && !flush_step && !end_pending_reg && (data_level <= DATA_ROOM) &&
+          (!burst_next || shadow_free_next);
     end
   end
 
@@ -389,7 +395,7 @@ module hhb_rsmp (
   reg [COUNT_W-1:0] target_reg;
   reg [1:0] target_wait_reg;
   reg target_valid_reg;
-  reg [JOB_LEVEL_W-1:0] done_reg;
+  reg [BURST_LEVEL_W-1:0] passed_reg;
 
   wire [TOKEN_W-1:0] head_token = data_head[ENTRY_W-1-:TOKEN_W];
   wire head_item = data_head[ITEM_W] && !item_done_reg;
@@ -409,6 +415,7 @@ module hhb_rsmp (
   wire post_valid;
   wire [31:0] post_data;
   wire emit = post_valid && !finished;
+  wire sob_go = (seq_reg == SEQ_SOB) && (passed_reg != {BURST_LEVEL_W{1'b0}});
 
   assign data_pop = token_now || (feed_fifo && (head_token == TOKEN_NONE));
   assign shadow_pop = feed_shadow;
@@ -434,8 +441,10 @@ module hhb_rsmp (
           end
         end
         SEQ_SOB: begin
-          seq_reg <= empty_reg ? SEQ_EOB : SEQ_RUN;
-          next_sob_reg <= 1'b0;
+          if (sob_go) begin
+            seq_reg <= empty_reg ? SEQ_EOB : SEQ_RUN;
+            next_sob_reg <= 1'b0;
+          end
         end
         SEQ_RUN: begin
           if (token_now) begin
@@ -538,7 +547,7 @@ module hhb_rsmp (
     if (rst) begin
       out_valid_reg <= 1'b0;
     end else begin
-      out_valid_reg <= (seq_reg == SEQ_SOB) || (seq_reg == SEQ_EOB) || emit;
+      out_valid_reg <= sob_go || (seq_reg == SEQ_EOB) || emit;
     end
     if (seq_reg == SEQ_SOB) begin
       out_kind_reg <= `HHB_KIND_SOB;
@@ -553,22 +562,21 @@ module hhb_rsmp (
   end
 
   assign m_smp_tvalid = out_valid_reg && !rst;
-  assign m_smp_tkind = out_kind_reg;
-  assign m_smp_tdata = out_data_reg;
+  assign m_smp_tkind  = out_kind_reg;
+  assign m_smp_tdata  = out_data_reg;
 
-  // jobs leave after their EOB
-  assign m_job_valid = job_valid && (done_reg != {JOB_LEVEL_W{1'b0}}) && !rst;
-  assign job_pop = m_job_valid && m_job_ready;
-
+  // a SOB leaves only after its job has been passed on, and the burst waits
+  // in the sample queue meanwhile
   always @(posedge clk) begin
     if (rst) begin
-      done_reg <= {JOB_LEVEL_W{1'b0}};
+      passed_reg <= {BURST_LEVEL_W{1'b0}};
     end else begin
-      done_reg <= done_reg + (seq_reg == SEQ_EOB) - job_pop;
+      passed_reg <= passed_reg + {{(BURST_LEVEL_W - 1) {1'b0}}, job_pop} -
+          {{(BURST_LEVEL_W - 1) {1'b0}}, sob_go};
     end
   end
 
-  assign busy = (job_level != {JOB_LEVEL_W{1'b0}}) || active_reg || flush_step || end_pending_reg ||
+  assign busy = cfg_valid || job_valid_reg || active_reg || flush_step || end_pending_reg ||
       shadow_step || (data_level != {DATA_LEVEL_W{1'b0}}) ||
       (shadow_level != {SHADOW_LEVEL_W{1'b0}}) || (seq_reg != SEQ_IDLE) || token_valid_reg ||
       out_valid_reg;

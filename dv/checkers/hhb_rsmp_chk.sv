@@ -9,7 +9,10 @@ module hhb_rsmp_chk (
     input logic s_smp_eob,
     input logic s_job_valid,
     input logic s_job_ready,
+    // only a few job fields are checked
+    /* verilator lint_off UNUSEDSIGNAL */
     input logic [`HHB_JOB_W-1:0] s_job_data,
+    /* verilator lint_on UNUSEDSIGNAL */
     input logic m_job_valid,
     input logic m_job_ready,
     input logic [`HHB_JOB_W-1:0] m_job_data,
@@ -26,8 +29,11 @@ module hhb_rsmp_chk (
     input logic shadow_room,
     input logic [7:0] data_level,
     input logic [3:0] shadow_level,
-    input logic [2:0] job_level,
-    input logic [2:0] done_count,
+    input logic cfg_push,
+    input logic cfg_room,
+    input logic [2:0] cfg_level,
+    input logic job_held,
+    input logic [2:0] passed_count,
     input logic [2:0] seq_state,
     input logic token_now,
     input logic [2:0] head_token,
@@ -37,6 +43,7 @@ module hhb_rsmp_chk (
 );
 
   localparam logic [2:0] SEQ_IDLE = 3'd0;
+  localparam logic [2:0] SEQ_SOB = 3'd1;
   localparam logic [2:0] TOKEN_START = 3'd1;
   localparam logic [2:0] TOKEN_EMPTY = 3'd4;
 
@@ -69,10 +76,70 @@ module hhb_rsmp_chk (
   assert property (@(posedge clk) disable iff (rst) s_smp_sob |-> !flush_step);
   a_switch_needs_shadow :
   assert property (@(posedge clk) disable iff (rst) s_smp_sob && active |-> !shadow_step);
-  a_done_bounded :
-  assert property (@(posedge clk) disable iff (rst) done_count <= job_level);
-  a_jobs_bounded :
-  assert property (@(posedge clk) disable iff (rst) job_level <= 3'd4);
+  a_one_job_held :
+  assert property (@(posedge clk) disable iff (rst) s_job_valid && s_job_ready |-> !job_held);
+  a_passed_bounded :
+  assert property (@(posedge clk) disable iff (rst) passed_count <= cfg_level);
+  a_bursts_bounded :
+  assert property (@(posedge clk) disable iff (rst) cfg_level <= 3'd4);
+  a_cfg_no_overflow :
+  assert property (@(posedge clk) disable iff (rst) cfg_push |-> cfg_room);
+
+  // jobs leave in the order they came, and each SOB follows the transfer of
+  // its own job
+  localparam int TAGS = 8;
+
+  logic [15:0] taken_tag[TAGS];
+  logic [15:0] passed_tag[TAGS];
+  logic [3:0] taken_head;
+  logic [3:0] taken_tail;
+  logic [3:0] passed_head;
+  logic [3:0] passed_tail;
+  logic job_in;
+  logic job_out;
+  logic sob_out;
+  logic [3:0] taken_count;
+  logic [3:0] passed_tags;
+
+  assign job_in = s_job_valid && s_job_ready;
+  assign job_out = m_job_valid && m_job_ready;
+  assign sob_out = m_smp_tvalid && m_smp_tkind == `HHB_KIND_SOB;
+  assign taken_count = taken_tail - taken_head;
+  assign passed_tags = passed_tail - passed_head;
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      taken_head  <= 4'd0;
+      taken_tail  <= 4'd0;
+      passed_head <= 4'd0;
+      passed_tail <= 4'd0;
+    end else begin
+      if (job_in) begin
+        taken_tag[taken_tail[2:0]] <= s_job_data[`HHB_JOB_TAG];
+        taken_tail <= taken_tail + 4'd1;
+      end
+      if (job_out) begin
+        taken_head <= taken_head + 4'd1;
+        passed_tag[passed_tail[2:0]] <= m_job_data[`HHB_JOB_TAG];
+        passed_tail <= passed_tail + 4'd1;
+      end
+      if (sob_out) begin
+        passed_head <= passed_head + 4'd1;
+      end
+    end
+  end
+
+  a_job_out_taken :
+  assert property (@(posedge clk) disable iff (rst)
+      job_out |-> taken_count != 4'd0 && m_job_data[`HHB_JOB_TAG] == taken_tag[taken_head[2:0]]);
+  a_sob_after_job :
+  assert property (@(posedge clk) disable iff (rst)
+      sob_out |-> passed_tags != 4'd0 && m_smp_tdata[15:0] == passed_tag[passed_head[2:0]]);
+  a_tags_bounded :
+  assert property (@(posedge clk) disable iff (rst) taken_count <= 4'd1 && passed_tags <= 4'd4);
+  a_idle_settled :
+  assert property (@(posedge clk) disable iff (rst)
+      !busy |-> taken_count == 4'd0 && passed_tags == 4'd0);
 
   // queues
   a_producers_exclusive :
@@ -135,6 +202,8 @@ module hhb_rsmp_chk (
   cover property (@(posedge clk) disable iff (rst) flush_step);
   c_job_held :
   cover property (@(posedge clk) disable iff (rst) m_job_valid && !m_job_ready);
+  c_sob_waits :
+  cover property (@(posedge clk) disable iff (rst) seq_state == SEQ_SOB && passed_count == 3'd0);
 
 endmodule
 
@@ -164,8 +233,11 @@ bind hhb_rsmp hhb_rsmp_chk u_hhb_rsmp_chk (
     .shadow_room (shadow_room),
     .data_level  (data_level),
     .shadow_level(shadow_level),
-    .job_level   (job_level),
-    .done_count  (done_reg),
+    .cfg_push    (job_take),
+    .cfg_room    (cfg_room),
+    .cfg_level   (cfg_level),
+    .job_held    (job_valid_reg),
+    .passed_count(passed_reg),
     .seq_state   (seq_reg),
     .token_now   (token_now),
     .head_token  (head_token),
