@@ -113,7 +113,10 @@ therefore skip the expected pass-1 beats that were not sent, up to the next
 marker. Every other stream is compared beat for beat.
 
 The answer is modelled as ``(found, pos, frac)``. A burst whose pass-1 samples
-end before an outcome is answered not found. The job field ``UW_FRAC`` holds the
+end before an outcome gets an EOP after its last pass-1 output and is answered
+not found. An EOP can also end a pass 1 whose answer arrives late, which
+depends on timing, so the model lists only the EOPs that every timing requires
+and the comparison skips any other. The job field ``UW_FRAC`` holds the
 answer's unsigned fraction as the 16-bit two's complement value that
 ``job.py`` declares for it. The tracking job leaves ahead of its burst, so its
 ``TRUNC`` and ``FREQ_TRACK`` fields carry 0 and ``FREQ_COARSE``, and

@@ -322,7 +322,11 @@ module hhb_tim_tb;
       if (m_mf_tkind != `HHB_KIND_DATA && have_exp && exp_pass1 && exp_kind == `HHB_KIND_DATA) begin
         while (have_exp && exp_kind == `HHB_KIND_DATA) mf_fetch();
       end
-      if (!have_exp) begin
+      // an EOP may end a pass 1 whose answer came late, so the model lists
+      // only the EOPs that every timing requires
+      if (m_mf_tkind == `HHB_KIND_EOP && (!have_exp || exp_kind != `HHB_KIND_EOP)) begin
+        in_pass1 = 1'b0;
+      end else if (!have_exp) begin
         if (!mf_reported)
           $display(
               "ERROR mf: extra beat %0d, observed kind %0d data %h", mf_beat, m_mf_tkind, m_mf_tdata

@@ -19,7 +19,7 @@ sys.path.insert(0, os.path.join(ROOT, "dv", "model"))
 from hhb_model import channel, fx_acq, fx_ctl, fx_front, fx_rsmp, fx_tim, measure, tx  # noqa: E402
 from hhb_model.job import pack_job  # noqa: E402
 
-KIND_DATA, KIND_SOB, KIND_EOB, KIND_SOR = range(4)
+KIND_DATA, KIND_SOB, KIND_EOB, KIND_SOR, KIND_CWE, KIND_EOP = range(6)
 SIMS = ("icarus", "verilator")
 SUITE = "front"
 
@@ -120,13 +120,13 @@ def model(case):
         result = fx_acq.search(job, list(zip(yi.tolist(), yq.tolist())))
         searches.append(result)
         if result is None:
-            # samples ran out before an outcome, answered after the EOB
-            answers.append((0, 0, 0))
+            # samples ran out before an outcome, answered at the EOP
+            answers.append((0, 0, 0, 1))
         else:
             answers.append((result["found"], result["pos"] & 0xFFFF, result["frac"]))
     tim_jobs, mf_stream, _ = fx_tim.run(rsmp_jobs, rsmp_stream, answers)
     acq_jobs, sym_stream, acq_answers = fx_acq.run(tim_jobs, mf_stream)
-    assert acq_answers == answers
+    assert acq_answers == [None if a is None else a[:3] for a in answers]
     return {
         "rsmp_jobs": rsmp_jobs, "rsmp": rsmp_stream, "searches": searches,
         "answers": answers, "pass1": pass1_counts, "tim_jobs": tim_jobs,
@@ -204,6 +204,8 @@ def write_acq(case, result, out_dir):
             if search is not None and sent > search["needed"]:
                 mode = 1
                 need = answered + 1
+        elif kind == KIND_EOP:
+            pass
         else:
             if in_pass1 and result["answers"][burst_index] is not None:
                 answered += 1

@@ -10,7 +10,7 @@ sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)),
                                 "..", "..", "..", "rtl", "gen"))
 import gen_acq_tables  # noqa: E402
 
-KIND_DATA, KIND_SOB, KIND_EOB, KIND_SOR = range(4)
+KIND_DATA, KIND_SOB, KIND_EOB, KIND_SOR, KIND_CWE, KIND_EOP = range(6)
 REPLAY_LEAD = 8
 CONFIRM = 4
 WINDOW_EXTRA = 32

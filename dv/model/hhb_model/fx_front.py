@@ -32,15 +32,15 @@ def run(jobs, input_stream):
         yi, yq = fx_tim.pass1(job, xi, xq)
         result = fx_acq.search(job, list(zip(yi.tolist(), yq.tolist())))
         if result is None:
-            # samples ran out before an outcome, answered after the EOB
-            answers.append((0, 0, 0))
+            # samples ran out before an outcome, answered at the EOP
+            answers.append((0, 0, 0, 1))
         else:
             answers.append((result["found"], result["pos"] & 0xFFFF,
                             result["frac"]))
 
     tim_jobs, mf_stream, tim_extra = fx_tim.run(rsmp_jobs, rsmp_stream, answers)
     acq_jobs, sym_stream, acq_answers = fx_acq.run(tim_jobs, mf_stream)
-    if acq_answers != answers:
+    if acq_answers != [None if a is None else a[:3] for a in answers]:
         raise AssertionError("search answers differ between passes")
     trk_jobs, llr_stream, trk_results = fx_trk.run(acq_jobs, sym_stream, with_results=True)
     return {
@@ -48,7 +48,7 @@ def run(jobs, input_stream):
         "rsmp_job": rsmp_jobs,
         "mf": mf_stream,
         "tim_job": tim_jobs,
-        "uw": [uw_beat(answer) for answer in answers if answer is not None],
+        "uw": [uw_beat(answer[:3]) for answer in answers if answer is not None],
         "sym": sym_stream,
         "acq_job": acq_jobs,
         "llr": llr_stream,

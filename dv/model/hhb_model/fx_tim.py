@@ -10,7 +10,7 @@ sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)),
                                 "..", "..", "..", "rtl", "gen"))
 import gen_tim_tables  # noqa: E402
 
-KIND_DATA, KIND_SOB, KIND_EOB, KIND_SOR = range(4)
+KIND_DATA, KIND_SOB, KIND_EOB, KIND_SOR, KIND_CWE, KIND_EOP = range(6)
 REPLAY_LEAD = 8
 LOOP_DELAY = 8
 STEP_LAG = 6
@@ -303,8 +303,9 @@ def split_bursts(stream):
 def run(jobs, stream_in, answers, full_pass1=True):
     """Jobs and matched stream of every burst.
 
-    answers holds, per burst, the (found, pos, frac) answer of hhb_acq or
-    None when no answer is given.  The model forwards every pass-1 output,
+    answers holds, per burst, the (found, pos, frac) answer of hhb_acq, with
+    a fourth element set when it is given at the EOP, or None when no answer
+    is given.  The model forwards every pass-1 output,
     the longest prefix that the RTL can send.  Returns (jobs_out,
     stream_out, extra) where extra holds per burst the pass-2 results.
     """
@@ -323,6 +324,9 @@ def run(jobs, stream_in, answers, full_pass1=True):
             yi, yq = pass1(job, xi, xq)
             if full_pass1:
                 stream_out.extend((KIND_DATA, pack(a, b)) for a, b in zip(yi, yq))
+            # EOP when the pass-1 samples end before the search has an outcome
+            if answer is not None and len(answer) > 3 and answer[3]:
+                stream_out.append((KIND_EOP, tag))
             if answer is not None and answer[0]:
                 stream_out.append((KIND_SOR, tag))
                 result = pass2(job, xi, xq, answer[1], answer[2],
