@@ -46,6 +46,10 @@ Ports
      - out, in, out, out
      - 1, 1, 32, 3
      - matched stream, I [15:0] and Q [31:16] in Q1.15
+   * - ``m_res_valid``, ``m_res_ready``, ``m_res_data``
+     - out, in, out
+     - 1, 1, 17
+     - one result record per burst, see `Result record`_
    * - ``s_uw_valid``, ``s_uw_ready``
      - in, out
      - 1 each
@@ -61,7 +65,7 @@ Ports
    * - ``busy``
      - out
      - 1
-     - high while the unit holds a job, a marker or a sample
+     - high while the unit holds a job, a marker, a sample or a record
 
 Notation
 --------
@@ -93,7 +97,7 @@ Samples are held from their burst's SOB until they are freed, as follows.
 
    * - Read engine state
      - Samples of the current burst that are held
-   * - pass 1, or waiting for the answer
+   * - pass 1, the EOP, or waiting for the answer
      - every sample from the first one
    * - pass 2
      - every sample from the oldest one still in the interpolator window (sample m - 3 of the current interpolant, and at pass-2 start sample m - 3 of the first pass-2 interpolant)
@@ -177,12 +181,17 @@ which is the pass-1 sample index k of the interface. The number of such outputs
 is K1 = ceil(2^22 Lb / S).
 
 Pass 1 ends when ``hhb_acq`` answers. Beats of pass 1 that have not been
-offered on ``m_mf`` by then are dropped, and a beat already offered is still
-transferred. If the burst's samples end first, pass 1 forwards all K1 outputs
-and then waits for the answer. The number of pass-1 beats in the stream can
-therefore be any prefix of the sequence that includes y_0. Because pass 1
-waits, ``hhb_acq`` must answer every non-empty burst, also one that ends before
-its search window is complete.
+offered on ``m_mf`` up to the cycle of the answer are dropped, and a beat
+already offered is still transferred. The number of pass-1 beats in the stream
+can therefore be any prefix of the sequence that includes y_0.
+
+If the burst's samples end first, pass 1 forwards all K1 outputs, sends one
+EOP and then waits for the answer. ``hhb_acq`` answers at the EOP at the
+latest, so a burst shorter than its search window does not stall the unit. An
+answer that arrives before the EOP has been issued cancels it, and an EOP that
+has not been offered when the answer arrives is dropped like a pass-1 beat.
+The EOP is therefore never offered after the answer, and a burst answered
+before its last pass-1 output sends none.
 
 Replay
 ------
@@ -336,8 +345,12 @@ interpolator, filter and loop pipeline, and pass 2 would run at about one
 eighth of an interpolant per clock.
 
 The rate offset of a burst is sat16(rnd(I, 18)) (signed, LSB 2^-20), taken
-after the update of the last forwarded symbol. It is known only at the end of
-pass 2, after the job has left (see `Jobs`_), so it is not in the job.
+after the update of the last forwarded symbol. The integral bound keeps it
+within -5243 to 5243, so the saturation never acts. It is known only at the
+end of pass 2, after the job has left (see `Jobs`_), and leaves on the result
+port instead. Because the EOB clears the loop, the read engine issues the EOB
+of a pass 2 only after the last symbol's detector output has reached the
+integral, which delays the EOB by about 20 clocks.
 
 Flush and burst boundaries
 --------------------------
@@ -359,13 +372,17 @@ Stream contents
      - Beats on ``m_mf`` for the burst
    * - empty burst (SOB directly followed by EOB)
      - SOB, EOB, no answer expected
-   * - unique word found
+   * - unique word found during pass 1
      - SOB, a prefix of the pass-1 outputs, SOR, the pass-2 symbols, EOB
-   * - no unique word
+   * - unique word found at the EOP
+     - SOB, all K1 pass-1 outputs, EOP, SOR, the pass-2 symbols, EOB
+   * - no unique word, answered during pass 1
      - SOB, a prefix of the pass-1 outputs, EOB
+   * - no unique word, answered at the EOP
+     - SOB, all K1 pass-1 outputs, EOP, EOB
 
-Markers carry the tag in ``tdata[15:0]`` with the other bits zero. SOR carries
-the tag as well.
+Every marker (SOB, SOR, EOP and EOB) carries the tag in ``tdata[15:0]`` with
+the other bits zero.
 
 Jobs
 ----
@@ -381,7 +398,30 @@ only after pass 1, while the EOB waits for the answer.
 
 The job is passed on with ``TIM_RATE`` zero and with ``OVF`` set when a
 sample of the burst had been dropped by then (the flag is ORed, the other
-fields pass unchanged). A drop after that point shows only on ``ovf_sample``.
+fields pass unchanged). A later drop shows on ``ovf_sample`` and in the
+burst's result record.
+
+Result record
+-------------
+
+Every burst, empty bursts included, pushes one record on ``m_res`` when its EOB
+is transferred on ``m_mf``. Records therefore leave in burst order.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bits
+     - Field
+   * - [15:0]
+     - timing rate offset of `Timing loop`_, signed, LSB 2^-20, zero for a burst without pass 2
+   * - [16]
+     - OVF, 1 when any data sample of the burst was dropped at the buffer
+
+The rate offset travels with the EOB through the output FIFO. When the EOB is
+transferred, the record is placed in a one-entry register, and ``m_res_valid``
+stays high with ``m_res_data`` stable until ``m_res_ready`` is high. An EOB at
+the head of the output FIFO is not offered while that register is full, so an
+EOB is held as long as the previous burst's record has not been accepted.
 
 Throughput
 ----------
@@ -401,5 +441,6 @@ Resets
 
 ``rst_n`` low or ``soft_rst`` high clears the marker FIFO, the job queues, the
 output FIFO, the read engine and all loop state in one cycle and frees the
-whole buffer. ``s_job_ready``, ``s_uw_ready`` and ``m_mf_tvalid`` are low while
-either reset is asserted, and input beats are ignored without ``ovf_sample``.
+whole buffer, and it empties the record register. ``s_job_ready``,
+``s_uw_ready``, ``m_mf_tvalid`` and ``m_res_valid`` are low while either reset is
+asserted, and input beats are ignored without ``ovf_sample``.

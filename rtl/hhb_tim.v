@@ -17,6 +17,9 @@ module hhb_tim (
     input  wire                  m_mf_tready,
     output wire [          31:0] m_mf_tdata,
     output wire [           2:0] m_mf_tkind,
+    output wire                  m_res_valid,
+    input  wire                  m_res_ready,
+    output wire [          16:0] m_res_data,
     input  wire                  s_uw_valid,
     output wire                  s_uw_ready,
     input  wire                  s_uw_found,
@@ -35,16 +38,18 @@ module hhb_tim (
   localparam integer JOB_DEPTH = 4;
 
   // token side fields
-  localparam integer SIDE_W = KIND_W + TAG_W + 4;
-  localparam integer SIDE_KIND = TAG_W + 4;
-  localparam integer SIDE_TAG = 4;
+  localparam integer SIDE_W = KIND_W + TAG_W + 5;
+  localparam integer SIDE_KIND = TAG_W + 5;
+  localparam integer SIDE_TAG = 5;
+  localparam integer SIDE_OVF = 4;
   localparam integer SIDE_PASS1 = 3;
   localparam integer SIDE_EMIT = 2;
   localparam integer SIDE_LOOP = 1;
   localparam integer SIDE_ONTIME = 0;
 
-  // output FIFO entry {pass 1, kind, data}
-  localparam integer OUT_W = 1 + KIND_W + 32;
+  // output FIFO entry {pass 1, OVF, kind, data}, an EOB holds the rate offset in the upper data half
+  localparam integer OUT_W = 2 + KIND_W + 32;
+  localparam integer RES_W = 17;
   localparam integer OUT_DEPTH = 64;
   localparam integer OUT_LEVEL_W = 7;
 
@@ -130,6 +135,7 @@ module hhb_tim (
   wire seq_busy;
   wire seq_uw_ready;
   wire seq_job_valid;
+  wire loop_idle;
 
   hhb_tim_seq #(
       .ADDR_W     (ADDR_W),
@@ -165,6 +171,7 @@ module hhb_tim (
       .s_step_data (step_data),
       .out_level   (out_level),
       .out_push    (out_push),
+      .loop_idle   (loop_idle),
       .m_tok_valid (tok_valid),
       .m_tok_window(tok_window),
       .m_tok_mu    (tok_mu),
@@ -227,6 +234,9 @@ module hhb_tim (
   wire agc_valid;
   wire agc_ontime;
   wire [31:0] agc_data;
+  wire agc_busy;
+  wire [15:0] rate;
+  wire ted_busy;
 
   hhb_tim_agc #(
       .DELAY(8)
@@ -242,7 +252,8 @@ module hhb_tim (
       .floor_power(agc_floor),
       .m_valid    (agc_valid),
       .m_ontime   (agc_ontime),
-      .m_data     (agc_data)
+      .m_data     (agc_data),
+      .scale_busy (agc_busy)
   );
 
   hhb_tim_ted u_ted (
@@ -257,8 +268,12 @@ module hhb_tim (
       .ratio       (ratio),
       .m_step_valid(step_valid),
       .m_step_ready(step_ready),
-      .m_step_data (step_data)
+      .m_step_data (step_data),
+      .rate        (rate),
+      .rate_busy   (ted_busy)
   );
+
+  assign loop_idle = !agc_busy && !ted_busy;
 
   // output FIFO
   wire out_valid;
@@ -268,7 +283,9 @@ module hhb_tim (
   wire out_in_ready;
   // verilator lint_on UNUSEDSIGNAL
   wire [OUT_W-1:0] out_data;
-  wire [31:0] beat_data = mf_marker ? {16'd0, mf_side[SIDE_TAG+:TAG_W]} : mf_data;
+  wire mf_end = mf_valid && (mf_kind == `HHB_KIND_EOB);
+  wire [15:0] beat_upper = mf_end ? rate : 16'd0;
+  wire [31:0] beat_data = mf_marker ? {beat_upper, mf_side[SIDE_TAG+:TAG_W]} : mf_data;
 
   assign out_push = mf_marker || (mf_valid && mf_side[SIDE_EMIT]);
 
@@ -281,22 +298,30 @@ module hhb_tim (
       .rst    (rst),
       .s_valid(out_push),
       .s_ready(out_in_ready),
-      .s_data ({mf_side[SIDE_PASS1] && !mf_marker, mf_kind, beat_data}),
+      .s_data ({mf_side[SIDE_PASS1], mf_side[SIDE_OVF], mf_kind, beat_data}),
       .m_valid(out_valid),
       .m_ready(out_ready),
       .m_data (out_data),
       .level  (out_level)
   );
 
-  // pass-1 beats still queued when the answer arrives are dropped
+  // pass-1 beats and the EOP still queued when the answer arrives are dropped
   reg drop_reg;
   reg offered_reg;
   wire head_pass1 = out_data[OUT_W-1];
+  wire head_ovf = out_data[OUT_W-2];
   wire [KIND_W-1:0] head_kind = out_data[32+:KIND_W];
+  wire head_end = (head_kind == `HHB_KIND_EOB);
   wire head_drop = drop_reg && head_pass1 && !offered_reg;
 
-  assign m_mf_tvalid = out_valid && !head_drop && !rst;
-  assign m_mf_tdata  = out_data[31:0];
+  // an EOB leaves only when the record register is free
+  reg res_valid_reg;
+  reg [RES_W-1:0] res_data_reg;
+  wire head_hold = head_end && res_valid_reg;
+  wire end_take = m_mf_tvalid && m_mf_tready && head_end;
+
+  assign m_mf_tvalid = out_valid && !head_drop && !head_hold && !rst;
+  assign m_mf_tdata  = head_end ? {16'd0, out_data[15:0]} : out_data[31:0];
   assign m_mf_tkind  = head_kind;
   assign out_ready   = (m_mf_tvalid && m_mf_tready) || (out_valid && head_drop);
 
@@ -314,6 +339,24 @@ module hhb_tim (
     end
   end
 
-  assign busy = seq_busy || job_valid || out_valid || tok_valid || farrow_valid || mf_valid;
+  // burst result record
+  always @(posedge clk) begin
+    if (rst) begin
+      res_valid_reg <= 1'b0;
+    end else if (end_take) begin
+      res_valid_reg <= 1'b1;
+    end else if (m_res_ready) begin
+      res_valid_reg <= 1'b0;
+    end
+    if (end_take) begin
+      res_data_reg <= {head_ovf, out_data[31:16]};
+    end
+  end
+
+  assign m_res_valid = res_valid_reg && !rst;
+  assign m_res_data = res_data_reg;
+
+  assign busy = seq_busy || job_valid || out_valid || tok_valid || farrow_valid || mf_valid ||
+      res_valid_reg;
 
 endmodule

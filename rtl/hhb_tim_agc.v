@@ -12,7 +12,8 @@ module hhb_tim_agc #(
     input  wire [15:0] floor_power,
     output wire        m_valid,
     output wire        m_ontime,
-    output wire [31:0] m_data
+    output wire [31:0] m_data,
+    output wire        scale_busy
 );
 
   localparam integer SMP_W = 16;
@@ -170,9 +171,10 @@ module hhb_tim_agc #(
     c_gain_reg <= b_gain_reg;
   end
 
-  assign m_valid  = c_valid_reg;
+  assign m_valid = c_valid_reg;
   assign m_ontime = c_ontime_reg;
-  assign m_data   = {c_q_reg, c_i_reg};
+  assign m_data = {c_q_reg, c_i_reg};
+  assign scale_busy = a_valid_reg || b_valid_reg || c_valid_reg;
 
   // stage 4: scaled power products and hold decision
   wire signed [SQUARE_W-1:0] scaled_ii = c_i_reg * c_i_reg;

@@ -1,5 +1,5 @@
 module hhb_tim_farrow #(
-    parameter integer SIDE_W = 23
+    parameter integer SIDE_W = 24
 ) (
     input  wire              clk,
     input  wire              rst,

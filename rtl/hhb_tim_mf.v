@@ -1,8 +1,8 @@
 `include "hhb_defs.vh"
 
 module hhb_tim_mf #(
-    parameter integer SIDE_W   = 23,
-    parameter integer KIND_LSB = 20
+    parameter integer SIDE_W   = 24,
+    parameter integer KIND_LSB = 21
 ) (
     input  wire              clk,
     input  wire              rst,

@@ -3,7 +3,7 @@
 module hhb_tim_seq #(
     parameter integer ADDR_W = 10,
     parameter integer MARK_W = 29,
-    parameter integer SIDE_W = 23,
+    parameter integer SIDE_W = 24,
     parameter integer OUT_LEVEL_W = 7,
     parameter integer OUT_DEPTH = 64
 ) (
@@ -34,11 +34,12 @@ module hhb_tim_seq #(
     input  wire [           25:0] s_step_data,
     input  wire [OUT_LEVEL_W-1:0] out_level,
     input  wire                   out_push,
+    input  wire                   loop_idle,
     output reg                    m_tok_valid,
     output reg  [          255:0] m_tok_window,
     output reg  [           15:0] m_tok_mu,
     output reg  [     SIDE_W-1:0] m_tok_side,
-    output reg                    drop_start,
+    output wire                   drop_start,
     output wire [           15:0] tim_k1,
     output wire [           15:0] tim_k2,
     output wire [           15:0] agc_k,
@@ -98,6 +99,7 @@ module hhb_tim_seq #(
   localparam [3:0] ST_DISCARD = 4'd10;
   localparam [3:0] ST_EOB = 4'd11;
   localparam [3:0] ST_ALIGN = 4'd12;
+  localparam [3:0] ST_EOP = 4'd13;
 
   // marker fields
   wire mark_is_end = s_mark_data[MARK_W-1];
@@ -222,13 +224,19 @@ module hhb_tim_seq #(
 
   assign pf_ready = shift;
   assign s_step_ready = !next_step_ready_reg || (issue && loop_step);
-  assign s_uw_ready = running ? !pass2_reg : (state_reg == ST_WAIT);
+  assign s_uw_ready = running ? !pass2_reg : ((state_reg == ST_EOP) || (state_reg == ST_WAIT));
+  assign drop_start = uw_take;
+
+  // the EOB of a pass 2 waits until the loop has taken the last symbol, so the integral is final
+  wire loop_settled = !pass2_reg || ((inflight_reg == {INFLIGHT_W{1'b0}}) && loop_idle);
 
   // token issue
   wire marker_issue = credit && (((state_reg == ST_SOB) || (state_reg == ST_SOR)) ||
-      ((state_reg == ST_EOB) && end_known));
+      ((state_reg == ST_EOB) && end_known && loop_settled) || ((state_reg == ST_EOP) && !uw_take));
   wire [KIND_W-1:0] marker_kind = (state_reg == ST_SOB) ? `HHB_KIND_SOB :
-      (state_reg == ST_SOR) ? `HHB_KIND_SOR : `HHB_KIND_EOB;
+      (state_reg == ST_SOR) ? `HHB_KIND_SOR : (state_reg == ST_EOP) ? `HHB_KIND_EOP : `HHB_KIND_EOB;
+  wire marker_pass1 = (state_reg == ST_EOP);
+  wire marker_ovf = (state_reg == ST_EOB) && mark_ovf;
   wire beat_issue = marker_issue || (issue && emit);
   integer tap;
 
@@ -243,9 +251,9 @@ module hhb_tim_seq #(
     end
     m_tok_mu <= frac_reg[FRAC_W-1-:16];
     if (marker_issue) begin
-      m_tok_side <= {marker_kind, tag_reg, 4'b0000};
+      m_tok_side <= {marker_kind, tag_reg, marker_ovf, marker_pass1, 3'b000};
     end else begin
-      m_tok_side <= {`HHB_KIND_DATA, tag_reg, !pass2_reg, emit, loop_use, !parity_reg};
+      m_tok_side <= {`HHB_KIND_DATA, tag_reg, 1'b0, !pass2_reg, emit, loop_use, !parity_reg};
     end
   end
 
@@ -360,13 +368,11 @@ module hhb_tim_seq #(
 
   always @(posedge clk) begin
     if (rst) begin
-      state_reg  <= ST_IDLE;
-      pass2_reg  <= 1'b0;
-      free_reg   <= {COUNT_W{1'b0}};
-      base_reg   <= {COUNT_W{1'b0}};
-      drop_start <= 1'b0;
+      state_reg <= ST_IDLE;
+      pass2_reg <= 1'b0;
+      free_reg  <= {COUNT_W{1'b0}};
+      base_reg  <= {COUNT_W{1'b0}};
     end else begin
-      drop_start <= 1'b0;
       case (state_reg)
         ST_IDLE: begin
           if (s_mark_valid && mark_is_end) begin
@@ -408,19 +414,25 @@ module hhb_tim_seq #(
         end
         ST_RUN: begin
           if (uw_take) begin
-            drop_start <= 1'b1;
             answer_reg <= {s_uw_pos, s_uw_frac};
             state_reg  <= s_uw_found ? ST_SETUP : ST_DISCARD;
           end else if (issue && last_token) begin
-            state_reg <= pass2_reg ? ST_EOB : ST_WAIT;
+            state_reg <= pass2_reg ? ST_EOB : ST_EOP;
           end
           if (pass2_reg && shift && window_reg[0][32]) begin
             free_reg <= free_reg + 1'b1;
           end
         end
+        ST_EOP: begin
+          if (uw_take) begin
+            answer_reg <= {s_uw_pos, s_uw_frac};
+            state_reg  <= s_uw_found ? ST_SETUP : ST_DISCARD;
+          end else if (marker_issue) begin
+            state_reg <= ST_WAIT;
+          end
+        end
         ST_WAIT: begin
           if (uw_take) begin
-            drop_start <= 1'b1;
             answer_reg <= {s_uw_pos, s_uw_frac};
             state_reg  <= s_uw_found ? ST_SETUP : ST_DISCARD;
           end

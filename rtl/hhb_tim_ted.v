@@ -10,7 +10,9 @@ module hhb_tim_ted (
     input  wire [23:0] ratio,
     output wire        m_step_valid,
     input  wire        m_step_ready,
-    output wire [25:0] m_step_data
+    output wire [25:0] m_step_data,
+    output wire [15:0] rate,
+    output wire        rate_busy
 );
 
   localparam integer SMP_W = 16;
@@ -36,6 +38,8 @@ module hhb_tim_ted (
   localparam [CORR_W-1:0] CORR_ROUND = 1 << (CORR_SHIFT - 1);
   localparam integer STEP_W = 26;
   localparam integer FIFO_DEPTH = 16;
+  localparam integer OFFSET_SHIFT = 18;
+  localparam [INT_W-1:0] OFFSET_ROUND = 1 << (OFFSET_SHIFT - 1);
 
   // history of on-time and midpoint inputs
   reg signed [SMP_W-1:0] last_i_reg;
@@ -227,6 +231,16 @@ module hhb_tim_ted (
 
   assign m_step_valid = queued_valid || g_valid_reg;
   assign m_step_data  = queued_valid ? queued_data : step_sum;
+
+  // rate offset of the burst
+  // verilator lint_off UNUSEDSIGNAL
+  // the low bits are dropped by the rounding shift
+  wire [INT_W-1:0] offset_sum = integral_reg + OFFSET_ROUND;
+  // verilator lint_on UNUSEDSIGNAL
+
+  // the clamped integral rounds to 15 bits, so the 16-bit saturation is a sign extension
+  assign rate = {offset_sum[INT_W-1], offset_sum[INT_W-1:OFFSET_SHIFT]};
+  assign rate_busy = b_valid_reg || c_valid_reg || d_valid_reg;
 
   function automatic signed [SUM_W-1:0] wide;
     input signed [PROD_W-1:0] value;

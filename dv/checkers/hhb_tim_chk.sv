@@ -12,6 +12,9 @@ module hhb_tim_chk (
     input logic         m_mf_tready,
     input logic [ 31:0] m_mf_tdata,
     input logic [  2:0] m_mf_tkind,
+    input logic         m_res_valid,
+    input logic         m_res_ready,
+    input logic [ 16:0] m_res_data,
     input logic         s_uw_valid,
     input logic         s_uw_ready,
     input logic         busy,
@@ -36,6 +39,7 @@ module hhb_tim_chk (
   localparam logic [2:0] KIND_SOB = 3'd1;
   localparam logic [2:0] KIND_EOB = 3'd2;
   localparam logic [2:0] KIND_SOR = 3'd3;
+  localparam logic [2:0] KIND_EOP = 3'd5;
 
   logic rst;
   assign rst = !rst_n || soft_rst;
@@ -53,16 +57,18 @@ module hhb_tim_chk (
   ));
   job_stable :
   assert property (m_job_valid && !m_job_ready |=> m_job_valid && $stable(m_job_data));
+  res_stable :
+  assert property (m_res_valid && !m_res_ready |=> m_res_valid && $stable(m_res_data));
 
   // nothing is offered or accepted in reset
   reset_quiet :
-  assert property (@(posedge clk) disable iff (1'b0) rst |-> !m_mf_tvalid && !m_job_valid && !s_job_ready && !s_uw_ready);
+  assert property (@(posedge clk) disable iff (1'b0) rst |-> !m_mf_tvalid && !m_job_valid && !s_job_ready && !s_uw_ready && !m_res_valid);
 
   // markers carry the tag alone, and the stream kinds are legal
   marker_data :
   assert property (m_mf_tvalid && (m_mf_tkind != KIND_DATA) |-> m_mf_tdata[31:16] == 16'd0);
   kind_legal :
-  assert property (m_mf_tvalid |-> m_mf_tkind <= KIND_SOR);
+  assert property (m_mf_tvalid |-> (m_mf_tkind <= KIND_SOR) || (m_mf_tkind == KIND_EOP));
 
   // queues never refuse an entry
   marker_room :
@@ -92,20 +98,28 @@ module hhb_tim_chk (
   logic in_burst_reg;
   logic replay_reg;
   logic answered_reg;
+  logic eop_reg;
+  logic offered_reg;
 
   always_ff @(posedge clk) begin
     if (rst) begin
       in_burst_reg <= 1'b0;
       replay_reg   <= 1'b0;
       answered_reg <= 1'b0;
+      eop_reg      <= 1'b0;
+      offered_reg  <= 1'b0;
     end else begin
+      offered_reg <= m_mf_tvalid && !m_mf_tready;
       if (m_mf_tvalid && m_mf_tready) begin
         if (m_mf_tkind == KIND_SOB) begin
           in_burst_reg <= 1'b1;
           replay_reg   <= 1'b0;
           answered_reg <= 1'b0;
+          eop_reg      <= 1'b0;
         end else if (m_mf_tkind == KIND_SOR) begin
           replay_reg <= 1'b1;
+        end else if (m_mf_tkind == KIND_EOP) begin
+          eop_reg <= 1'b1;
         end else if (m_mf_tkind == KIND_EOB) begin
           in_burst_reg <= 1'b0;
         end
@@ -125,14 +139,53 @@ module hhb_tim_chk (
   one_answer :
   assert property (s_uw_valid && s_uw_ready |-> !answered_reg);
 
+  // one EOP at most, offered before the answer and followed by no pass-1 sample
+  eop_once :
+  assert property (m_mf_tvalid && (m_mf_tkind == KIND_EOP) |-> !eop_reg);
+  eop_before_answer :
+  assert property (m_mf_tvalid && !offered_reg && (m_mf_tkind == KIND_EOP) |-> !answered_reg);
+  eop_last :
+  assert property (m_mf_tvalid && (m_mf_tkind == KIND_DATA) && eop_reg |-> replay_reg);
+
+  // one record per burst, offered after its EOB has left and before the next EOB leaves
+  logic owed_reg;
+  logic owed_replay_reg;
+  logic end_take;
+  logic res_take;
+  assign end_take = m_mf_tvalid && m_mf_tready && (m_mf_tkind == KIND_EOB);
+  assign res_take = m_res_valid && m_res_ready;
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      owed_reg <= 1'b0;
+      owed_replay_reg <= 1'b0;
+    end else if (end_take) begin
+      owed_reg <= 1'b1;
+      owed_replay_reg <= replay_reg;
+    end else if (res_take) begin
+      owed_reg <= 1'b0;
+    end
+  end
+
+  res_after_end :
+  assert property (m_res_valid |-> owed_reg);
+  end_after_res :
+  assert property (end_take |-> !owed_reg);
+  res_rate_zero :
+  assert property (m_res_valid && !owed_replay_reg |-> m_res_data[15:0] == 16'd0);
+
   // idle means nothing held
   busy_covers :
-  assert property (!busy |-> !m_mf_tvalid && !m_job_valid);
+  assert property (!busy |-> !m_mf_tvalid && !m_job_valid && !m_res_valid);
 
   cover_replay :
   cover property (m_mf_tvalid && m_mf_tready && (m_mf_tkind == KIND_SOR));
   cover_stall :
   cover property (m_mf_tvalid && !m_mf_tready);
+  cover_eop :
+  cover property (m_mf_tvalid && m_mf_tready && (m_mf_tkind == KIND_EOP));
+  cover_record_stall :
+  cover property (m_res_valid && !m_res_ready);
 
 endmodule
 
@@ -150,6 +203,9 @@ bind hhb_tim hhb_tim_chk u_hhb_tim_chk (
     .m_mf_tready        (m_mf_tready),
     .m_mf_tdata         (m_mf_tdata),
     .m_mf_tkind         (m_mf_tkind),
+    .m_res_valid        (m_res_valid),
+    .m_res_ready        (m_res_ready),
+    .m_res_data         (m_res_data),
     .s_uw_valid         (s_uw_valid),
     .s_uw_ready         (s_uw_ready),
     .busy               (busy),
