@@ -43,27 +43,27 @@ module hhb_tb_apb (
   reg     [31:0] read_data;
   reg            read_err;
 
+  // every APB signal changes at a falling edge, half a cycle away from the design's sampling
+  // edge, and a transfer that follows another at once starts at the falling edge that ends it
   task automatic access (input reg write, input reg [11:0] address, input reg [31:0] wdata);
     begin
-      psel    <= 1'b1;
-      penable <= 1'b0;
-      pwrite  <= write;
-      paddr   <= address;
-      pwdata  <= write ? wdata : 32'd0;
-      pstrb   <= write ? 4'hf : 4'h0;
-      @(posedge clk);
-      penable <= 1'b1;
-
-      // sample in the middle of the access cycle, which is free of races with the design's edge
+      if (clk !== 1'b0) @(negedge clk);
+      psel    = 1'b1;
+      penable = 1'b0;
+      pwrite  = write;
+      paddr   = address;
+      pwdata  = write ? wdata : 32'd0;
+      pstrb   = write ? 4'hf : 4'h0;
+      @(negedge clk);
+      penable = 1'b1;
       @(negedge clk);
       while (pready !== 1'b1) @(negedge clk);
       read_data = prdata;
       read_err  = pslverr;
-      @(posedge clk);
-      psel    <= 1'b0;
-      penable <= 1'b0;
-      pwrite  <= 1'b0;
-      repeat (gap) @(posedge clk);
+      psel      = 1'b0;
+      penable   = 1'b0;
+      pwrite    = 1'b0;
+      repeat (gap) @(negedge clk);
     end
   endtask
 
