@@ -41,6 +41,9 @@ module hhb_tim_tb;
   reg                  s_uw_found;
   reg     [      15:0] s_uw_pos;
   reg     [      15:0] s_uw_frac;
+  wire                 m_res_valid;
+  reg                  m_res_ready;
+  wire    [      16:0] m_res_data;
   wire                 ovf_sample;
   wire                 busy;
 
@@ -84,6 +87,9 @@ module hhb_tim_tb;
       .m_mf_tready (m_mf_tready),
       .m_mf_tdata  (m_mf_tdata),
       .m_mf_tkind  (m_mf_tkind),
+      .m_res_valid (m_res_valid),
+      .m_res_ready (m_res_ready),
+      .m_res_data  (m_res_data),
       .s_uw_valid  (s_uw_valid),
       .s_uw_ready  (s_uw_ready),
       .s_uw_found  (s_uw_found),
@@ -108,6 +114,21 @@ module hhb_tim_tb;
       .beats    (job_mon_beats)
   );
 
+  hhb_tb_mon #(
+      .W   (17),
+      .NAME("tim_res")
+  ) u_mon_res (
+      .clk      (clk),
+      .valid    (m_res_valid),
+      .ready    (m_res_ready),
+      .kind     (3'd0),
+      .data     (m_res_data),
+      .check_end(check_end),
+      .done     (res_mon_done),
+      .errors   (res_mon_errors),
+      .beats    (res_mon_beats)
+  );
+
   // settings and reset
   initial begin
     if (!$value$plusargs("vec=%s", dir)) dir = ".";
@@ -128,11 +149,13 @@ module hhb_tim_tb;
   initial begin
     m_mf_tready = 1'b0;
     m_job_ready = 1'b0;
+    m_res_ready = 1'b0;
     @(posedge rst_n);
     forever begin
       @(posedge clk);
       m_mf_tready <= ($urandom % 100) < ready_pct;
       m_job_ready <= ($urandom % 100) < ready_pct;
+      m_res_ready <= ($urandom % 100) < ready_pct;
     end
   end
 
@@ -373,7 +396,7 @@ module hhb_tim_tb;
     check_end = 1'b0;
     cycle     = 0;
     while (rst_n !== 1'b1) @(posedge clk);
-    while (!(smp_done && job_done && uw_done && mf_done && job_mon_done) && cycle < timeout) begin
+    while (!(smp_done && job_done && uw_done && mf_done && job_mon_done && res_mon_done) && cycle < timeout) begin
       @(posedge clk);
       cycle = cycle + 1;
     end
@@ -398,7 +421,7 @@ module hhb_tim_tb;
     end
     check_end = 1'b1;
     @(posedge clk);
-    total_errors = total_errors + mf_errors + job_mon_errors;
+    total_errors = total_errors + mf_errors + job_mon_errors + res_mon_errors;
     if (total_errors == 0) begin
       $display("PASS %s: %0d matched beats, %0d jobs, %0d cycles", test_name, mf_beat,
                job_mon_beats, cycle);

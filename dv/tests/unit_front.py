@@ -124,13 +124,14 @@ def model(case):
             answers.append((0, 0, 0, 1))
         else:
             answers.append((result["found"], result["pos"] & 0xFFFF, result["frac"]))
-    tim_jobs, mf_stream, _ = fx_tim.run(rsmp_jobs, rsmp_stream, answers)
+    tim_jobs, mf_stream, tim_extra = fx_tim.run(rsmp_jobs, rsmp_stream, answers)
     acq_jobs, sym_stream, acq_answers = fx_acq.run(tim_jobs, mf_stream)
     assert acq_answers == [None if a is None else a[:3] for a in answers]
     return {
         "rsmp_jobs": rsmp_jobs, "rsmp": rsmp_stream, "searches": searches,
         "answers": answers, "pass1": pass1_counts, "tim_jobs": tim_jobs,
         "mf": mf_stream, "acq_jobs": acq_jobs, "sym": sym_stream,
+        "tim_res": fx_tim.result_beats(tim_extra),
     }
 
 
@@ -176,6 +177,7 @@ def write_tim(case, result, out_dir, rng):
             handle.write("%d %d %x %x %x\n" % (index, after, answer[0], answer[1], answer[2]))
     write_stream(os.path.join(out_dir, "mf.txt"), result["mf"])
     write_jobs(os.path.join(out_dir, "tim_job.txt"), result["tim_jobs"])
+    write_stream(os.path.join(out_dir, "tim_res.txt"), result["tim_res"])
 
 
 def write_acq(case, result, out_dir):

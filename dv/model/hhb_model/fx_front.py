@@ -48,6 +48,7 @@ def run(jobs, input_stream):
         "rsmp_job": rsmp_jobs,
         "mf": mf_stream,
         "tim_job": tim_jobs,
+        "tim_res": fx_tim.result_beats(tim_extra),
         "uw": [uw_beat(answer[:3]) for answer in answers if answer is not None],
         "sym": sym_stream,
         "acq_job": acq_jobs,

@@ -338,6 +338,11 @@ def run(jobs, stream_in, answers, full_pass1=True):
     return jobs_out, stream_out, extra
 
 
+def result_beats(extra):
+    """Result records of hhb_tim: rate offset in [15:0], OVF in [16] (never set here)."""
+    return [(KIND_DATA, (result["rate"] & 0xFFFF) if result else 0) for result in extra]
+
+
 def chapter_gains(bnts, damping=0.707, target=16384, agc_bnts=0.005,
                   delay_table=None):
     """Loop gains as the timing chapter defines them from BnTs.
