@@ -55,6 +55,9 @@ module hhb_tim_tb;
   wire                 job_mon_done;
   wire    [      31:0] job_mon_errors;
   wire    [      31:0] job_mon_beats;
+  wire                 res_mon_done;
+  wire    [      31:0] res_mon_errors;
+  wire    [      31:0] res_mon_beats;
   reg                  check_end;
   integer              mf_errors;
   integer              ovf_count;
@@ -423,8 +426,8 @@ module hhb_tim_tb;
     @(posedge clk);
     total_errors = total_errors + mf_errors + job_mon_errors + res_mon_errors;
     if (total_errors == 0) begin
-      $display("PASS %s: %0d matched beats, %0d jobs, %0d cycles", test_name, mf_beat,
-               job_mon_beats, cycle);
+      $display("PASS %s: %0d matched beats, %0d jobs, %0d results, %0d cycles", test_name, mf_beat,
+               job_mon_beats, res_mon_beats, cycle);
     end else begin
       $display("FAIL %s: %0d errors", test_name, total_errors);
     end
