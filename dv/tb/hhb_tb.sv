@@ -6,7 +6,7 @@ module hhb_tb;
 
   localparam real CLK_HALF = 6.25;
   localparam integer RESET_CYCLES = 16;
-  localparam integer STREAMS = 16;
+  localparam integer STREAMS = 18;
   localparam integer MON_IN = 0;
   localparam integer MON_CTL_JOB = 1;
   localparam integer MON_RSMP = 2;
@@ -23,6 +23,8 @@ module hhb_tb;
   localparam integer MON_DEC = 13;
   localparam integer MON_DEC_JOB = 14;
   localparam integer MON_OUT = 15;
+  localparam integer MON_TIM_RES = 16;
+  localparam integer MON_TRK_RES = 17;
 
   reg                      clk;
   reg                      rst_n;
@@ -204,8 +206,9 @@ module hhb_tb;
   );
 
   hhb_tb_mon #(
-      .W   (32),
-      .NAME("mf")
+      .W       (32),
+      .NAME    ("mf"),
+      .OPTIONAL(1)
   ) u_mon_mf (
       .clk   (clk),
       .valid (u_dut.mf_tvalid),
@@ -230,6 +233,21 @@ module hhb_tb;
       .done  (mon_done[MON_TIM_JOB]),
       .errors(mon_errors[32*MON_TIM_JOB+:32]),
       .beats (mon_beats[32*MON_TIM_JOB+:32]),
+      .check_end(check_end)
+  );
+
+  hhb_tb_mon #(
+      .W   (17),
+      .NAME("tim_res")
+  ) u_mon_tim_res (
+      .clk   (clk),
+      .valid (u_dut.tim_res_valid),
+      .ready (u_dut.tim_res_ready),
+      .kind  (3'd0),
+      .data  (u_dut.tim_res_data),
+      .done  (mon_done[MON_TIM_RES]),
+      .errors(mon_errors[32*MON_TIM_RES+:32]),
+      .beats (mon_beats[32*MON_TIM_RES+:32]),
       .check_end(check_end)
   );
 
@@ -305,6 +323,21 @@ module hhb_tb;
       .done  (mon_done[MON_TRK_JOB]),
       .errors(mon_errors[32*MON_TRK_JOB+:32]),
       .beats (mon_beats[32*MON_TRK_JOB+:32]),
+      .check_end(check_end)
+  );
+
+  hhb_tb_mon #(
+      .W   (17),
+      .NAME("trk_res")
+  ) u_mon_trk_res (
+      .clk   (clk),
+      .valid (u_dut.trk_res_valid),
+      .ready (u_dut.trk_res_ready),
+      .kind  (3'd0),
+      .data  (u_dut.trk_res_data),
+      .done  (mon_done[MON_TRK_RES]),
+      .errors(mon_errors[32*MON_TRK_RES+:32]),
+      .beats (mon_beats[32*MON_TRK_RES+:32]),
       .check_end(check_end)
   );
 

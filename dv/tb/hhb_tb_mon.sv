@@ -5,7 +5,8 @@
 
 module hhb_tb_mon #(
     parameter integer W = 32,
-    parameter string NAME = "stream"
+    parameter string NAME = "stream",
+    parameter integer OPTIONAL = 0
 ) (
     input  wire         clk,
     input  wire         valid,
@@ -27,14 +28,22 @@ module hhb_tb_mon #(
   reg     [  2:0] exp_kind;
   reg     [W-1:0] exp_data;
   reg             have_exp;
+  reg             exp_optional;
   reg             reported;
   integer         dump;
   integer         dump_fd;
 
+  // with OPTIONAL set, a third column marks the beats the design may leave out
   task automatic fetch;
     begin
-      count = $fscanf(fd, "%h %h\n", exp_kind, exp_data);
-      have_exp = (count == 2);
+      exp_optional = 1'b0;
+      if (OPTIONAL != 0) begin
+        count = $fscanf(fd, "%h %h %h\n", exp_kind, exp_data, exp_optional);
+        have_exp = (count == 3);
+      end else begin
+        count = $fscanf(fd, "%h %h\n", exp_kind, exp_data);
+        have_exp = (count == 2);
+      end
       done = !have_exp;
     end
   endtask
@@ -65,6 +74,8 @@ module hhb_tb_mon #(
       $fdisplay(dump_fd, "%h %h", kind, data);
     end
     if (valid === 1'b1 && ready === 1'b1 && fd != 0) begin
+      // unused optional beats end at the first beat of another kind
+      while (have_exp && exp_optional && kind !== exp_kind) fetch();
       if (!have_exp) begin
         if (!reported) begin
           $display("ERROR %s: extra beat %0d, observed kind %0d data %h", NAME, beat_count, kind,

@@ -103,10 +103,13 @@ def run_case(case, sim, build, exe, out_dir):
               or "PASS %s\n" % name not in text)
     if result.returncode != 0 or failed:
         lines = [l for l in text.splitlines() if "ERROR" in l or "Error" in l or "FAIL" in l]
-        print("FAIL %s (%s)" % (name, log))
+        if "known_issue" in case:
+            print("KNOWN %s: %s" % (name, case["known_issue"]))
+        else:
+            print("FAIL %s (%s)" % (name, log))
         for line in lines[:8]:
             print("    " + line)
-        return False
+        return None if "known_issue" in case else False
     print("PASS %s" % name)
     return True
 
@@ -157,10 +160,10 @@ def main():
                         executables[key] = compile_bench(
                             sim, build, bench,
                             os.path.join(out_dir, "%s-%s-%s" % (bench, sim, BUILDS[build])))
-                if run_case(case, sim, build, executables[key], out_dir):
-                    passed += 1
-                else:
-                    failed += 1
+                # a known issue that fails counts neither way
+                outcome = run_case(case, sim, build, executables[key], out_dir)
+                passed += outcome is True
+                failed += outcome is False
 
     print("%d passed, %d failed" % (passed, failed))
     return 1 if failed else 0

@@ -11,15 +11,21 @@ CW_BEATS = codes.COLS
 STATUS_USER = 1 << 16
 
 
-def status_words(job, codewords_sent, abort=False):
-    """The six status words of one burst."""
+def status_words(job, codewords_sent, tim_record, trk_record, abort=False):
+    """The six status words of one burst.
+
+    TRUNC, the tracked frequency and the rate offset come from the result
+    records of hhb_trk and hhb_tim, never from the job fields of the same names.
+    """
     u16 = lambda v: v & 0xFFFF
+    trunc = (trk_record >> 16) & 1
+    ovf = job["ovf"] | ((tim_record >> 16) & 1)
     return [
-        job["tag"] | job["late"] << 16 | job["no_uw"] << 17 | job["trunc"] << 18
-        | job["ovf"] << 19 | int(abort) << 20 | (codewords_sent & 0xFF) << 24,
+        job["tag"] | job["late"] << 16 | job["no_uw"] << 17 | trunc << 18
+        | ovf << 19 | int(abort) << 20 | min(codewords_sent, 255) << 24,
         u16(job["uw_metric"]) | u16(job["uw_pos"]) << 16,
-        u16(job["freq_coarse"]) | u16(job["freq_track"]) << 16,
-        u16(job["tim_rate"]) | u16(job["uw_frac"]) << 16,
+        u16(job["freq_coarse"]) | u16(trk_record) << 16,
+        u16(tim_record) | u16(job["uw_frac"]) << 16,
         u16(job["snr"]) | u16(job["amp"]) << 16,
         (job["cw_fail"] & 0xFF) | job["iter_max"] << 8 | u16(job["iter_total"]) << 16,
     ]
@@ -74,13 +80,27 @@ def _soft_words(beats, z):
     return words, count
 
 
-def run(jobs, stream_in, build=BUILD_HUB):
-    """Return the m_axis beats as (tdata, tlast, tuser) tuples."""
+def job_records(jobs):
+    """Result records rebuilt from the job fields, for streams replayed without them."""
+    tim = [(j["tim_rate"] & 0xFFFF) for j in jobs]
+    trk = [(j["trunc"] << 16) | (j["freq_track"] & 0xFFFF) for j in jobs]
+    return tim, trk
+
+
+def run(jobs, stream_in, build=BUILD_HUB, tim_records=None, trk_records=None):
+    """Return the m_axis beats as (tdata, tlast, tuser) tuples.
+
+    tim_records and trk_records hold the data of the result records of every
+    burst, in burst order.
+    """
+    if tim_records is None or trk_records is None:
+        tim_records, trk_records = job_records(jobs)
     bursts = _bursts(stream_in)
-    if len(bursts) != len(jobs):
-        raise ValueError("%d bursts for %d jobs" % (len(bursts), len(jobs)))
+    if not len(bursts) == len(jobs) == len(tim_records) == len(trk_records):
+        raise ValueError("%d bursts, %d jobs, %d timing and %d tracking records"
+                         % (len(bursts), len(jobs), len(tim_records), len(trk_records)))
     beats = []
-    for job, (tag, data) in zip(jobs, bursts):
+    for job, (tag, data), tim_record, trk_record in zip(jobs, bursts, tim_records, trk_records):
         if tag != job["tag"]:
             raise ValueError("burst tag %d against job tag %d" % (tag, job["tag"]))
         z = codes.Z_OF_ZSEL[job["zsel"]]
@@ -90,7 +110,7 @@ def run(jobs, stream_in, build=BUILD_HUB):
             words, sent = _soft_words(data, z)
         for word in words:
             beats.append((word, 0, job["tag"]))
-        status = status_words(job, sent)
+        status = status_words(job, sent, tim_record, trk_record)
         for index, word in enumerate(status):
             beats.append((word, int(index == len(status) - 1), STATUS_USER | job["tag"]))
     return beats

@@ -14,6 +14,7 @@ PUSH_LATENCY = 24
 SAMPLE_RATE = 80e6
 TAIL_SYMBOLS = 8
 GAIN_CYCLES = 200
+KIND_DATA, KIND_SOB, KIND_EOB, KIND_SOR, KIND_CWE, KIND_EOP = range(6)
 LEAD_SYMBOLS = 4
 
 BURST_DEFAULTS = {
@@ -143,8 +144,11 @@ def build(case, build_id):
         raise ValueError("descriptors left in the queue: %s" % [d["tag"] for d in left])
     front = fx_front.run(ctl_jobs, in_stream)
     dil_jobs, cw = fx_dil.run(front["trk_job"], front["llr"])
-    streams = {"in": in_beats, "rsmp": front["rsmp"], "mf": front["mf"], "uw": front["uw"],
-               "sym": front["sym"], "llr": front["llr"], "cw": cw}
+    streams = {"in": in_beats, "rsmp": front["rsmp"], "uw": front["uw"],
+               "sym": front["sym"], "llr": front["llr"], "cw": cw,
+               "tim_res": front["tim_res"], "trk_res": front["trk_res"]}
+    tim_records = [data for _kind, data in front["tim_res"]]
+    trk_records = [data for _kind, data in front["trk_res"]]
     jobs = {"ctl_job": ctl_jobs, "rsmp_job": front["rsmp_job"], "tim_job": front["tim_job"],
             "acq_job": front["acq_job"], "trk_job": front["trk_job"], "dil_job": dil_jobs}
     if build_id == fx_out.BUILD_HUB:
@@ -152,10 +156,10 @@ def build(case, build_id):
         streams["dec"] = dec
         jobs["dec_job"] = dec_jobs
         final = dec_jobs
-        out = fx_out.run(dec_jobs, dec, build_id)
+        out = fx_out.run(dec_jobs, dec, build_id, tim_records, trk_records)
     else:
         final = dil_jobs
-        out = fx_out.run(dil_jobs, cw, build_id)
+        out = fx_out.run(dil_jobs, cw, build_id, tim_records, trk_records)
     streams["out"] = fx_out.monitor_beats(out)
 
     # counters once every burst has left, STATUS being stale until the last burst has started
@@ -166,14 +170,41 @@ def build(case, build_id):
     apb.read("CNT_NO_UW", sum(j["no_uw"] for j in final))
     apb.read("CNT_CW_FAIL", sum(j["cw_fail"] for j in final))
     apb.read("CNT_OVF", 0)
-    return streams, jobs, apb, cycles
+    return streams, matched_beats(front["mf"]), jobs, apb, cycles
+
+
+def matched_beats(stream):
+    """Matched-stream beats with the optional flag of each.
+
+    hhb_tim forwards pass-1 samples only until the answer of hhb_acq arrives,
+    and an EOP only when its samples run out first, so the pass-1 DATA beats
+    are optional, and so is an EOP that the model does not require.
+    """
+    beats = []
+    pass1 = False
+    samples = 0
+    for kind, data in stream:
+        if kind == KIND_SOB:
+            pass1 = True
+            samples = 0
+        elif kind == KIND_DATA and pass1:
+            samples += 1
+        elif pass1:
+            if kind != KIND_EOP and samples:
+                beats.append((KIND_EOP, data & 0xFFFF, 1))
+            pass1 = False
+        beats.append((kind, data, int(pass1 and kind == KIND_DATA)))
+    return beats
 
 
 def write(case, out_dir, build_id=1):
-    streams, jobs, apb, cycles = build(case, build_id)
+    streams, matched, jobs, apb, cycles = build(case, build_id)
     os.makedirs(out_dir, exist_ok=True)
     for name, beats in streams.items():
         write_stream(os.path.join(out_dir, name + ".txt"), beats)
+    with open(os.path.join(out_dir, "mf.txt"), "w") as handle:
+        for beat in matched:
+            handle.write("%x %x %x\n" % beat)
     for name, values in jobs.items():
         write_jobs(os.path.join(out_dir, name + ".txt"), values)
     apb.save(os.path.join(out_dir, "apb.txt"))
