@@ -232,6 +232,12 @@ unit overwrites.
      - [576:569]
      - codewords decoded, saturated at 255
 
+``busy`` is high while the unit holds a job, a beat or a codeword and low
+otherwise. It rises in the cycle after the transfer that brings in a job, an
+SOB, an EOB or the first beat of a codeword, and falls in the cycle after the
+last job or beat has left. The bound checker asserts both, with no further
+delay allowed.
+
 Decoding algorithm
 ------------------
 

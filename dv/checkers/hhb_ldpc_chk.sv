@@ -4,7 +4,8 @@ module hhb_ldpc_chk #(
     parameter int GROUPS = 4,
     parameter int SLOTS = 2,
     parameter int ITER_W = 6,
-    parameter int WINDOW_MAX = 30
+    parameter int WINDOW_MAX = 30,
+    parameter int BUSY_FALL = 0
 ) (
     input logic clk,
     input logic rst_n,
@@ -259,6 +260,54 @@ module hhb_ldpc_chk #(
   a_idle_quiet :
   assert property (@(posedge clk) disable iff (rst)
       !busy |-> !m_dec_tvalid && !m_job_valid && (&slot_idle));
+
+  // occupancy seen at the ports
+  int   jobs_held;
+  int   markers_held;
+  int   codewords_held;
+  int   beat_index;
+  int   quiet_cycles;
+  logic cw_in;
+  logic between_codewords;
+  logic held;
+
+  assign cw_in = s_cw_tvalid && s_cw_tready;
+  assign between_codewords = (beat_index == 0);
+  assign held = (jobs_held != 0) || (markers_held != 0) || (codewords_held != 0) || m_dec_tvalid;
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      jobs_held      <= 0;
+      markers_held   <= 0;
+      codewords_held <= 0;
+      beat_index     <= 0;
+    end else begin
+      jobs_held <= jobs_held + int'(s_job_valid && s_job_ready) - int'(m_job_valid && m_job_ready);
+      markers_held <= markers_held + int'(cw_in && between_codewords && (s_cw_tkind ==
+          `HHB_KIND_SOB || s_cw_tkind == `HHB_KIND_EOB)) - int'(beat_out && (m_dec_tkind ==
+          `HHB_KIND_SOB || m_dec_tkind == `HHB_KIND_EOB));
+      codewords_held <= codewords_held + int'(cw_in && between_codewords &&
+          s_cw_tkind == `HHB_KIND_DATA) - int'(beat_out && m_dec_tkind == `HHB_KIND_CWE);
+      if (cw_in && (!between_codewords || s_cw_tkind == `HHB_KIND_DATA)) begin
+        beat_index <= (beat_index == `HHB_BASE_COLS - 1) ? 0 : beat_index + 1;
+      end
+    end
+  end
+
+  // consecutive cycles with nothing held, saturating at the allowed lag
+  always_ff @(posedge clk) begin
+    if (rst || held) begin
+      quiet_cycles <= 0;
+    end else if (quiet_cycles < BUSY_FALL) begin
+      quiet_cycles <= quiet_cycles + 1;
+    end
+  end
+
+  // busy while a job, beat or codeword is held, and low at most BUSY_FALL cycles after
+  a_busy_held :
+  assert property (@(posedge clk) disable iff (rst) held |-> busy);
+  a_busy_fall :
+  assert property (@(posedge clk) disable iff (rst) !held && quiet_cycles >= BUSY_FALL |-> !busy);
 
 endmodule
 
