@@ -240,6 +240,8 @@ module hhb_ldpc_tb;
       $display("ERROR build: the decoder exists in the hub build only");
       total_errors = total_errors + 1;
     end
+    // the loop above wakes on the edge of the last job transfer, before busy has updated
+    @(negedge clk);
     if (busy !== 1'b0) begin
       $display("ERROR busy: the decoder is still busy after the last beat");
       total_errors = total_errors + 1;
