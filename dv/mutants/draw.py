@@ -41,6 +41,8 @@ SKIP = re.compile(
     r"^\s*(input|output|inout|wire|reg|integer|localparam|parameter|module|endmodule|"
     r"`|//|\)|\(|genvar|function|endfunction|task|endtask)"
 )
+TOP_TEST = "short_qpsk:verilator:hub"
+UNIT_TEST = {"ldpc": "ldpc_short:verilator:hub"}
 HEADER = ["id", "unit", "class", "file", "line", "old", "new", "test"]
 
 
@@ -139,7 +141,7 @@ def main():
             writer.writerow(HEADER)
         for index, (unit, klass, path, number, code, fault) in enumerate(picked, start + 1):
             writer.writerow([f"M{index:02d}", unit, klass, path, number, code.strip(),
-                             apply_fault(code, fault).strip(), ""])
+                             apply_fault(code, fault).strip(), UNIT_TEST.get(unit, TOP_TEST)])
     print(f"{len(picked)} rows written to {args.table}")
     return 0
 
