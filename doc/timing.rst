@@ -243,8 +243,59 @@ unsigned 20 bits, LSB 2^-12, and the interpolants of symbol s (j = 2s and
 
   u_j = sat16(rnd(y_j g_{floor(j/2)}, 12))
 
-For every symbol s >= 0 the on-time output gives the scaled power, the error
-against the target and the hold decision.
+Each pass 2 measures the burst's level on symbols L to L + 7, which are the
+first eight symbols from the unique word on, loads a start gain computed from
+that level and then closes the AGC loop. With the AGC delay A = 8 symbols and
+the start symbol s0 = L + 8 + A = 24, the gain is
+
+.. list-table::
+   :header-rows: 1
+
+   * - Symbols
+     - Gain
+   * - -1 to s0 - 1
+     - g_s = 0
+   * - s0 to s0 + A
+     - g_s = G0
+   * - above s0 + A
+     - g_s = min(max(g_{s-1} + D_{s-1-A}, 2^8), 2^20 - 1)
+
+Because the gain is zero before s0, the detector input is zero and e_s = 0 for
+every s <= s0, so the timing loop holds the replay timing until the start gain
+has taken effect. The first detector output that counts is e_{s0+1}.
+
+The start gain is computed from the unscaled power of the measured symbols.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Quantity
+     - Arithmetic
+     - Format
+   * - unscaled power
+     - r_s = (yI_{2s}^2 + yQ_{2s}^2) >> 6
+     - unsigned, LSB 2^-24
+   * - level
+     - R = r_L + r_{L+1} + ... + r_{L+7}
+     - unsigned 29 bits, LSB 2^-24
+   * - gain exponent
+     - n = lg(T_agc) - lg(R) + 560
+     - unsigned 10 bits, 1/32 octave
+   * - start gain
+     - G0 = floor(E[n mod 32] 2^(floor(n/32) - 15)) for 256 <= n < 640, 2^8 for n < 256, 2^20 - 1 for n >= 640
+     - unsigned 20 bits, LSB 2^-12
+
+The logarithm lg counts 16 units per octave. For x >= 1 with e = floor(log2 x)
+and f = floor(x 2^(4-e)) - 16 (the four bits below the leading one),
+lg(x) = 16 e + M[f], and lg(0) = 0. The tables are M[f] = round(16 log2(1 +
+f/16)) for f = 0 to 15 and E[r] = round(2^(15 + r/32)) for r = 0 to 31, which
+the functions ``agc_log_table()`` and ``agc_exp_table()`` return. G0 is then
+within 0.35 dB of 2^12 sqrt(T_agc 2^-16 / (R 2^-27)), the gain that brings the
+mean on-time power of the measured symbols to the target. R includes noise, so
+the start gain normalizes signal plus noise, as the loop does.
+
+For every symbol s >= s0 the on-time output gives the scaled power, the error
+against the target and the hold decision. Only these changes are used.
 
 .. list-table::
    :header-rows: 1
@@ -259,7 +310,7 @@ against the target and the hold decision.
      - d_s = T_agc - p_s
      - signed 19 bits, LSB 2^-16
    * - hold
-     - h_s = ((yI_{2s}^2 + yQ_{2s}^2) >> 6) < F_agc
+     - h_s = r_s < F_agc
      - unscaled power, LSB 2^-24
    * - normalized error
      - m_s = rnd(K_agc d_s, 14)
@@ -270,20 +321,27 @@ against the target and the hold decision.
 
 T_agc is the job's ``AGC_TARGET`` (unsigned, power LSB 2^-16, full scale of
 Q1.15 being power 1), F_agc is ``AGC_FLOOR`` (unsigned, power LSB 2^-24) and
-K_agc is ``AGC_K`` (unsigned). The gain starts at g = 32.0 (2^17) for symbols
--1 to A and then follows
-
-  g_s = min(max(g_{s-1} + D_{s-1-A}, 2^8), 2^20 - 1)    for s > A
-
-with the AGC delay A = 8 symbols. Linearized at p = T, the AGC is a first-order
+K_agc is ``AGC_K`` (unsigned). Linearized at p = T, the AGC is a first-order
 loop on log g with loop gain 2 K_a, where K_a = K_agc 2^-30 T_agc. For a
 programmed AGC bandwidth BnTs the gain calculator therefore sets
 K_agc = round(2^30 K_a / T_agc) with K_a = 2 BnTs / (1 + 2 BnTs). The AGC delay
 changes its bandwidth by less than 2 % for BnTs up to 0.01.
 
+An input of amplitude a LSB RMS gives on-time outputs of power (a / 2048)^2,
+so at the recommended target the start gain is 1024 / a. It is in range from
+4 LSB RMS (-54 dBFS), where G0 reaches 2^20 - 1, up to full scale, where G0 is
+about 0.5, and the loop then starts at its nominal gain over that whole range.
+Below 4 LSB RMS the gain stays at its maximum and the detector gain falls with
+the level.
+
 The recommended reset values are ``AGC_LEVEL`` = 0x0010_4000 (target power
-0.25, so the detector input has amplitude 0.5, and floor power 2^-20, which is
-36 dB below a full-scale 12-bit input) and ``AGC_LOOP`` = 0x0148 (BnTs 0.005).
+0.25, so the detector input has amplitude 0.5, and floor power 2^-20, the
+on-time power of a 2 LSB RMS input) and ``AGC_LOOP`` = 0x0148 (BnTs 0.005). At
+that target the on-time detector inputs stay below 0.55 of full scale for every
+constellation. The midpoints stay below 0.74 for QPSK, reach full scale only
+for the worst 8PSK pattern, and saturate for fewer than 10^-4 of the 16APSK
+midpoints, which only adds detector noise. A higher target leaves less
+headroom.
 
 Gardner detector
 ~~~~~~~~~~~~~~~~

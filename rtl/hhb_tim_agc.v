@@ -1,3 +1,5 @@
+`include "hhb_defs.vh"
+
 module hhb_tim_agc #(
     parameter integer DELAY = 8
 ) (
@@ -16,10 +18,11 @@ module hhb_tim_agc #(
     output wire        scale_busy
 );
 
+  `include "gen/hhb_tim_agc_tables.vh"
+
   localparam integer SMP_W = 16;
   localparam integer GAIN_W = 20;
   localparam integer GAIN_SHIFT = 12;
-  localparam [GAIN_W-1:0] GAIN_INIT = 20'h20000;
   localparam [GAIN_W-1:0] GAIN_MIN = 20'h00100;
   localparam [GAIN_W-1:0] GAIN_MAX = 20'hfffff;
   localparam integer SCALED_W = SMP_W + GAIN_W + 1;
@@ -35,10 +38,31 @@ module hhb_tim_agc #(
   localparam integer GAIN_PROD_W = NORM_W + GAIN_W;
   localparam integer STEP_SHIFT = 16;
   localparam integer STEP_W = 26;
-  localparam integer COUNT_W = 5;
-  localparam integer UPDATE_AT = DELAY + 2;
-  localparam [COUNT_W-1:0] UPDATE_START = UPDATE_AT[COUNT_W-1:0];
   localparam integer FIFO_DEPTH = 16;
+
+  // symbol schedule, the on-time input of symbol s is counted as s + 1
+  localparam integer LEAD = `HHB_REPLAY_LEAD;
+  localparam integer MEASURE = 8;
+  localparam integer START = LEAD + MEASURE + DELAY;
+  localparam integer COUNT_W = 6;
+  localparam integer FIRST_COUNT = LEAD + 1;
+  localparam integer LAST_COUNT = LEAD + MEASURE;
+  localparam integer START_COUNT = START + 1;
+  localparam integer UPDATE_COUNT = START + DELAY + 2;
+  localparam [COUNT_W-1:0] WINDOW_FIRST = FIRST_COUNT[COUNT_W-1:0];
+  localparam [COUNT_W-1:0] WINDOW_LAST = LAST_COUNT[COUNT_W-1:0];
+  localparam [COUNT_W-1:0] START_AT = START_COUNT[COUNT_W-1:0];
+  localparam [COUNT_W-1:0] UPDATE_AT = UPDATE_COUNT[COUNT_W-1:0];
+
+  // start gain arithmetic
+  localparam integer LEVEL_W = POWER_W - FLOOR_SHIFT;
+  localparam integer SUM_W = LEVEL_W + 3;
+  localparam integer EXP_W = 5;
+  localparam integer TARGET_EXP_W = 4;
+  localparam integer LOG_W = EXP_W + 4;
+  localparam integer INDEX_W = 10;
+  localparam [INDEX_W-1:0] INDEX_OFFSET = 10'd560;
+  localparam integer WIDE_W = AGC_EXP_W + 11;
 
   // gain changes queued until they are due
   wire step_valid;
@@ -68,10 +92,16 @@ module hhb_tim_agc #(
       .level  (step_level)
   );
 
-  // gain update at each on-time input
+  // gain schedule
+  // the gain is zero until the start gain is loaded, so the detector sees zeros and holds the loop
   reg [GAIN_W-1:0] gain_reg;
   reg [COUNT_W-1:0] ontime_count_reg;
-  wire due = s_valid && s_ontime && (ontime_count_reg == UPDATE_START);
+  reg [GAIN_W-1:0] start_gain_reg;
+  wire ontime_in = s_valid && s_ontime;
+  wire start_due = ontime_in && (ontime_count_reg == START_AT);
+  wire due = ontime_in && (ontime_count_reg == UPDATE_AT);
+  wire in_window = (ontime_count_reg >= WINDOW_FIRST) && (ontime_count_reg <= WINDOW_LAST);
+  wire tracking = (ontime_count_reg >= START_AT);
   wire [STEP_W:0] gain_sum = {{(STEP_W - GAIN_W + 1) {1'b0}}, gain_reg} + {step_data[STEP_W-1], step_data};
   wire gain_low = gain_sum[STEP_W] || (gain_sum[STEP_W-1:8] == {(STEP_W - 8) {1'b0}});
   wire gain_high = !gain_sum[STEP_W] && (gain_sum[STEP_W-1:GAIN_W] != {(STEP_W - GAIN_W) {1'b0}});
@@ -80,13 +110,15 @@ module hhb_tim_agc #(
 
   always @(posedge clk) begin
     if (rst || clear) begin
-      gain_reg <= GAIN_INIT;
+      gain_reg <= {GAIN_W{1'b0}};
       ontime_count_reg <= {COUNT_W{1'b0}};
-    end else if (s_valid && s_ontime) begin
-      if (ontime_count_reg != UPDATE_START) begin
+    end else if (ontime_in) begin
+      if (ontime_count_reg != UPDATE_AT) begin
         ontime_count_reg <= ontime_count_reg + 1'b1;
       end
-      if (due) begin
+      if (start_due) begin
+        gain_reg <= start_gain_reg;
+      end else if (due) begin
         if (gain_low) begin
           gain_reg <= GAIN_MIN;
         end else if (gain_high) begin
@@ -98,10 +130,11 @@ module hhb_tim_agc #(
     end
   end
 
-  // stage 1: input capture, symbol -1 is scaled but not measured
+  // stage 1: input capture
   reg a_valid_reg;
   reg a_ontime_reg;
   reg a_measure_reg;
+  reg a_window_reg;
   reg signed [SMP_W-1:0] a_i_reg;
   reg signed [SMP_W-1:0] a_q_reg;
 
@@ -112,7 +145,8 @@ module hhb_tim_agc #(
       a_valid_reg <= s_valid;
     end
     a_ontime_reg <= s_ontime;
-    a_measure_reg <= s_ontime && (ontime_count_reg != {COUNT_W{1'b0}});
+    a_measure_reg <= s_ontime && tracking;
+    a_window_reg <= s_ontime && in_window;
     a_i_reg <= s_data[SMP_W-1:0];
     a_q_reg <= s_data[2*SMP_W-1:SMP_W];
   end
@@ -123,6 +157,7 @@ module hhb_tim_agc #(
   reg b_valid_reg;
   reg b_ontime_reg;
   reg b_measure_reg;
+  reg b_window_reg;
   reg signed [SCALED_W-1:0] b_i_reg;
   reg signed [SCALED_W-1:0] b_q_reg;
   reg [SQUARE_W-1:0] b_ii_reg;
@@ -137,6 +172,7 @@ module hhb_tim_agc #(
     end
     b_ontime_reg <= a_ontime_reg;
     b_measure_reg <= a_measure_reg;
+    b_window_reg <= a_window_reg;
     b_i_reg <= a_i_reg * $signed({1'b0, gain_reg});
     b_q_reg <= a_q_reg * $signed({1'b0, gain_reg});
     b_ii_reg <= input_ii[SQUARE_W-1:0];
@@ -152,6 +188,7 @@ module hhb_tim_agc #(
   reg c_valid_reg;
   reg c_ontime_reg;
   reg c_measure_reg;
+  reg c_window_reg;
   reg signed [SMP_W-1:0] c_i_reg;
   reg signed [SMP_W-1:0] c_q_reg;
   reg [POWER_W-FLOOR_SHIFT-1:0] c_input_power_reg;
@@ -165,6 +202,7 @@ module hhb_tim_agc #(
     end
     c_ontime_reg <= b_ontime_reg;
     c_measure_reg <= b_measure_reg;
+    c_window_reg <= b_window_reg;
     c_i_reg <= sat_scaled(b_i_reg);
     c_q_reg <= sat_scaled(b_q_reg);
     c_input_power_reg <= input_power[POWER_W-1:FLOOR_SHIFT];
@@ -175,6 +213,72 @@ module hhb_tim_agc #(
   assign m_ontime = c_ontime_reg;
   assign m_data = {c_q_reg, c_i_reg};
   assign scale_busy = a_valid_reg || b_valid_reg || c_valid_reg;
+
+  // start gain from the unscaled power of the measured symbols
+  reg [SUM_W-1:0] level_sum_reg;
+  wire level_add = c_valid_reg && c_window_reg;
+
+  always @(posedge clk) begin
+    if (rst || clear) begin
+      level_sum_reg <= {SUM_W{1'b0}};
+    end else if (level_add) begin
+      level_sum_reg <= level_sum_reg + {{(SUM_W - LEVEL_W) {1'b0}}, c_input_power_reg};
+    end
+  end
+
+  // leading ones
+  reg [SUM_W-1:0] level_reg;
+  reg [EXP_W-1:0] level_exp_reg;
+  reg [SMP_W-1:0] target_reg;
+  reg [TARGET_EXP_W-1:0] target_exp_reg;
+
+  always @(posedge clk) begin
+    level_reg <= level_sum_reg;
+    level_exp_reg <= level_exponent(level_sum_reg);
+    target_reg <= target;
+    target_exp_reg <= target_exponent(target);
+  end
+
+  // logarithms, 16 units per octave
+  // verilator lint_off UNUSEDSIGNAL
+  // only the four bits below the leading one are used
+  wire [SUM_W+3:0] level_norm = {level_reg, 4'b0000} >> level_exp_reg;
+  wire [SMP_W+3:0] target_norm = {target_reg, 4'b0000} >> target_exp_reg;
+  // verilator lint_on UNUSEDSIGNAL
+  reg  [LOG_W-1:0] level_log_reg;
+  reg  [LOG_W-1:0] target_log_reg;
+
+  always @(posedge clk) begin
+    level_log_reg  <= {level_exp_reg, 4'b0000} + {5'd0, log_fraction(level_norm[3:0])};
+    target_log_reg <= {1'b0, target_exp_reg, 4'b0000} + {5'd0, log_fraction(target_norm[3:0])};
+  end
+
+  // gain exponent, 32 units per octave
+  reg [INDEX_W-1:0] index_reg;
+
+  always @(posedge clk) begin
+    index_reg <= {1'b0, target_log_reg} - {1'b0, level_log_reg} + INDEX_OFFSET;
+  end
+
+  // antilogarithm and clamp
+  wire [EXP_W-1:0] index_octave = index_reg[INDEX_W-1:EXP_W];
+  wire [EXP_W-1:0] index_step = index_reg[EXP_W-1:0];
+  wire [AGC_EXP_W-1:0] mantissa = AGC_EXP[index_step*AGC_EXP_W+:AGC_EXP_W];
+  wire [WIDE_W-1:0] mantissa_wide = {{(WIDE_W - AGC_EXP_W) {1'b0}}, mantissa};
+  // verilator lint_off UNUSEDSIGNAL
+  // the low bits are dropped by the floor
+  wire [WIDE_W-1:0] shifted = mantissa_wide << (index_octave - 5'd8);
+  // verilator lint_on UNUSEDSIGNAL
+
+  always @(posedge clk) begin
+    if (index_octave < 5'd8) begin
+      start_gain_reg <= GAIN_MIN;
+    end else if (index_octave >= 5'd20) begin
+      start_gain_reg <= GAIN_MAX;
+    end else begin
+      start_gain_reg <= shifted[WIDE_W-1:WIDE_W-GAIN_W];
+    end
+  end
 
   // stage 4: scaled power products and hold decision
   wire signed [SQUARE_W-1:0] scaled_ii = c_i_reg * c_i_reg;
@@ -300,6 +404,39 @@ module hhb_tim_agc #(
   assign step_push = i_valid_reg;
   assign step_push_data = i_hold_reg ? {STEP_W{1'b0}} :
       {change_sum[GAIN_PROD_W-1], change_sum[GAIN_PROD_W-1:STEP_SHIFT]};
+
+  function automatic [EXP_W-1:0] level_exponent;
+    input [SUM_W-1:0] value;
+    integer bit_index;
+    begin
+      level_exponent = {EXP_W{1'b0}};
+      for (bit_index = 1; bit_index < SUM_W; bit_index = bit_index + 1) begin
+        if (value[bit_index]) begin
+          level_exponent = bit_index[EXP_W-1:0];
+        end
+      end
+    end
+  endfunction
+
+  function automatic [TARGET_EXP_W-1:0] target_exponent;
+    input [SMP_W-1:0] value;
+    integer bit_index;
+    begin
+      target_exponent = {TARGET_EXP_W{1'b0}};
+      for (bit_index = 1; bit_index < SMP_W; bit_index = bit_index + 1) begin
+        if (value[bit_index]) begin
+          target_exponent = bit_index[TARGET_EXP_W-1:0];
+        end
+      end
+    end
+  endfunction
+
+  function automatic [AGC_LOG_W-1:0] log_fraction;
+    input [3:0] fraction;
+    begin
+      log_fraction = AGC_LOG[fraction*AGC_LOG_W+:AGC_LOG_W];
+    end
+  endfunction
 
   function automatic signed [SMP_W-1:0] sat_scaled;
     input signed [SCALED_W-1:0] value;

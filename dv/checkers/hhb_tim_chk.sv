@@ -28,6 +28,8 @@ module hhb_tim_chk (
     input logic         fetch_push,
     input logic         prefetch_in_ready,
     input logic         agc_due,
+    input logic         agc_start_due,
+    input logic         agc_level_add,
     input logic         agc_change_valid,
     input logic         agc_change_push,
     input logic         agc_change_in_ready,
@@ -85,6 +87,36 @@ module hhb_tim_chk (
   // a gain change is due only after it has been computed
   agc_change_ready :
   assert property (agc_due |-> agc_change_valid);
+
+  // the start gain has passed its four pipeline stages after the last measured symbol
+  agc_start_settled :
+  assert property (agc_start_due |-> !agc_level_add && !$past(
+      agc_level_add, 1
+  ) && !$past(
+      agc_level_add, 2
+  ) && !$past(
+      agc_level_add, 3
+  ) && !$past(
+      agc_level_add, 4
+  ));
+
+  // input markers alternate, every EOB closes a burst that its SOB opened
+  logic input_burst_reg;
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      input_burst_reg <= 1'b0;
+    end else if (s_smp_tvalid && (s_smp_tkind == KIND_SOB)) begin
+      input_burst_reg <= 1'b1;
+    end else if (s_smp_tvalid && (s_smp_tkind == KIND_EOB)) begin
+      input_burst_reg <= 1'b0;
+    end
+  end
+
+  input_start_outside :
+  assert property (s_smp_tvalid && (s_smp_tkind == KIND_SOB) |-> !input_burst_reg);
+  input_end_inside :
+  assert property (s_smp_tvalid && (s_smp_tkind == KIND_EOB) |-> input_burst_reg);
 
   // buffer occupancy
   buffer_bound :
@@ -219,6 +251,8 @@ bind hhb_tim hhb_tim_chk u_hhb_tim_chk (
     .fetch_push         (u_seq.fetch_valid_reg),
     .prefetch_in_ready  (u_seq.pf_in_ready),
     .agc_due            (u_agc.due),
+    .agc_start_due      (u_agc.start_due),
+    .agc_level_add      (u_agc.level_add),
     .agc_change_valid   (u_agc.step_valid),
     .agc_change_push    (u_agc.step_push),
     .agc_change_in_ready(u_agc.step_in_ready),

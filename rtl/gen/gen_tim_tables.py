@@ -1,8 +1,9 @@
 #!/usr/bin/env python3
-"""Constant tables of hhb_tim: Farrow branch filters, matched filter, Gardner slope.
+"""Constant tables of hhb_tim: Farrow branch filters, matched filter, AGC start gain, Gardner slope.
 
-It writes rtl/gen/hhb_tim_farrow_coef.vh and rtl/gen/hhb_tim_mf_coef.vh.
-A bit-accurate model imports farrow_table(), mf_table() and gardner_slope().
+It writes rtl/gen/hhb_tim_farrow_coef.vh, rtl/gen/hhb_tim_mf_coef.vh and
+rtl/gen/hhb_tim_agc_tables.vh. A bit-accurate model imports farrow_table(),
+mf_table(), agc_log_table(), agc_exp_table() and gardner_slope().
 """
 
 import os
@@ -19,6 +20,10 @@ MF_HALF = 12
 MF_COEF_W = 18
 MF_COEF_FRAC = 17
 MF_RIDGE = 0.1
+AGC_LOG_BITS = 4
+AGC_LOG_W = 4
+AGC_EXP_BITS = 5
+AGC_EXP_W = 16
 
 
 def rrc(t, alpha=ROLL_OFF):
@@ -121,6 +126,18 @@ def mf_isi_db(taps=None):
     return 10.0 * np.log10((np.sum(resp ** 2) - peak ** 2) / peak ** 2), peak
 
 
+def agc_log_table():
+    """M[f] = round(16 log2(1 + f / 16)), the fraction of the AGC power logarithm."""
+    size = 1 << AGC_LOG_BITS
+    return [int(round(size * np.log2(1.0 + f / size))) for f in range(size)]
+
+
+def agc_exp_table():
+    """E[r] = round(2^(15 + r / 32)), the mantissa of the AGC start gain."""
+    size = 1 << AGC_EXP_BITS
+    return [int(round(2.0 ** (AGC_EXP_W - 1 + r / size))) for r in range(size)]
+
+
 def gardner_slope():
     """Mean detector output per symbol of early timing, per unit on-time power."""
     taps = mf_table() / 2.0 ** MF_COEF_FRAC
@@ -172,6 +189,22 @@ def write_tables(folder):
     ]
     with open(os.path.join(folder, "hhb_tim_mf_coef.vh"), "w", encoding="ascii") as out:
         out.write("\n".join(lines) + "\n")
+    log = [_hex(m, AGC_LOG_W) for m in agc_log_table()]
+    exp = [_hex(e, AGC_EXP_W) for e in agc_exp_table()]
+    lines = [
+        head,
+        "// entry f at bits [f * AGC_LOG_W +: AGC_LOG_W], entry r at bits [r * AGC_EXP_W +: AGC_EXP_W]",
+        "localparam integer AGC_LOG_W = %d;" % AGC_LOG_W,
+        "localparam integer AGC_EXP_W = %d;" % AGC_EXP_W,
+        "localparam [%d:0] AGC_LOG = {" % (len(log) * AGC_LOG_W - 1),
+        ",\n".join("    " + x for x in reversed(log)),
+        "};",
+        "localparam [%d:0] AGC_EXP = {" % (len(exp) * AGC_EXP_W - 1),
+        ",\n".join("    " + x for x in reversed(exp)),
+        "};",
+    ]
+    with open(os.path.join(folder, "hhb_tim_agc_tables.vh"), "w", encoding="ascii") as out:
+        out.write("\n".join(lines) + "\n")
 
 
 def main():
@@ -184,6 +217,8 @@ def main():
     isi, peak = mf_isi_db()
     print("mf isi %.2f dB, peak %.7f" % (isi, peak))
     print("mf taps", mf_table()[MF_HALF:])
+    print("agc log", agc_log_table())
+    print("agc exp", agc_exp_table())
     print("gardner slope %.5f" % gardner_slope())
 
 
