@@ -40,3 +40,9 @@ formal:
 	    || { echo "formal: $$job did not pass, see $(BUILD_DIR)/formal/$$dir.log"; exit 1; }; \
 	  echo "formal: $$job passed"; \
 	done
+
+# units whose own tests pass, so their rows of the mutant table run
+MUTANT_UNITS ?= ldpc
+
+mutants:
+	$(PYTHON) dv/mutants/run.py --units $(MUTANT_UNITS) --build-dir $(BUILD_DIR)/mutants
