@@ -18,7 +18,9 @@ AGC_DELAY = 8
 MF_HALF = 12
 FRAC_BITS = 24
 MU_SHIFT = 8
-GAIN_START = 1 << 17
+AGC_MEASURE = 8
+AGC_START = REPLAY_LEAD + AGC_MEASURE + AGC_DELAY
+EXP_OFFSET = 560
 GAIN_MIN = 1 << 8
 GAIN_MAX = (1 << 20) - 1
 V_BOUND = 1 << 37
@@ -169,6 +171,27 @@ class _Interpolator:
             self._component(self.xq, base, mu)
 
 
+def agc_lg(x):
+    """Logarithm of the AGC level, 16 units per octave, lg(0) = 0."""
+    if x <= 0:
+        return 0
+    e = x.bit_length() - 1
+    f = ((x << 4) >> e) - 16
+    return 16 * e + gen_tim_tables.agc_log_table()[f]
+
+
+def start_gain(level, target):
+    """G0 from the level R of the measured symbols and the AGC target."""
+    n = agc_lg(target) - agc_lg(level) + EXP_OFFSET
+    if n < 256:
+        return GAIN_MIN
+    if n >= 640:
+        return GAIN_MAX
+    shift = (n >> 5) - 15
+    mantissa = gen_tim_tables.agc_exp_table()[n & 31]
+    return mantissa << shift if shift >= 0 else mantissa >> -shift
+
+
 def replay_position(step, pos, frac):
     """T = rnd((pos 2^16 + frac) S, 14), the UW on-time position."""
     return rnd(((pos << 16) + frac) * step, 14)
@@ -197,7 +220,7 @@ def pass2(job, xi, xq, pos, frac, uw_len):
     z_q = []
     y = {}
     u = {}
-    gain = {-1: GAIN_START}
+    gain = {}
     change = {}
     v = {}
     error = {}
@@ -213,10 +236,15 @@ def pass2(job, xi, xq, pos, frac, uw_len):
             return 4 * step
         return 4 * step + rnd(step * rnd(v[s - LOOP_DELAY - STEP_LAG], 14), 22)
 
+    # zero gain until the start gain from the first unique-word symbols
     def symbol_gain(s):
         if s not in gain:
-            if s <= AGC_DELAY:
-                gain[s] = GAIN_START
+            if s < AGC_START:
+                gain[s] = 0
+            elif s <= AGC_START + AGC_DELAY:
+                level = sum((y[2 * k][0] ** 2 + y[2 * k][1] ** 2) >> 6
+                            for k in range(lead, lead + AGC_MEASURE))
+                gain[s] = start_gain(level, target)
             else:
                 previous = symbol_gain(s - 1)
                 gain[s] = min(max(previous + change[s - 1 - AGC_DELAY],
