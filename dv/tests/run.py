@@ -95,13 +95,19 @@ def run_case(case, sim, build, exe, out_dir):
     plusargs += ["+%s=%s" % item for item in sorted(case.get("plusargs", {}).items())]
     log = os.path.join(out_dir, "%s.log" % name)
     with open(log, "w") as handle:
-        result = subprocess.run(exe + plusargs, cwd=ROOT, stdout=handle, stderr=subprocess.STDOUT,
-                                timeout=case.get("wall_seconds", 1800))
+        try:
+            returncode = subprocess.run(exe + plusargs, cwd=ROOT, stdout=handle,
+                                        stderr=subprocess.STDOUT,
+                                        timeout=case.get("wall_seconds", 1800)).returncode
+        except subprocess.TimeoutExpired:
+            handle.write("ERROR runner: no result after %d seconds\n"
+                         % case.get("wall_seconds", 1800))
+            returncode = 1
     with open(log) as handle:
         text = handle.read()
     failed = ("ERROR" in text or "%Error" in text or "Assertion failed" in text
               or "PASS %s\n" % name not in text)
-    if result.returncode != 0 or failed:
+    if returncode != 0 or failed:
         lines = [l for l in text.splitlines() if "ERROR" in l or "Error" in l or "FAIL" in l]
         if "known_issue" in case:
             print("KNOWN %s: %s" % (name, case["known_issue"]))
