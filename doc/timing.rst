@@ -295,7 +295,7 @@ mean on-time power of the measured symbols to the target. R includes noise, so
 the start gain normalizes signal plus noise, as the loop does.
 
 For every symbol s >= s0 the on-time output gives the scaled power, the error
-against the target and the hold decision. Only these changes are used.
+against the target and the hold decision. Earlier symbols give no change.
 
 .. list-table::
    :header-rows: 1
