@@ -348,6 +348,7 @@ The required Es/N0 at FER 1e-2 is 1.73 dB for the RTL and 1.71 dB for the
 floating-point decoder, a gap of 0.02 dB against the 0.3 dB allowed.
 
 ``check_codes`` passes. Every top-level case passes in Verilator in each of
-its builds, and ``short_qpsk`` passes in Icarus in both builds. Every internal
+its builds, ``short_qpsk`` passes in Icarus in both builds, and ``ldpc_short``
+passes in both simulators. Every internal
 stream, job port and result port matched the model bit for bit, and every case
 read ``CNT_OVF`` as zero.

@@ -74,7 +74,7 @@ module hhb_tb_mon #(
       $fdisplay(dump_fd, "%h %h", kind, data);
     end
     if (valid === 1'b1 && ready === 1'b1 && fd != 0) begin
-      // unused optional beats end at the first beat of another kind
+      // skip the optional beats that the design left out
       while (have_exp && exp_optional && kind !== exp_kind) fetch();
       if (!have_exp) begin
         if (!reported) begin
