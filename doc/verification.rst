@@ -221,8 +221,8 @@ Later tests add case files only.
 
 Icarus runs the full design at a few hundred cycles per second, so only
 ``short_qpsk`` (one short burst through the whole chain, about 6,300 cycles and
-half a minute per build) and the decoder bench run in both simulators. ``main_qpsk`` and the other top-level
-cases list Verilator alone. ``main_qpsk`` makes every APB transfer back to back,
+half a minute per build) and the decoder bench run in both simulators.
+``main_qpsk`` and the other top-level cases list Verilator alone. ``main_qpsk`` makes every APB transfer back to back,
 and the other top-level cases leave one idle cycle between transfers
 (``apb_gap`` 1), so a fault in back-to-back transfers fails the main path only.
 
@@ -349,6 +349,5 @@ floating-point decoder, a gap of 0.02 dB against the 0.3 dB allowed.
 
 ``check_codes`` passes. Every top-level case passes in Verilator in each of
 its builds, ``short_qpsk`` passes in Icarus in both builds, and ``ldpc_short``
-passes in both simulators. Every internal
-stream, job port and result port matched the model bit for bit, and every case
-read ``CNT_OVF`` as zero.
+passes in both simulators. Every internal stream, job port and result port
+matched the model bit for bit, and every case read ``CNT_OVF`` as zero.
