@@ -134,7 +134,7 @@ def main():
         print(f"not enough candidate lines: {wanted}")
         return 1
 
-    start = len(existing)
+    start = max((int(row["id"][1:]) for row in existing), default=0)
     with open(args.table, "a" if existing else "w", newline="") as handle:
         writer = csv.writer(handle, delimiter="\t", lineterminator="\n")
         if not existing:
