@@ -195,8 +195,10 @@ module hhb_tim_tb;
         @(posedge clk);
         if (smp_kind == `HHB_KIND_SOB) in_sob_count = in_sob_count + 1;
         if (smp_kind == `HHB_KIND_EOB) in_eob_count = in_eob_count + 1;
-        s_smp_tvalid <= 1'b0;
         smp_count = $fscanf(smp_fd, "%h %h %h\n", smp_gap, smp_kind, smp_data);
+        // valid drops only before a gap, because Verilator keeps the first of two writes to
+        // one signal in a time step when the process waits on the clock
+        if (smp_count != 3 || smp_gap != 0) s_smp_tvalid <= 1'b0;
       end
       smp_done = 1'b1;
     end
