@@ -21,6 +21,8 @@ elab:
 	@echo "elab: hub and soft builds clean"
 
 test:
+	$(PYTHON) dv/tests/check_frontend_response.py
+	$(PYTHON) dv/tests/unit_front.py --build-dir $(BUILD_DIR)/front
 	$(PYTHON) dv/tests/run.py --build-dir $(BUILD_DIR)/test
 
 fer:
