@@ -4,7 +4,7 @@ HUB_F := rtl/hhb_hub.f
 SOFT_F := rtl/hhb_soft.f
 VERILATOR_LINT := verilator --lint-only -Wall --top-module hhb_top -Irtl
 
-.PHONY: all lint elab test fer formal mutants clean
+.PHONY: all lint elab test measure fer formal mutants clean
 
 all: lint elab test
 
@@ -24,6 +24,10 @@ test:
 	$(PYTHON) dv/tests/check_frontend_response.py
 	$(PYTHON) dv/tests/unit_front.py --build-dir $(BUILD_DIR)/front
 	$(PYTHON) dv/tests/run.py --build-dir $(BUILD_DIR)/test
+
+measure:
+	$(PYTHON) dv/tests/unit_front.py --measure control --bnts 0.005 --bursts 4 --amplitude 32
+	$(PYTHON) dv/tests/unit_front.py --measure control --bnts 0.005 --bursts 4 --amplitude 600
 
 fer:
 	$(PYTHON) dv/tests/fer.py --build-dir $(BUILD_DIR)/fer

@@ -277,16 +277,16 @@ def run_bench(exe, name, vec_dir, plusargs, out_dir, wall):
     return passed
 
 
-def measure_targets(gains, bursts_per_rate, bnts=0.01):
+def measure_targets(gains, bursts_per_rate, bnts=0.01, amplitude=32.0):
     """Recovered-symbol EVM and timing-loop BnTs of the model at three rates."""
     rates = (20e6, 2.5e6, 0.3125e6)
-    print("EVM, no noise, 200 ppm, %s gains" % gains)
+    print("EVM, no noise, 200 ppm, %s gains, input %.0f LSB rms" % (gains, amplitude))
     for rate in rates:
         values = []
         for index in range(bursts_per_rate):
             case = {"seed": 40 + index, "gains": gains, "bnts": bnts}
             burst = {"rate": rate, "ppm": 200, "timing": (0.37 * index) % 1.0,
-                     "freq": 0.01, "ncw": 2, "lead": 4 + index % 8, "amplitude": 32.0}
+                     "freq": 0.01, "ncw": 2, "lead": 4 + index % 8, "amplitude": amplitude}
             job, words, data, _ = make_burst(0, burst, case)
             stream = [(KIND_SOB, job["tag"])] + [(KIND_DATA, w) for w in words] + \
                 [(KIND_EOB, job["tag"])]
@@ -303,7 +303,7 @@ def measure_targets(gains, bursts_per_rate, bnts=0.01):
         for index in range(bursts_per_rate):
             case = {"seed": 60 + index, "gains": gains, "bnts": bnts}
             burst = {"rate": rate, "ppm": step_ppm, "timing": (0.29 * index) % 1.0,
-                     "ncw": 4, "lead": 4, "amplitude": 32.0}
+                     "ncw": 4, "lead": 4, "amplitude": amplitude}
             job, words, _, symbols = make_burst(0, burst, case)
             stream = [(KIND_SOB, job["tag"])] + [(KIND_DATA, w) for w in words] + \
                 [(KIND_EOB, job["tag"])]
@@ -342,12 +342,13 @@ def main():
                         help="print EVM and BnTs of the model with these loop gains")
     parser.add_argument("--bursts", type=int, default=8, help="bursts per rate to measure")
     parser.add_argument("--bnts", type=float, default=0.01, help="programmed timing-loop BnTs")
+    parser.add_argument("--amplitude", type=float, default=32.0, help="input level, LSB rms")
     parser.add_argument("--build-dir", default=os.path.join(ROOT, "build", "vfront"))
     args = parser.parse_args()
     out_dir = os.path.abspath(args.build_dir)
     if args.measure:
         measure_targets(None if args.measure == "control" else "chapter", args.bursts,
-                        args.bnts)
+                        args.bnts, args.amplitude)
         return 0
     if args.case_file:
         with open(args.case_file) as handle:
