@@ -18,18 +18,18 @@ and passes today.
    * - Two bursts 8 symbols apart. The outgoing burst's last symbols need about 9 to 10 symbols of filter lookahead, but every delay line was cleared at the next start, so back-to-back bursts always reported TRUNC.
      - high
      - Each stage of ``hhb_rsmp`` and ``hhb_tim`` finishes the outgoing burst with zero input for its own span, in spare cycles, with shadow state where it has none.
-     - top-level case ``back_to_back`` (equal rates, slow then fast, fast then slow, minimum guard, no TRUNC, every codeword passing)
-     - not built yet
+     - top-level case ``back_to_back`` (2.5, 10 and 2.5 Msym/s, each burst cut by the next start, compared bit for bit); the minimum-guard variant with slow and fast pairs is not built yet
+     - passes
    * - The PI gains came from the zero-delay formula while the timing loop closes through about 8 symbols of delay. Measured BnTs was 14 % to 85 % high, and a PLL at one symbol per clock could reach 12 to 16 symbols of delay and go unstable.
      - high
      - Every loop has a fixed delay in symbols, the gain calculator applies a delay correction from a model-generated table, and ``hhb_trk`` takes at most one symbol every two clocks.
-     - BnTs measurement at 0.3125, 2.5 and 20 Msym/s, PLL step response
-     - not built yet
+     - BnTs measurement at 0.3125, 2.5 and 20 Msym/s on the bit-accurate model (``unit_front.py --measure``); on the RTL and the PLL step response not built yet
+     - model within 2 % at BnTs 0.005
    * - After an on-time and midpoint swap the timing error at the unique word could still be a quarter symbol, giving 7 % low amplitude, a noise estimate dominated by ISI and a burst EVM of -21 to -27 dB. A 128-period buffer also lost the first unique-word symbols before the peak was confirmed.
      - high
      - Two-pass acquisition with a burst buffer. Pass 1 searches at nominal timing, the fractional timing comes from the correlation peak, and pass 2 replays from just before the unique word with the interpolator phase preset.
-     - EVM at every tested rate with random timing phase, estimator test at several timing phases
-     - not built yet
+     - every top-level case (replay compared bit for bit); EVM at 0.3125, 2.5 and 20 Msym/s on the bit-accurate model; estimator test at several timing phases not built yet
+     - passes
    * - The AGC scaled the forwarded stream. A fast AGC put 5 % gain jitter on 16APSK and a slow one left the amplitude estimate at half its final value after a 6 dB step.
      - high
      - The AGC scales only the Gardner detector's input. The matched-filter output is forwarded unscaled.
@@ -43,40 +43,40 @@ and passes today.
    * - A head descriptor at start 1,000,000 while the counter is at 900,000, then a sync loads 2,000,000. Lateness was tested only on arrival at the head, so the head waited about 40 days.
      - high
      - The head is compared with the counter at every valid sample as a modular difference and is late whenever it lies in [1, 2^47).
-     - top-level case with sync past queued descriptors, queue proof
-     - not built yet
+     - queue proof (``make formal``, ``hhb_queue``); top-level case with sync past queued descriptors not built yet
+     - proof passes
    * - Output backpressure held for 1 ms with bursts every 3,300 clocks. The full buffer dropped a start marker, so later jobs and markers no longer matched and the pipeline hung or shifted every later status by one.
      - high
      - Markers have reserved room and are never dropped. A start that cannot be taken waits and becomes late, so the queue fills and pushes are refused.
-     - top-level case with long m_axis backpressure under traffic
-     - not built yet
+     - top-level case ``backpressure`` (m_axis stalls of 1,500 cycles every 3,000 and 30 % ready, two bursts)
+     - passes
    * - The on-time and midpoint swap took effect when the request reached the timing unit, which depended on queued samples, so backpressure changed the burst's samples and broke the bit-exact match.
      - high
      - Replaced by the replay of the two-pass acquisition. The replay point is a sample index.
-     - top-level cases with random backpressure compared bit for bit at every boundary
-     - not built yet
+     - top-level case ``backpressure`` compared bit for bit at every boundary
+     - passes
    * - FER at 2,000 bursts per point through the whole hub is about 38 million clocks, which does not fit the per-landing CI.
      - medium
      - FER is measured on the decoder's own testbench in Verilator with LLRs from the bit-accurate model, by a separate make target. CI runs a short version and a bit-exact whole-chain check on a few bursts.
      - ``make fer``
-     - not built yet
+     - passes, 0.02 dB
    * - Burst A is mid-data when B, whose start has passed, is pushed, then C. Popping B at once cuts A off; waiting for A's end blocks forever, because A ends only at a next start. With no descriptor after A, A never ends.
      - high
      - A burst ends after its own ``LEN`` samples or at the next start. A late burst is popped only when no burst is active.
-     - top-level case ``late_during_burst``
-     - not built yet
+     - top-level case ``late_descriptor`` (a descriptor whose start has passed is pushed during a burst, then one more; statuses in push order)
+     - passes
    * - Noiseless QPSK at BnTs 0.01. Pattern noise drives the proportional term to about 1.4 % rms, so a +/-0.5 % clamp on the loop output lowers the average gain to about 0.3 of its design value.
      - high
      - Only the integral term is clamped. The proportional term and the NCO step have range for pattern and channel noise at every supported BnTs.
-     - BnTs measurement at 0.3125, 2.5 and 20 Msym/s
-     - not built yet
+     - BnTs measurement at 0.3125, 2.5 and 20 Msym/s on the bit-accurate model; on the RTL not built yet
+     - model within 2 % at BnTs 0.005
    * - Soft reset while ``hhb_out`` offers a beat that is not accepted. Forcing TVALID low withdraws the beat, and the open burst never gets TLAST, so the receiver merges it with the next.
      - high
      - ``hhb_out`` is exempt from the soft reset. It holds the offered beat and closes the open burst with an ABORT status record and TLAST.
-     - top-level case ``soft_reset_backpressure``
+     - assertions of the output checker (beat held until accepted, one record per job); top-level case with a soft reset under m_axis backpressure not built yet
      - not built yet
    * - Both slots of a group decode rate 1/2 codewords. Consecutive layers of one slot share columns, and alternating slots adds no gap, so a column is read before its update is written.
      - high
      - The column-overlap stall applies whether one or both slots decode, and the budget counts a drain per layer in both cases.
-     - decoder unit test with both slots loaded, compared bit for bit with the sequential model
-     - not built yet
+     - decoder unit case ``ldpc_short`` (codewords of every Z, both slots busy, compared bit for bit with the sequential model)
+     - passes

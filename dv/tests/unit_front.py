@@ -72,8 +72,13 @@ def make_burst(index, burst, case):
         "ncw": burst.get("ncw", 1), "pilot_np": burst.get("pilot_np", 0),
         "pilot_lp": burst.get("pilot_lp", 0), "uw": uw & ((1 << 128) - 1), "len": 1,
     }
-    regs = fx_ctl.registers({k: int(v, 0) if isinstance(v, str) else v
-                             for k, v in case.get("regs", {}).items()})
+    overrides = {k: int(v, 0) if isinstance(v, str) else v
+                 for k, v in case.get("regs", {}).items()}
+    if case.get("gains") is None and "bnts" in case:
+        # control gains: program TIM_LOOP with the requested BnTs and the reset damping
+        overrides["TIM_LOOP"] = (fx_ctl.RESET["TIM_LOOP"] & 0xFFFF0000) | \
+            int(round(case["bnts"] * 65536))
+    regs = fx_ctl.registers(overrides)
     late = burst.get("late", False)
     job = fx_ctl.make_job(desc, regs, late)
     if case.get("gains") == "chapter":
