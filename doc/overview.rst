@@ -84,7 +84,7 @@ multiply is registered at its inputs and at its output.
 Changes to the reviewed plan
 ----------------------------
 
-The plan was changed in four places after its review, for the reasons below.
+The plan was changed in the places below, for the reasons given.
 
 .. list-table::
    :header-rows: 1
@@ -104,3 +104,12 @@ The plan was changed in four places after its review, for the reasons below.
    * - The decoder stalls between layers only when a slot decodes alone.
      - The column-overlap stall applies whether one or both slots decode.
      - With both slots busy, consecutive layers of one slot still meet on shared columns, so stale posteriors would be read and results would depend on the other slot's load.
+   * - Each unit passes a burst's job on when the burst's marker leaves it.
+     - Units that need the job at the SOB receive it ahead of the SOB. Results known only at a burst's end (timing rate offset, late OVF, TRUNC, tracked frequency) travel on result ports to ``hhb_out``.
+     - A receiver that waits for its job at the SOB would deadlock against a sender that passes the job with the EOB.
+   * - Pass 1 waits for the correlator's answer.
+     - A burst whose samples run out first sends an end-of-pass-1 marker, and the correlator answers from the samples ahead of it.
+     - A burst shorter than the search would otherwise wait for an answer forever.
+   * - The AGC of the timing detector starts from a fixed gain.
+     - Each pass 2 starts the AGC at a gain computed from the level of the first eight unique-word symbols.
+     - A fixed start gain saturated the detector above about -36 dBFS, and the loop slipped.
