@@ -316,6 +316,21 @@ Cover points
    * - decimation 2 and 128, Farrow ratio 2.0
      - ``modcods``
 
+Mutants
+-------
+
+The rows of ``dv/mutants/mutants.tsv`` are deliberate test bugs. Each is a one-line
+fault in the RTL, given as the old and the new text of one line with the test
+that must catch it. ``dv/mutants/draw.py`` drew the lines once with ``shuf``
+from a fixed random source, 15 in control logic and 15 in datapath logic,
+spread across the units, and took each fault from a fixed ordered list of
+operators. The table was committed before any run. A row leaves the table only
+when its mutant does not build or its line is gone, and later draws only add
+rows (``draw.py --add N``). ``make mutants`` applies each selected row to a
+copy of the tree and runs its test there. A row counts as killed only when the
+test fails on its own checks or its cycle watchdog. A build error or a
+wall-clock time-out is not a kill.
+
 Runs
 ----
 
