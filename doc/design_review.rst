@@ -24,7 +24,7 @@ and passes today.
      - high
      - Every loop has a fixed delay in symbols, the gain calculator applies a delay correction from a model-generated table, and ``hhb_trk`` takes at most one symbol every two clocks.
      - BnTs measurement at 0.3125, 2.5 and 20 Msym/s on the bit-accurate model (``unit_front.py --measure``); on the RTL and the PLL step response not built yet
-     - model within 2 % at BnTs 0.005
+     - model within 5 % at BnTs 0.005 (make measure)
    * - After an on-time and midpoint swap the timing error at the unique word could still be a quarter symbol, giving 7 % low amplitude, a noise estimate dominated by ISI and a burst EVM of -21 to -27 dB. A 128-period buffer also lost the first unique-word symbols before the peak was confirmed.
      - high
      - Two-pass acquisition with a burst buffer. Pass 1 searches at nominal timing, the fractional timing comes from the correlation peak, and pass 2 replays from just before the unique word with the interpolator phase preset.
@@ -69,7 +69,7 @@ and passes today.
      - high
      - Only the integral term is clamped. The proportional term and the NCO step have range for pattern and channel noise at every supported BnTs.
      - BnTs measurement at 0.3125, 2.5 and 20 Msym/s on the bit-accurate model; on the RTL not built yet
-     - model within 2 % at BnTs 0.005
+     - model within 5 % at BnTs 0.005 (make measure)
    * - Soft reset while ``hhb_out`` offers a beat that is not accepted. Forcing TVALID low withdraws the beat, and the open burst never gets TLAST, so the receiver merges it with the next.
      - high
      - ``hhb_out`` is exempt from the soft reset. It holds the offered beat and closes the open burst with an ABORT status record and TLAST.

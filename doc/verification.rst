@@ -366,3 +366,8 @@ floating-point decoder, a gap of 0.02 dB against the 0.3 dB allowed.
 its builds, ``short_qpsk`` passes in Icarus in both builds, and ``ldpc_short``
 passes in both simulators. Every internal stream, job port and result port
 matched the model bit for bit, and every case read ``CNT_OVF`` as zero.
+
+The main path ``main_qpsk`` in the hub build also passed once in Icarus, outside
+the suite, with ``run.py --case main_qpsk --sim icarus --build hub --all-sims``.
+It takes about 15 minutes there, which is why the suite runs it in Verilator
+only.

@@ -125,6 +125,8 @@ def main():
     parser.add_argument("--case", default="*", help="case name pattern")
     parser.add_argument("--sim", choices=SIMS, help="one simulator only")
     parser.add_argument("--build", choices=("hub", "soft"), help="one build only")
+    parser.add_argument("--all-sims", action="store_true",
+                        help="run in every simulator, also cases listed for Verilator only")
     parser.add_argument("--build-dir", default=os.path.join(ROOT, "build", "test"))
     args = parser.parse_args()
 
@@ -153,7 +155,8 @@ def main():
     for case in cases:
         builds = [b for b in case.get("builds", [1, 0])
                   if args.build is None or BUILDS[b] == args.build]
-        sims = [s for s in case.get("sims", list(SIMS)) if args.sim in (None, s)]
+        listed = list(SIMS) if args.all_sims else case.get("sims", list(SIMS))
+        sims = [s for s in listed if args.sim in (None, s)]
         for build in builds:
             for sim in sims:
                 bench = case.get("bench", "top")

@@ -76,8 +76,8 @@ produced it. Targets are the requirements' figures.
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
 | Required Es/N0 at FER 1e-2, QPSK 1/2, Z = 128, RTL against floating-point model, 2,000 bursts per point | within 0.3 dB | 1.73 dB against 1.71 dB, 0.02 dB | `make fer` |
-| Recovered-symbol EVM, no noise, 200 ppm, BnTs 0.005, bit-accurate model (worst of 4 bursts; 20, 2.5, 0.3125 Msym/s) | at or below -35 dB | MEASURE_EVM | `make measure` |
-| Timing-loop BnTs, programmed 0.005, bit-accurate model (20, 2.5, 0.3125 Msym/s) | within 10 % | MEASURE_BNTS | `make measure` |
+| Recovered-symbol EVM, no noise, 200 ppm, BnTs 0.005, bit-accurate model (worst of 4 bursts; 20, 2.5, 0.3125 Msym/s) | at or below -35 dB | 32 LSB rms input: -33.3, -35.6, -34.4 dB (means -35.2, -36.3, -36.1); 600 LSB rms: -33.6, -35.7, -34.6 dB (means -35.8, -36.5, -36.2) | `make measure` |
+| Timing-loop BnTs, programmed 0.005, bit-accurate model (20, 2.5, 0.3125 Msym/s) | within 10 % | 0.00476, 0.00475, 0.00480 (-4.8 %, -5.0 %, -3.9 %) | `make measure` |
 | Front-end chain ripple and alias rejection, every R and HB | contribution below -50 dB | worst -60.8 dB | `make test` (`check_frontend_response.py`) |
 | Bit-exact top-level cases, unit benches, code checks | all pass | TEST_RESULT | `make test` |
 | Proofs: queue order (k-induction), deinterleaver bijection (bounded, depth 14), decoder completion bound (k-induction) | pass | pass | `make formal` |
@@ -92,16 +92,17 @@ RTL simulation.
 
 | Item | Reason |
 |---|---|
-| EVM target missed at the worst burst | Gardner self-noise limits noiseless EVM near -35 dB at BnTs 0.005; a lower BnTs or a prefiltered detector is needed. |
+| EVM target missed on the worst burst at 20 and 0.3125 Msym/s | Best figure -33.3 dB at BnTs 0.005 (means meet -35 dB). Gardner self-noise and the loop's settling after the replay set it; BnTs 0.003 was worse (-30.7 dB), so a prefiltered detector or a better replay preset is needed. |
 | Default `TIM_LOOP` and `PLL_LOOP` BnTs of 0.01 | At 0.01 the timing loop gives about -33 dB EVM and the PLL slips cycles at Es/N0 1.5 dB; 0.005 is recommended and the reset value is not yet changed. |
 | Fractional timing of unique words of 32 symbols or fewer | 0.025 symbol rms with no noise against 0.01, set by the word pattern; a data-aided estimator is not built. |
 | Short unique words | Words of 8 symbols or fewer give false detections on random data at the default threshold of 0.5. |
-| Icarus speed | Icarus runs the whole top level at about 100 cycles per second, so it runs the short whole-chain case and the unit benches, and the longer top-level cases run in Verilator only. |
+| Icarus speed | Icarus runs the whole top level at about 100 cycles per second, so `make test` runs the short whole-chain case and the unit benches in Icarus and the longer top-level cases in Verilator only. The main path (`main_qpsk`, hub) passed once in Icarus outside CI with `python3 dv/tests/run.py --case main_qpsk --sim icarus --build hub --all-sims`, in about 15 minutes. |
 | CI time | `make test` takes longer than the ten-minute aim. |
 | Decoder throughput not measured by a make target | A scratch run gave 440, 1,024 and 2,004 cycles per codeword at Z = 32, 64 and 128 against 768, 1,536 and 3,072 available; no committed test measures it. |
 | Top-level tests not built | soft reset and `rst_n` under traffic with an access in the first cycle after each, sync moving the counter past queued descriptors, 16APSK bursts 6 dB apart, minimum-guard slow and fast pairs, saturated input, Farrow ratio just below 2, random initial state. |
 | Model gaps | The control model has no soft reset and no sync. |
-| Mutants | Only the decoder's rows run; the other units' rows are drawn and committed but not yet run, because each needs a whole-design build. |
+| Mutants of units other than the decoder not in CI | Run once outside CI against `short_qpsk`: M03 to M06 killed; M01 (acq peak reset), M02 (gain divider select), M07 (16APSK demapper), M08 (queue-full status) and M09 (multiplier busy reset) survived and need new tests; the rest were not run. |
 | Targets not built | `coverage`, `synth` and `pnr`. |
 | Deinterleaver proof | Bounded at depth 14, which covers a whole codeword only at N = 24. |
+| 8PSK rate 3/4 at 18 dB Es/N0 in `modcods` fails its codeword | The model and the RTL agree bit for bit, so this is a performance weakness of the 8PSK path, not yet analysed. |
 | Area | The deinterleaver holds four double buffers (147,456 bits) so that every symbol writes in one cycle, and the correlator holds about 16,000 flops. |
