@@ -34,6 +34,7 @@ slang, Python 3 with numpy, scipy and galois.
 
 ```
 make lint elab test
+make mutants MUTANT_UNITS=ldpc
 ```
 
 | Target | What it does |
@@ -42,7 +43,9 @@ make lint elab test
 | `elab` | Yosys elaboration of both builds, fails on a latch, combinational loop, undriven or multiply driven net |
 | `test` | model-generated vectors, unit and top-level tests in Icarus and Verilator, bit for bit |
 | `fer` | long FER run of the decoder testbench against the floating-point model |
-| `mutants` | the committed mutant table applied one row at a time to a copy of the RTL |
+| `mutants` | the committed mutant table applied one row at a time to a copy of the RTL (`MUTANT_UNITS` selects the units) |
+| `measure` | EVM and timing-loop BnTs of the bit-accurate model at three rates |
+| `formal` | SymbiYosys proofs of the queue, the deinterleaver addressing and the decoder's completion bound |
 
 ## Features
 
