@@ -82,7 +82,7 @@ produced it. Targets are the requirements' figures.
 | Recovered-symbol EVM, no noise, 200 ppm, BnTs 0.005, bit-accurate model (worst of 4 bursts; 20, 2.5, 0.3125 Msym/s) | at or below -35 dB | 32 LSB rms input: -33.3, -35.6, -34.4 dB (means -35.2, -36.3, -36.1); 600 LSB rms: -33.6, -35.7, -34.6 dB (means -35.8, -36.5, -36.2) | `make measure` |
 | Timing-loop BnTs, programmed 0.005, bit-accurate model (20, 2.5, 0.3125 Msym/s) | within 10 % | 0.00476, 0.00475, 0.00480 (-4.8 %, -5.0 %, -3.9 %) | `make measure` |
 | Front-end chain ripple and alias rejection, every R and HB | contribution below -50 dB | worst -60.8 dB | `make test` (`check_frontend_response.py`) |
-| Bit-exact top-level cases, unit benches, code checks | all pass | TEST_RESULT | `make test` |
+| Bit-exact top-level cases, unit benches, code checks | all pass | 22 top-level and decoder runs, 12 timing and acquisition unit-bench runs, code and response checks: all pass | `make test` |
 | Proofs: queue order (k-induction), deinterleaver bijection (bounded, depth 14), decoder completion bound (k-induction) | pass | pass | `make formal` |
 | Mutants of the decoder's rows | killed | 3 of 3 | `make mutants` |
 
@@ -100,7 +100,7 @@ RTL simulation.
 | Fractional timing of unique words of 32 symbols or fewer | 0.025 symbol rms with no noise against 0.01, set by the word pattern; a data-aided estimator is not built. |
 | Short unique words | Words of 8 symbols or fewer give false detections on random data at the default threshold of 0.5. |
 | Icarus speed | Icarus runs the whole top level at about 100 cycles per second, so `make test` runs the short whole-chain case and the unit benches in Icarus and the longer top-level cases in Verilator only. The main path (`main_qpsk`, hub) passed once in Icarus outside CI with `python3 dv/tests/run.py --case main_qpsk --sim icarus --build hub --all-sims`, in about 15 minutes. |
-| CI time | `make test` takes longer than the ten-minute aim. |
+| CI time | `.ci/run` took about 18 minutes on 8 cores, against the ten-minute aim. |
 | Decoder throughput not measured by a make target | A scratch run gave 440, 1,024 and 2,004 cycles per codeword at Z = 32, 64 and 128 against 768, 1,536 and 3,072 available; no committed test measures it. |
 | Top-level tests not built | soft reset and `rst_n` under traffic with an access in the first cycle after each, sync moving the counter past queued descriptors, 16APSK bursts 6 dB apart, minimum-guard slow and fast pairs, saturated input, Farrow ratio just below 2, random initial state. |
 | Model gaps | The control model has no soft reset and no sync. |
