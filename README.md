@@ -100,7 +100,7 @@ RTL simulation.
 | Fractional timing of unique words of 32 symbols or fewer | 0.025 symbol rms with no noise against 0.01, set by the word pattern; a data-aided estimator is not built. |
 | Short unique words | Words of 8 symbols or fewer give false detections on random data at the default threshold of 0.5. |
 | Icarus speed | Icarus runs the whole top level at about 100 cycles per second, so `make test` runs the short whole-chain case and the unit benches in Icarus and the longer top-level cases in Verilator only. The main path (`main_qpsk`, hub) passed once in Icarus outside CI with `python3 dv/tests/run.py --case main_qpsk --sim icarus --build hub --all-sims`, in about 15 minutes. |
-| CI time | `.ci/run` took about 18 minutes on 8 cores, against the ten-minute aim. |
+| CI time | `.ci/run` took about 14 minutes on 8 cores on a clean clone, against the ten-minute aim. |
 | Decoder throughput not measured by a make target | A scratch run gave 440, 1,024 and 2,004 cycles per codeword at Z = 32, 64 and 128 against 768, 1,536 and 3,072 available; no committed test measures it. |
 | Top-level tests not built | soft reset and `rst_n` under traffic with an access in the first cycle after each, sync moving the counter past queued descriptors, 16APSK bursts 6 dB apart, minimum-guard slow and fast pairs, saturated input, Farrow ratio just below 2, random initial state. |
 | Model gaps | The control model has no soft reset and no sync. |
