@@ -49,11 +49,11 @@ Ports
      - DATA, SOB, EOB, SOR or EOP
    * - ``s_job_valid``, ``s_job_ready``, ``s_job_data``
      - in, out, in
-     - 1, 1, 640
+     - 1, 1, 544
      - job from ``hhb_tim``
    * - ``m_job_valid``, ``m_job_ready``, ``m_job_data``
      - out, in, out
-     - 1, 1, 640
+     - 1, 1, 544
      - job to ``hhb_trk``
    * - ``m_uw_valid``, ``m_uw_ready``
      - out, in

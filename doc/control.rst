@@ -48,7 +48,7 @@ Ports
      - end of the active burst
    * - ``m_job_valid``, ``m_job_ready``, ``m_job_data``
      - out, in, out
-     - 1, 1, 640
+     - 1, 1, 544
      - job of the burst that starts or is popped late
    * - ``soft_rst``
      - out

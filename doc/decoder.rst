@@ -151,11 +151,11 @@ The port list is that of the instance in ``rtl/hhb_top.v``.
      - beat kind
    * - ``s_job_valid``, ``s_job_ready``, ``s_job_data``
      - in, out, in
-     - 1, 1, 640
+     - 1, 1, 544
      - job from ``hhb_dil``
    * - ``m_job_valid``, ``m_job_ready``, ``m_job_data``
      - out, in, out
-     - 1, 1, 640
+     - 1, 1, 544
      - job to ``hhb_out``
    * - ``m_dec_tvalid``, ``m_dec_tready``
      - out, in

@@ -35,11 +35,11 @@ Ports
      - DATA, SOB or EOB
    * - ``s_job_valid``, ``s_job_ready``, ``s_job_data``
      - in, out, in
-     - 1, 1, 640
+     - 1, 1, 544
      - jobs from ``hhb_trk``
    * - ``m_job_valid``, ``m_job_ready``, ``m_job_data``
      - out, in, out
-     - 1, 1, 640
+     - 1, 1, 544
      - jobs to ``hhb_ldpc`` (hub) or ``hhb_out`` (soft)
    * - ``m_cw_tvalid``, ``m_cw_tready``
      - out, in

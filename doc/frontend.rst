@@ -42,11 +42,11 @@ Ports
      - end of the active burst, as `Control` (section Markers and job port) defines it
    * - ``s_job_valid``, ``s_job_ready``, ``s_job_data``
      - in, out, in
-     - 1, 1, 640
+     - 1, 1, 544
      - jobs from ``hhb_ctl``
    * - ``m_job_valid``, ``m_job_ready``, ``m_job_data``
      - out, in, out
-     - 1, 1, 640
+     - 1, 1, 544
      - jobs to ``hhb_tim``, each ahead of its burst's SOB
    * - ``m_smp_tvalid``, ``m_smp_tdata``, ``m_smp_tkind``
      - out

@@ -521,7 +521,6 @@ status record. A unit holds its EOB while its record cannot be pushed.
 
 ``hhb_out`` reports OVF as the OR of the job's OVF bit and the record's, and
 takes TRUNC, the tracked frequency and the timing rate offset from the records.
-The job fields of the same names are not used for the status.
 
 .. list-table::
    :header-rows: 1
@@ -566,41 +565,29 @@ The job fields of the same names are not used for the status.
      - NO_UW
      - acq
    * - [377]
-     - TRUNC (unused, see the result ports)
-     - trk
-   * - [378]
      - OVF
      - tim
-   * - [394:379], [410:395], [426:411]
+   * - [393:378], [409:394], [425:410]
      - UW metric, UW position, fractional timing
      - acq
-   * - [442:427]
+   * - [441:426]
      - coarse frequency, signed, cycles per symbol, LSB 2^-16
      - acq
-   * - [458:443]
+   * - [457:442]
      - initial phase, signed, LSB pi 2^-15
      - acq
-   * - [474:459]
+   * - [473:458]
      - amplitude A, in matched-stream LSBs
      - acq
-   * - [490:475]
+   * - [489:474]
      - inverse amplitude, round(2^24 / A) saturated to 65535
      - acq
-   * - [506:491]
+   * - [505:490]
      - SNR A^2 / sigma^2, unsigned, LSB 2^-8, saturated
      - acq
-   * - [522:507]
-     - tracked frequency (unused, see the result ports)
-     - trk
-   * - [538:523]
-     - timing rate offset (unused, see the result ports)
-     - tim
-   * - [546:539], [552:547], [568:553], [576:569]
+   * - [513:506], [519:514], [535:520], [543:536]
      - failed codewords, largest and total iterations, codewords decoded
      - ldpc
-   * - [639:577]
-     - reserved, zero
-     -
 
 The macros of ``rtl/hhb_defs.vh`` name every field.
 

@@ -18,7 +18,7 @@ the stream's width. I/Q data carries I in [15:0] and Q in [31:16], each in two's
 complement. A job is a dictionary keyed by the lower-case field names of
 ``rtl/hhb_defs.vh`` without the ``HHB_JOB_`` prefix, holding the register-format
 integers, with the signed fields as signed integers. ``pack_job()`` and
-``unpack_job()`` in ``job.py`` convert between the dictionary and the 640-bit
+``unpack_job()`` in ``job.py`` convert between the dictionary and the 544-bit
 record.
 
 Every unit model is a function over a whole sequence of bursts,

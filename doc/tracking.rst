@@ -48,11 +48,11 @@ Ports
      - DATA, SOB or EOB
    * - ``s_job_valid``, ``s_job_ready``, ``s_job_data``
      - in, out, in
-     - 1, 1, 640
+     - 1, 1, 544
      - job from ``hhb_acq``
    * - ``m_job_valid``, ``m_job_ready``, ``m_job_data``
      - out, in, out
-     - 1, 1, 640
+     - 1, 1, 544
      - job to ``hhb_dil``
    * - ``m_llr_tvalid``, ``m_llr_tready``
      - out, in
@@ -116,9 +116,7 @@ rather than with the EOB, because ``hhb_dil`` takes its job at the SOB and
 holds only two codewords, so waiting for the EOB would deadlock.
 
 The truncation flag and the tracked frequency are known only at the end of
-the burst and leave on ``m_res``. The job fields ``TRUNC`` and
-``FREQ_TRACK`` keep the start-of-burst values given above and are not used
-downstream.
+the burst and leave on ``m_res``.
 
 Burst result
 ------------

@@ -101,7 +101,7 @@ checker. It ends with one line, ``PASS <test>`` or ``FAIL <test>``.
      - 17-bit record
    * - ``ctl_job.txt`` to ``dec_job.txt``
      - the seven job ports
-     - 640-bit job
+     - 544-bit job
    * - ``out.txt``
      - ``m_axis``
      - {tuser, tlast, tdata}

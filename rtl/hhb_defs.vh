@@ -50,7 +50,7 @@
 `define HHB_SOFT_RESET_CYCLES 64
 
 // job record: descriptor part
-`define HHB_JOB_W 640
+`define HHB_JOB_W 544
 `define HHB_JOB_TAG 15:0
 `define HHB_JOB_CIC_R 20:16
 `define HHB_JOB_HB 22:21
@@ -82,22 +82,19 @@
 // job record: results appended on the way
 `define HHB_JOB_LATE 375
 `define HHB_JOB_NO_UW 376
-`define HHB_JOB_TRUNC 377
-`define HHB_JOB_OVF 378
-`define HHB_JOB_UW_METRIC 394:379
-`define HHB_JOB_UW_POS 410:395
-`define HHB_JOB_UW_FRAC 426:411
-`define HHB_JOB_FREQ_COARSE 442:427
-`define HHB_JOB_PHASE 458:443
-`define HHB_JOB_AMP 474:459
-`define HHB_JOB_INV_AMP 490:475
-`define HHB_JOB_SNR 506:491
-`define HHB_JOB_FREQ_TRACK 522:507
-`define HHB_JOB_TIM_RATE 538:523
-`define HHB_JOB_CW_FAIL 546:539
-`define HHB_JOB_ITER_MAX 552:547
-`define HHB_JOB_ITER_TOTAL 568:553
-`define HHB_JOB_CW_DONE 576:569
+`define HHB_JOB_OVF 377
+`define HHB_JOB_UW_METRIC 393:378
+`define HHB_JOB_UW_POS 409:394
+`define HHB_JOB_UW_FRAC 425:410
+`define HHB_JOB_FREQ_COARSE 441:426
+`define HHB_JOB_PHASE 457:442
+`define HHB_JOB_AMP 473:458
+`define HHB_JOB_INV_AMP 489:474
+`define HHB_JOB_SNR 505:490
+`define HHB_JOB_CW_FAIL 513:506
+`define HHB_JOB_ITER_MAX 519:514
+`define HHB_JOB_ITER_TOTAL 535:520
+`define HHB_JOB_CW_DONE 543:536
 
 // status record word 0 flags
 `define HHB_ST0_TAG 15:0

@@ -42,6 +42,7 @@ rtl/hhb_rsmp_fir.v
 rtl/hhb_rsmp_hb.v
 rtl/hhb_rsmp_post.v
 rtl/hhb_rsmp_queue.v
+rtl/hhb_rsmp_sat.v
 rtl/hhb_tim.v
 rtl/hhb_tim_agc.v
 rtl/hhb_tim_buf.v

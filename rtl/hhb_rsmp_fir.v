@@ -17,10 +17,7 @@ module hhb_rsmp_fir (
   localparam integer SUM_W = PROD_W + 2;
   localparam integer OUT_SHIFT = 14;
   localparam integer LATENCY = 5;
-  localparam integer SCALED_W = SUM_W - OUT_SHIFT;
   localparam signed [SUM_W-1:0] ROUND = 35'sd8192;
-  localparam signed [SCALED_W-1:0] SAT_MAX = 21'sh007fff;
-  localparam signed [SCALED_W-1:0] SAT_MIN = -21'sh008000;
 
   reg [LATENCY-1:0] valid_pipe_reg;
 
@@ -44,11 +41,8 @@ module hhb_rsmp_fir (
       reg signed [PAIR_W-1:0] pair_reg[0:UNIQUE-1];
       reg signed [PROD_W-1:0] prod_reg[0:UNIQUE-1];
       reg signed [SUM_W-1:0] partial_reg[0:1];
-      // the low bits only round
-      /* verilator lint_off UNUSEDSIGNAL */
       reg signed [SUM_W-1:0] total_reg;
-      /* verilator lint_on UNUSEDSIGNAL */
-      reg signed [SMP_W-1:0] out_reg;
+      wire [SMP_W-1:0] rounded;
 
       integer k;
 
@@ -99,19 +93,18 @@ module hhb_rsmp_fir (
         total_reg <= partial_reg[0] + partial_reg[1];
       end
 
-      wire signed [SCALED_W-1:0] scaled = total_reg[SUM_W-1:OUT_SHIFT];
+      // round and saturate
+      hhb_rsmp_sat #(
+          .IN_W (SUM_W),
+          .SHIFT(OUT_SHIFT),
+          .OUT_W(SMP_W)
+      ) u_sat (
+          .clk     (clk),
+          .in_data (total_reg),
+          .out_data(rounded)
+      );
 
-      always @(posedge clk) begin
-        if (scaled > SAT_MAX) begin
-          out_reg <= SAT_MAX[SMP_W-1:0];
-        end else if (scaled < SAT_MIN) begin
-          out_reg <= SAT_MIN[SMP_W-1:0];
-        end else begin
-          out_reg <= scaled[SMP_W-1:0];
-        end
-      end
-
-      assign m_data[part*SMP_W+:SMP_W] = out_reg;
+      assign m_data[part*SMP_W+:SMP_W] = rounded;
     end
   endgenerate
 

@@ -22,10 +22,7 @@ module hhb_rsmp_hb (
   localparam integer OUT_SHIFT = 16;
   localparam integer LATENCY = 5;
   localparam integer CENTER_SHIFT = 15;
-  localparam integer SCALED_W = SUM_W - OUT_SHIFT;
   localparam signed [SUM_W-1:0] ROUND = 36'sd32768;
-  localparam signed [SCALED_W-1:0] SAT_MAX = 20'sh07fff;
-  localparam signed [SCALED_W-1:0] SAT_MIN = -20'sh08000;
 
   wire signed [COEF_W-1:0] coef[0:UNIQUE-1];
   assign coef[0] = RSMP_HB_C0;
@@ -70,11 +67,8 @@ module hhb_rsmp_hb (
       reg signed [PROD_W-1:0] prod_reg[0:UNIQUE-1];
       reg signed [SMP_W-1:0] center_delay_reg;
       reg signed [SUM_W-1:0] partial_reg[0:1];
-      // the low bits only round
-      /* verilator lint_off UNUSEDSIGNAL */
       reg signed [SUM_W-1:0] total_reg;
-      /* verilator lint_on UNUSEDSIGNAL */
-      reg signed [SMP_W-1:0] out_reg;
+      wire [SMP_W-1:0] rounded;
 
       wire signed [SMP_W-1:0] first = s_first[part*SMP_W+:SMP_W];
       wire signed [SMP_W-1:0] second = s_second[part*SMP_W+:SMP_W];
@@ -145,19 +139,17 @@ module hhb_rsmp_hb (
       end
 
       // round and saturate
-      wire signed [SCALED_W-1:0] scaled = total_reg[SUM_W-1:OUT_SHIFT];
+      hhb_rsmp_sat #(
+          .IN_W (SUM_W),
+          .SHIFT(OUT_SHIFT),
+          .OUT_W(SMP_W)
+      ) u_sat (
+          .clk     (clk),
+          .in_data (total_reg),
+          .out_data(rounded)
+      );
 
-      always @(posedge clk) begin
-        if (scaled > SAT_MAX) begin
-          out_reg <= SAT_MAX[SMP_W-1:0];
-        end else if (scaled < SAT_MIN) begin
-          out_reg <= SAT_MIN[SMP_W-1:0];
-        end else begin
-          out_reg <= scaled[SMP_W-1:0];
-        end
-      end
-
-      assign m_data[part*SMP_W+:SMP_W] = out_reg;
+      assign m_data[part*SMP_W+:SMP_W] = rounded;
     end
   endgenerate
 

@@ -476,13 +476,12 @@ module hhb_tim_seq #(
     end
   end
 
-  // outgoing job, the rate offset is not known yet
+  // outgoing job
   reg [`HHB_JOB_W-1:0] job_out;
 
   always @(*) begin
     job_out = job_reg;
     job_out[`HHB_JOB_OVF] = job_reg[`HHB_JOB_OVF] || (end_known ? mark_ovf : write_ovf);
-    job_out[`HHB_JOB_TIM_RATE] = 16'd0;
   end
 
   assign m_job_data = job_out;

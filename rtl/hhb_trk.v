@@ -337,13 +337,7 @@ module hhb_trk (
 
   // the job register stays unchanged until the next job is popped, which
   // happens only after this one has been taken
-  reg [JOB_W-1:0] started_job;
-
-  always @(*) begin
-    started_job                      = work_job_reg;
-    started_job[`HHB_JOB_TRUNC]      = 1'b0;
-    started_job[`HHB_JOB_FREQ_TRACK] = work_job_reg[`HHB_JOB_FREQ_COARSE];
-  end
+  wire [JOB_W-1:0] started_job = work_job_reg;
 
   // the loop settles several clocks before the EOB reaches the output queue
   always @(posedge clk) begin

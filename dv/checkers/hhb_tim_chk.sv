@@ -7,7 +7,7 @@ module hhb_tim_chk (
     input logic         s_job_ready,
     input logic         m_job_valid,
     input logic         m_job_ready,
-    input logic [639:0] m_job_data,
+    input logic [`HHB_JOB_W-1:0] m_job_data,
     input logic         m_mf_tvalid,
     input logic         m_mf_tready,
     input logic [ 31:0] m_mf_tdata,

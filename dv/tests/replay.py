@@ -77,7 +77,9 @@ def main():
         hub = args.build == "hub"
         jobs, data = jobs_of(get("dec_job" if hub else "dil_job"), get("dec" if hub else "cw"))
         build = fx_out.BUILD_HUB if hub else fx_out.BUILD_SOFT
-        words = fx_out.monitor_beats(fx_out.run(jobs, data, build))
+        tim = [data for _, data in get("tim_res")][:len(jobs)]
+        trk = [data for _, data in get("trk_res")][:len(jobs)]
+        words = fx_out.monitor_beats(fx_out.run(jobs, data, build, tim, trk))
         return compare("out", words, get("out")[:len(words)])
 
     ok = check("dil", dil)

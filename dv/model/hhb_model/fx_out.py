@@ -80,21 +80,12 @@ def _soft_words(beats, z):
     return words, count
 
 
-def job_records(jobs):
-    """Result records rebuilt from the job fields, for streams replayed without them."""
-    tim = [(j["tim_rate"] & 0xFFFF) for j in jobs]
-    trk = [(j["trunc"] << 16) | (j["freq_track"] & 0xFFFF) for j in jobs]
-    return tim, trk
-
-
-def run(jobs, stream_in, build=BUILD_HUB, tim_records=None, trk_records=None):
+def run(jobs, stream_in, build, tim_records, trk_records):
     """Return the m_axis beats as (tdata, tlast, tuser) tuples.
 
     tim_records and trk_records hold the data of the result records of every
     burst, in burst order.
     """
-    if tim_records is None or trk_records is None:
-        tim_records, trk_records = job_records(jobs)
     bursts = _bursts(stream_in)
     if not len(bursts) == len(jobs) == len(tim_records) == len(trk_records):
         raise ValueError("%d bursts, %d jobs, %d timing and %d tracking records"

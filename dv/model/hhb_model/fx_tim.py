@@ -343,7 +343,6 @@ def run(jobs, stream_in, answers, full_pass1=True):
     extra = []
     for job, (tag, words), answer in zip(jobs, bursts, answers):
         out_job = dict(job)
-        out_job["tim_rate"] = 0
         jobs_out.append(out_job)
         stream_out.append((KIND_SOB, tag))
         result = None

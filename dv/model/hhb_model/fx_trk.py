@@ -145,13 +145,10 @@ def pack_llrs(row):
 def process(job, symbols):
     """Output job, LLR beats (DATA words) and burst results of one burst.
 
-    The job leaves ahead of the burst, so it carries TRUNC = 0 and
-    FREQ_TRACK = FREQ_COARSE, and the tracked frequency and truncation flag
-    are returned as burst results.
+    The job leaves ahead of the burst, so the tracked frequency and the
+    truncation flag are returned as burst results.
     """
     out = dict(job)
-    out["trunc"] = 0
-    out["freq_track"] = job["freq_coarse"]
     results = {"trunc": 0, "freq_track": sat16(job["freq_coarse"])}
     if job["no_uw"] or job["late"]:
         return out, [], results

@@ -3,13 +3,13 @@
 import os
 import re
 
-JOB_W = 640
+JOB_W = 544
 
 _DEFS = os.path.join(os.path.dirname(os.path.abspath(__file__)),
                      "..", "..", "..", "rtl", "hhb_defs.vh")
 
 # fields that hold two's complement values
-SIGNED = ("freq_coarse", "phase", "freq_track", "tim_rate", "uw_frac")
+SIGNED = ("freq_coarse", "phase", "uw_frac")
 
 
 def _read_fields(path):
