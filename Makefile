@@ -16,8 +16,8 @@ lint:
 
 elab:
 	mkdir -p $(BUILD_DIR)/elab
-	yosys -q -c syn/elab.tcl -- 1 $(HUB_F) > $(BUILD_DIR)/elab/hub.log
-	yosys -q -c syn/elab.tcl -- 0 $(SOFT_F) > $(BUILD_DIR)/elab/soft.log
+	yosys -q -c syn/elab.tcl -- 1 $(HUB_F) $(BUILD_DIR)/elab > $(BUILD_DIR)/elab/hub.log
+	yosys -q -c syn/elab.tcl -- 0 $(SOFT_F) $(BUILD_DIR)/elab > $(BUILD_DIR)/elab/soft.log
 	@echo "elab: hub and soft builds clean"
 
 test:

@@ -1,12 +1,13 @@
 # elaboration check: latches, combinational loops, undriven and multiply driven nets
 set build [lindex $argv 0]
 set flist [lindex $argv 1]
+set out [lindex $argv 2]
 yosys read_slang -f $flist --top hhb_top -GBUILD=$build
 yosys hierarchy -check -top hhb_top
 yosys proc
 yosys flatten
 yosys opt_clean
-yosys tee -o build/elab/latches_$build.txt select -list t:\$dlatch t:\$adlatch t:\$dlatchsr t:\$sr
+yosys tee -o $out/latches_$build.txt select -list t:\$dlatch t:\$adlatch t:\$dlatchsr t:\$sr
 yosys select -assert-none t:\$dlatch t:\$adlatch t:\$dlatchsr t:\$sr
 yosys check -assert
-yosys tee -o build/elab/stat_$build.txt stat
+yosys tee -o $out/stat_$build.txt stat
