@@ -37,13 +37,15 @@ clean:
 
 FORMAL_JOBS := hhb_queue hhb_dil_addr hhb_ldpc:prove hhb_ldpc:cover
 
+FORMAL_DIR = $(abspath $(BUILD_DIR))/formal
+
 formal:
-	mkdir -p $(BUILD_DIR)/formal
+	mkdir -p $(FORMAL_DIR)
 	cd dv/formal && for job in $(FORMAL_JOBS); do \
 	  name=$${job%%:*}; task=$$(echo $$job | sed -n 's/.*://p'); dir=$$(echo $$job | tr ':' '_'); \
-	  sby -f -d ../../$(BUILD_DIR)/formal/$$dir $$name.sby $$task > ../../$(BUILD_DIR)/formal/$$dir.log 2>&1; \
-	  grep -E "DONE \(PASS" ../../$(BUILD_DIR)/formal/$$dir.log > /dev/null \
-	    || { echo "formal: $$job did not pass, see $(BUILD_DIR)/formal/$$dir.log"; exit 1; }; \
+	  sby -f -d $(FORMAL_DIR)/$$dir $$name.sby $$task > $(FORMAL_DIR)/$$dir.log 2>&1; \
+	  grep -E "DONE \(PASS" $(FORMAL_DIR)/$$dir.log > /dev/null \
+	    || { echo "formal: $$job did not pass, see $(FORMAL_DIR)/$$dir.log"; exit 1; }; \
 	  echo "formal: $$job passed"; \
 	done
 
