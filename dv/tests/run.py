@@ -9,6 +9,8 @@ import os
 import shutil
 import subprocess
 import sys
+import threading
+from concurrent.futures import ThreadPoolExecutor
 
 ROOT = os.path.abspath(os.path.join(os.path.dirname(__file__), "..", ".."))
 sys.path.insert(0, os.path.join(ROOT, "dv", "model"))
@@ -71,26 +73,43 @@ def compile_bench(sim, build, bench, out_dir):
     return ["vvp", "-n", exe] if sim == "icarus" else [exe]
 
 
-GENERATED = set()
+GENERATED = {}
+GENERATE_LOCK = threading.Lock()
+
+
+def generate(case, build, out_dir):
+    """Vectors of a case and build, written once, and the failures of its checks."""
+    from hhb_model import vectors
+
+    vec_dir = os.path.join(out_dir, "vec", "%s-%s" % (case["name"], BUILDS[build]))
+    with GENERATE_LOCK:
+        if vec_dir not in GENERATED:
+            shutil.rmtree(vec_dir, ignore_errors=True)
+            try:
+                vectors.write(case, vec_dir, build)
+                GENERATED[vec_dir] = None
+            except Exception as error:
+                shutil.rmtree(vec_dir, ignore_errors=True)
+                GENERATED[vec_dir] = "vector generation: %s: %s" % (type(error).__name__, error)
+    checks = []
+    if GENERATED[vec_dir] is None and "checks" in case:
+        path = os.path.join(vec_dir, "checks.txt")
+        if not os.path.exists(path):
+            checks.append("checks: %s missing" % path)
+        else:
+            with open(path) as handle:
+                checks = [line[5:].rstrip() for line in handle if line.startswith("FAIL ")]
+    return vec_dir, GENERATED[vec_dir], checks
 
 
 def run_case(case, sim, build, exe, out_dir):
-    from hhb_model import vectors
-
+    """Outcome (True, False, or None for a known issue that failed) and the lines to print."""
     name = "%s-%s-%s" % (case["name"], sim, BUILDS[build])
-    vec_dir = os.path.join(out_dir, "vec", "%s-%s" % (case["name"], BUILDS[build]))
-    if vec_dir not in GENERATED:
-        GENERATED.add(vec_dir)
-        shutil.rmtree(vec_dir, ignore_errors=True)
-        try:
-            vectors.write(case, vec_dir, build)
-        except Exception as error:
-            shutil.rmtree(vec_dir, ignore_errors=True)
-            print("FAIL %s: vector generation: %s: %s" % (name, type(error).__name__, error))
-            return False
+    vec_dir, error, checks = generate(case, build, out_dir)
+    if error is not None:
+        return False, ["FAIL %s: %s" % (name, error)]
     if exe is None:
-        print("FAIL %s: no simulator build" % name)
-        return False
+        return False, ["FAIL %s: no simulator build" % name]
     plusargs = ["+vec=%s" % vec_dir, "+test=%s" % name]
     plusargs += ["+%s=%s" % item for item in sorted(case.get("plusargs", {}).items())]
     log = os.path.join(out_dir, "%s.log" % name)
@@ -103,6 +122,8 @@ def run_case(case, sim, build, exe, out_dir):
             handle.write("ERROR runner: no result after %d seconds\n"
                          % case.get("wall_seconds", 1800))
             returncode = 1
+        for line in checks:
+            handle.write("ERROR check: %s\n" % line)
     with open(log) as handle:
         text = handle.read()
     failed = ("ERROR" in text or "%Error" in text or "Assertion failed" in text
@@ -110,14 +131,11 @@ def run_case(case, sim, build, exe, out_dir):
     if returncode != 0 or failed:
         lines = [l for l in text.splitlines() if "ERROR" in l or "Error" in l or "FAIL" in l]
         if "known_issue" in case:
-            print("KNOWN %s: %s" % (name, case["known_issue"]))
+            head = "KNOWN %s: %s" % (name, case["known_issue"])
         else:
-            print("FAIL %s (%s)" % (name, log))
-        for line in lines[:8]:
-            print("    " + line)
-        return None if "known_issue" in case else False
-    print("PASS %s" % name)
-    return True
+            head = "FAIL %s (%s)" % (name, log)
+        return (None if "known_issue" in case else False), [head] + ["    " + l for l in lines[:8]]
+    return True, ["PASS %s" % name]
 
 
 def main():
@@ -128,6 +146,8 @@ def main():
     parser.add_argument("--all-sims", action="store_true",
                         help="run in every simulator, also cases listed for Verilator only")
     parser.add_argument("--build-dir", default=os.path.join(ROOT, "build", "test"))
+    parser.add_argument("--jobs", type=int, default=1,
+                        help="simulations run at once; vectors are still written one at a time")
     args = parser.parse_args()
 
     out_dir = os.path.abspath(args.build_dir)
@@ -152,6 +172,7 @@ def main():
         print("no case matches %s" % args.case)
         failed += 1
     executables = {}
+    runs = []
     for case in cases:
         builds = [b for b in case.get("builds", [1, 0])
                   if args.build is None or BUILDS[b] == args.build]
@@ -169,10 +190,22 @@ def main():
                         executables[key] = compile_bench(
                             sim, build, bench,
                             os.path.join(out_dir, "%s-%s-%s" % (bench, sim, BUILDS[build])))
-                # a known issue that fails counts neither way
-                outcome = run_case(case, sim, build, executables[key], out_dir)
-                passed += outcome is True
-                failed += outcome is False
+                runs.append((case, sim, build, executables[key]))
+
+    print_lock = threading.Lock()
+
+    def one(item):
+        case, sim, build, exe = item
+        outcome, lines = run_case(case, sim, build, exe, out_dir)
+        with print_lock:
+            print("\n".join(lines), flush=True)
+        return outcome
+
+    with ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
+        outcomes = list(pool.map(one, runs))
+    # a known issue that fails counts neither way
+    passed += sum(outcome is True for outcome in outcomes)
+    failed += sum(outcome is False for outcome in outcomes)
 
     print("%d passed, %d failed" % (passed, failed))
     return 1 if failed else 0

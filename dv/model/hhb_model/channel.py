@@ -45,11 +45,16 @@ class Burst:
     esn0_db     Es/N0 in dB over the burst span, None for no noise
     seed        noise seed
     full_scale  scale the burst so that its RMS is full scale and peaks clip
+    step_symbol symbol time from which the carrier steps, None for no step
+    phase_step  carrier phase step in radians at step_symbol
+    freq_step   carrier frequency step in cycles per symbol at step_symbol
+    noise_span  first and one-past-last sample of the noise, None for the burst span
     """
 
     def __init__(self, symbols, rate, start, amplitude=512.0, freq=0.0,
                  phase=0.0, ppm=0.0, timing=0.0, esn0_db=None, seed=1,
-                 full_scale=False):
+                 full_scale=False, step_symbol=None, phase_step=0.0,
+                 freq_step=0.0, noise_span=None):
         self.symbols = np.asarray(symbols, dtype=complex)
         self.rate = float(rate)
         self.start = int(start)
@@ -61,6 +66,10 @@ class Burst:
         self.esn0_db = esn0_db
         self.seed = seed
         self.full_scale = full_scale
+        self.step_symbol = step_symbol
+        self.phase_step = float(phase_step)
+        self.freq_step = float(freq_step)
+        self.noise_span = noise_span
 
     def samples_per_symbol(self):
         """Actual input samples per transmitted symbol."""
@@ -100,7 +109,12 @@ def burst_waveform(burst, first, last):
             PULSE_SPAN + 1
         values = np.where(valid, padded[index], 0.0)
         signal = np.sum(values * pulse, axis=1)
-        rotation = np.exp(1j * (2.0 * np.pi * burst.freq * u + burst.phase))
+        angle = 2.0 * np.pi * burst.freq * u + burst.phase
+        if burst.step_symbol is not None:
+            after = np.maximum(u - burst.step_symbol, 0.0)
+            angle += np.where(u >= burst.step_symbol, burst.phase_step, 0.0)
+            angle += 2.0 * np.pi * burst.freq_step * after
+        rotation = np.exp(1j * angle)
         out[base - first:base - first + len(n)] = scale * signal * rotation
     return out
 
@@ -133,7 +147,11 @@ def render(bursts, length, noise_rms=0.0, seed=0):
         if low >= high:
             continue
         wave = burst_waveform(burst, low, high)
-        wave += burst_noise(burst, high - low)
+        noise = burst_noise(burst, high - low)
+        if burst.noise_span is not None:
+            index = np.arange(low, high)
+            noise[(index < burst.noise_span[0]) | (index >= burst.noise_span[1])] = 0.0
+        wave += noise
         total[low:high] += wave
     if noise_rms > 0.0:
         rng = np.random.default_rng(seed)
@@ -165,6 +183,23 @@ def stream(bursts, length, noise_rms=0.0, seed=0):
     """Input samples as packed 32-bit words, one per 80 MHz clock."""
     i_values, q_values = render(bursts, length, noise_rms, seed)
     return pack_iq(i_values, q_values)
+
+
+def carrier_phase(burst, k):
+    """Carrier phase in radians at the centre of symbol k."""
+    k = np.asarray(k, dtype=float)
+    angle = 2.0 * np.pi * burst.freq * k + burst.phase
+    if burst.step_symbol is not None:
+        angle = angle + np.where(k >= burst.step_symbol, burst.phase_step, 0.0)
+        angle = angle + 2.0 * np.pi * burst.freq_step * np.maximum(k - burst.step_symbol, 0.0)
+    return angle
+
+
+def matched_gain(freq, beta=ROLL_OFF):
+    """On-time gain of the matched filter for a pulse offset by freq cycles per symbol."""
+    t = np.linspace(-PULSE_SPAN, PULSE_SPAN, 96 * PULSE_SPAN + 1)
+    pulse = rrc(t, beta)
+    return float(np.sum(pulse * pulse * np.cos(2.0 * np.pi * freq * t)) * (t[1] - t[0]))
 
 
 def transmitted(burst):

@@ -4,7 +4,7 @@ import os
 
 import numpy as np
 
-from . import codes, demap, fx_ldpc, tx
+from . import channel, codes, demap, fx_ctl, fx_ldpc, tx
 from .job import empty_job, pack_job
 
 KIND_DATA, KIND_SOB, KIND_EOB, KIND_SOR, KIND_CWE = range(5)
@@ -112,5 +112,325 @@ def write(case, out_dir, build=1):
     bench = case.get("bench", "top")
     if bench == "ldpc":
         return write_ldpc(case, out_dir)
+    return write_top(case, out_dir, build)
+
+
+# checks on the expected streams against the transmitted bits and the channel truth
+
+GUARD_KEY = "guard"
+NOISE_KEY = "noise_window"
+INPUT_TO_MATCHED = 16
+SNR_LSB = 2.0 ** -8
+SNR_MAX = 65535
+FREQ_LSB = 2.0 ** -16
+PHASE_LSB = np.pi * 2.0 ** -15
+FRAC_ONE = 1 << 16
+CWE_ITER_MASK = 0x3F
+CWE_PASS_BIT = 8
+RECORD_FLAG_BIT = 16
+EVENTS_ADDR = 0x00C
+EVENT_OVF = 1 << 2
+APB_READ = 1
+ITER_CEILING = 32
+
+# distortion floor of a recovered symbol, the EVM target of -35 dB
+DISTORTION_FLOOR = 10.0 ** (-35.0 / 10.0)
+
+# rms timing error of the unique-word search, one hundredth of a symbol
+TIMING_RMS = 0.01
+SIGMAS = 4.0
+FREQ_FLOOR = 2.0 ** -12
+PHASE_FLOOR = 0.05
+AMP_FLOOR = 0.03
+SNR_FLOOR_DB = 0.5
+
+CHANNEL_OPTIONS = ("step_symbol", "phase_step", "freq_step")
+
+
+def frame_symbols(spec):
+    """Symbols on air of a descriptor: unique word, data and pilot blocks."""
+    z = codes.Z_OF_ZSEL[spec["zsel"]]
+    data = spec["ncw"] * codes.COLS * z // codes.BITS_PER_SYMBOL[spec["mod"]]
+    pilots = (data - 1) // spec["pilot_np"] * spec["pilot_lp"] if spec["pilot_lp"] else 0
+    return spec["uw_len"] + 1 + data + pilots
+
+
+def apply_guard(case):
+    """A burst with a guard of g symbols gets a lead and a tail of g / 2 of its own symbols."""
     from . import top
-    return top.write(case, out_dir, build)
+
+    case = dict(case)
+    bursts = []
+    for spec in case["bursts"]:
+        spec = dict(spec)
+        if GUARD_KEY in spec and "len" not in spec:
+            full = dict(top.BURST_DEFAULTS)
+            full.update(spec)
+            half = spec[GUARD_KEY] / 2.0
+            sps = top.SAMPLE_RATE / full["symbol_rate"]
+            spec["lead"] = half
+            spec["len"] = int(np.ceil((half + frame_symbols(full) + half) * sps))
+        bursts.append(spec)
+    case["bursts"] = bursts
+    return case
+
+
+def burst_checks(case, spec):
+    merged = dict(case.get("checks", {}))
+    merged.update(spec.get("checks", {}))
+    return merged
+
+
+def split_bursts(stream):
+    """Beats between SOB and EOB of every burst, keyed by tag, in order."""
+    bursts = []
+    current = None
+    for kind, data in stream:
+        if kind == KIND_SOB:
+            current = []
+        elif kind == KIND_EOB:
+            bursts.append((data & 0xFFFF, current))
+            current = None
+        elif current is not None:
+            current.append((kind, data))
+    return bursts
+
+
+def snr_truth(spec):
+    esn0 = np.inf if spec["esn0_db"] is None else 10.0 ** (spec["esn0_db"] / 10.0)
+    return 1.0 / (1.0 / esn0 + DISTORTION_FLOOR)
+
+
+def check_decoded(name, spec, job, beats, infos, mode, build):
+    """Every codeword of a burst leaves the decoder, decodes as asked and carries its bits."""
+    if build != 1:
+        return [], ["%s: decode check not evaluated, the soft build has no decoder" % name]
+    z = codes.Z_OF_ZSEL[spec["zsel"]]
+    _n, k = codes.code_size(spec["rate"], z)
+    limit = min(job["max_iter"], ITER_CEILING)
+    failures = []
+    words = []
+    bits = []
+    for kind, data in beats:
+        if kind == KIND_CWE:
+            words.append((np.array(bits, dtype=np.uint8), data))
+            bits = []
+        else:
+            bits.extend((data >> lane) & 1 for lane in range(z))
+    if len(words) != spec["ncw"]:
+        failures.append("%s: %d codewords decoded, %d sent" % (name, len(words), spec["ncw"]))
+    iterations = []
+    for index, ((decoded, cwe), info) in enumerate(zip(words, infos)):
+        used = cwe & CWE_ITER_MASK
+        passed = (cwe >> CWE_PASS_BIT) & 1
+        iterations.append(used)
+        if mode == "pass":
+            if not passed:
+                failures.append("%s: codeword %d fails its syndrome after %d iterations"
+                                % (name, index, used))
+            elif used >= limit:
+                failures.append("%s: codeword %d took %d iterations, limit %d"
+                                % (name, index, used, limit))
+            errors = int(np.count_nonzero(decoded[:k] != info))
+            if errors:
+                failures.append("%s: codeword %d has %d of %d information bits wrong"
+                                % (name, index, errors, k))
+        elif mode == "exhaust" and used != limit:
+            failures.append("%s: codeword %d stopped after %d iterations, limit %d"
+                            % (name, index, used, limit))
+    notes = ["%s: iterations %s" % (name, " ".join(str(i) for i in iterations))]
+    return failures, notes
+
+
+def check_estimates(name, spec, air, job, record, bandwidth, which):
+    """Estimates of the job against the channel, tolerances from the unique-word length."""
+    failures = []
+    notes = []
+    length = spec["uw_len"] + 1
+    snr = snr_truth(spec)
+    gain = channel.matched_gain(spec["freq"])
+    sigma_freq = np.sqrt(3.0 / (2.0 * np.pi ** 2 * snr * length * (length ** 2 - 1)))
+    measured = {}
+    if "freq" in which:
+        error = job["freq_coarse"] * FREQ_LSB - spec["freq"]
+        limit = SIGMAS * sigma_freq + FREQ_FLOOR
+        measured["freq"] = (error, limit)
+    if "phase" in which:
+        truth = float(channel.carrier_phase(air, length))
+        error = (job["phase"] * PHASE_LSB - truth + np.pi) % (2.0 * np.pi) - np.pi
+        sigma = np.sqrt(1.0 / (2.0 * length * snr) + (np.pi * (length + 1) * sigma_freq) ** 2)
+        measured["phase"] = (error, SIGMAS * sigma + PHASE_FLOOR)
+    if "amplitude" in which:
+        truth = INPUT_TO_MATCHED * spec["amplitude"] * gain
+        error = job["amp"] / truth - 1.0
+        measured["amplitude"] = (error, SIGMAS * np.sqrt(1.0 / (2.0 * length * snr)) + AMP_FLOOR)
+    if "snr" in which:
+        truth_db = min(10.0 * np.log10(snr * gain ** 2), 10.0 * np.log10(SNR_MAX * SNR_LSB))
+        error = 10.0 * np.log10(max(job["snr"], 1) * SNR_LSB) - truth_db
+        limit = SIGMAS * 10.0 / np.log(10.0) / np.sqrt(length - 1) + SNR_FLOOR_DB
+        measured["snr"] = (error, limit)
+    if "tracked" in which:
+        truth = spec["freq"] + (air.freq_step if air.step_symbol is not None else 0.0)
+        tracked = (record & 0xFFFF) - ((record & 0x8000) << 1)
+        error = tracked * FREQ_LSB - truth
+        window = 1.0 / (2.0 * bandwidth)
+        sigma = np.sqrt(3.0 / (2.0 * np.pi ** 2 * snr * window * (window ** 2 - 1)))
+        measured["tracked"] = (error, SIGMAS * sigma + FREQ_FLOOR)
+    for key, (error, limit) in measured.items():
+        notes.append("%s: %s error %.3g, tolerance %.3g" % (name, key, error, limit))
+        if not abs(error) <= limit:
+            failures.append("%s: %s error %.3g beyond %.3g" % (name, key, error, limit))
+    return failures, notes
+
+
+def check_timing(groups):
+    """UW position against the channel timing, per rate plan, the plan's delay unknown."""
+    failures = []
+    notes = []
+    for plan, entries in groups.items():
+        if len(entries) < 2:
+            failures.append("timing check of plan %s needs two bursts, has %d" % (plan, len(entries)))
+            continue
+        offsets = np.array([offset for _name, offset, _limit in entries])
+        centre = np.median(offsets)
+        for name, offset, limit in entries:
+            notes.append("%s: timing offset %.4f symbols, plan median %.4f, tolerance %.3g"
+                         % (name, offset, centre, limit))
+            if not abs(offset - centre) <= limit:
+                failures.append("%s: timing %.4f symbols from the plan median, beyond %.3g"
+                                % (name, offset - centre, limit))
+    return failures, notes
+
+
+def timing_entry(name, spec, air, job):
+    from . import top
+
+    sps = top.SAMPLE_RATE / spec["symbol_rate"]
+    length = spec["uw_len"] + 1
+    truth = (air.start - spec["start"]) / sps + air.timing
+    estimate = ((job["uw_pos"] & 0xFFFF) + (job["uw_frac"] & 0xFFFF) / FRAC_ONE) / 2.0
+    sigma = np.sqrt(1.0 / (6.7 * length * snr_truth(spec)))
+    return name, estimate - truth, SIGMAS * (sigma + TIMING_RMS)
+
+
+def check_evm(name, spec, air, beats, limit):
+    from . import measure
+
+    length = spec["uw_len"] + 1
+    received = np.array([complex(*channel.unpack_iq(data)) for kind, data in beats
+                         if kind == KIND_DATA])
+    reference = air.symbols[length:]
+    count = min(len(received), len(reference))
+    if count < 16:
+        return ["%s: %d symbols, too few for EVM" % (name, count)], []
+    value = measure.evm_db(received[:count], reference[:count], lag=0)
+    note = "%s: EVM %.1f dB, limit %.1f dB" % (name, value, limit)
+    return ([] if value <= limit else ["%s: EVM %.1f dB above %.1f dB" % (name, value, limit)],
+            [note])
+
+
+def check_trunc(name, spec, record, beats, expected):
+    failures = []
+    trunc = (record >> RECORD_FLAG_BIT) & 1
+    if trunc != int(expected):
+        failures.append("%s: TRUNC %d, expected %d" % (name, trunc, int(expected)))
+    if expected:
+        z = codes.Z_OF_ZSEL[spec["zsel"]]
+        per_word = codes.COLS * z // codes.BITS_PER_SYMBOL[spec["mod"]]
+        data = [d for kind, d in beats if kind == KIND_DATA]
+        if len(data) != spec["ncw"] * per_word:
+            failures.append("%s: %d LLR beats, %d data symbols" % (name, len(data),
+                                                                 spec["ncw"] * per_word))
+        if not data or data[-1] != 0:
+            failures.append("%s: truncated burst does not end with a zero LLR beat" % name)
+    return failures
+
+
+def evaluate(case, sent, streams, jobs, build):
+    """Failures and notes of the checks section of a top-level case."""
+    failures = []
+    notes = []
+    by_tag = {spec["tag"]: (spec, air, infos) for spec, air, infos in sent}
+    acq = {job["tag"]: job for job in jobs["acq_job"]}
+    ctl = {job["tag"]: job for job in jobs["ctl_job"]}
+    dec = dict(split_bursts(streams["dec"])) if "dec" in streams else {}
+    llr = dict(split_bursts(streams["llr"]))
+    sym = dict(split_bursts(streams["sym"]))
+    trk = dict(zip([job["tag"] for job in jobs["trk_job"]],
+                   [data for _kind, data in streams["trk_res"]]))
+    tim = dict(zip([job["tag"] for job in jobs["tim_job"]],
+                   [data for _kind, data in streams["tim_res"]]))
+    loop = case.get("registers", {}).get("PLL_LOOP", fx_ctl.RESET["PLL_LOOP"])
+    bandwidth = (int(loop) & 0xFFFF) * 2.0 ** -16
+    groups = {}
+    for tag, (spec, air, infos) in by_tag.items():
+        checks = burst_checks(case, spec)
+        name = "burst %d" % tag
+        job = acq[tag]
+        found = not (job["no_uw"] or ctl[tag]["late"])
+        if checks.get("found") and not found:
+            failures.append("%s: not found (LATE %d, NO_UW %d)"
+                            % (name, ctl[tag]["late"], job["no_uw"]))
+        if checks.get("no_ovf") and (job["ovf"] or (tim[tag] >> RECORD_FLAG_BIT) & 1):
+            failures.append("%s: OVF in the expected status" % name)
+        if "trunc" in checks:
+            failures += check_trunc(name, spec, trk[tag], llr[tag], checks["trunc"])
+        if not found:
+            continue
+        if checks.get("decode"):
+            result = check_decoded(name, spec, ctl[tag], dec.get(tag, []), infos,
+                                   checks["decode"], build)
+            failures += result[0]
+            notes += result[1]
+        if checks.get("estimates"):
+            result = check_estimates(name, spec, air, job, trk[tag], bandwidth,
+                                     checks["estimates"])
+            failures += result[0]
+            notes += result[1]
+            if "timing" in checks["estimates"]:
+                plan = "%d/%d/%d" % (spec["cic_r"], spec["hb"], spec["step"])
+                groups.setdefault(plan, []).append(timing_entry(name, spec, air, job))
+        if checks.get("evm_db") is not None:
+            result = check_evm(name, spec, air, sym[tag], checks["evm_db"])
+            failures += result[0]
+            notes += result[1]
+    result = check_timing(groups)
+    return failures + result[0], notes + result[1]
+
+
+def write_top(case, out_dir, build):
+    """Top-level vectors, then the checks of the case on them."""
+    from . import top
+
+    case = apply_guard(case)
+    sent = []
+    original = top.on_air
+
+    # keep the bits and the channel of every burst, and pass the channel options on
+    def recording(burst, regs, rng):
+        air, infos = original(burst, regs, rng)
+        for option in CHANNEL_OPTIONS:
+            if option in burst:
+                setattr(air, option, burst[option])
+        if burst.get(NOISE_KEY, case.get(NOISE_KEY)) == "len":
+            air.noise_span = (burst["start"], burst["start"] + burst["len"])
+        sent.append((burst, air, infos))
+        return air, infos
+
+    top.on_air = recording
+    try:
+        streams, jobs = top.write(case, out_dir, build)
+    finally:
+        top.on_air = original
+    if "checks" not in case:
+        return streams, jobs
+    failures, notes = evaluate(case, sent, streams, jobs, build)
+    if case["checks"].get("no_ovf"):
+        with open(os.path.join(out_dir, "apb.txt"), "a") as handle:
+            handle.write("%x %x %x %x %x\n" % (APB_READ, EVENTS_ADDR, 0, EVENT_OVF, 0))
+    with open(os.path.join(out_dir, "checks.txt"), "w") as handle:
+        for line in failures:
+            handle.write("FAIL %s\n" % line)
+        for line in notes:
+            handle.write("NOTE %s\n" % line)
+    return streams, jobs
