@@ -6,6 +6,7 @@ import fnmatch
 import glob
 import json
 import os
+import re
 import shutil
 import subprocess
 import sys
@@ -102,6 +103,24 @@ def generate(case, build, out_dir):
     return vec_dir, GENERATED[vec_dir], checks
 
 
+def frame_figures(limits, text):
+    """Cycles and iterations per codeword of a decoder bench run against the case's limits."""
+    match = re.search(r"FER frames (\d+) errors \d+ syndrome_fails \d+ undetected \d+ "
+                      r"iterations (\d+) cycles (\d+)", text)
+    if not match or int(match.group(1)) == 0:
+        return ["ERROR check: no FER line with frames in the log"]
+    frames, iterations, cycles = (int(value) for value in match.groups())
+    lines = ["figure: %d codewords, %.1f cycles and %.2f iterations per codeword"
+             % (frames, cycles / frames, iterations / frames)]
+    if "max_cycles" in limits and cycles > limits["max_cycles"] * frames:
+        lines.append("ERROR check: %.1f cycles per codeword above %d"
+                     % (cycles / frames, limits["max_cycles"]))
+    if "iterations" in limits and iterations != limits["iterations"] * frames:
+        lines.append("ERROR check: %d iterations for %d codewords, expected %d each"
+                     % (iterations, frames, limits["iterations"]))
+    return lines
+
+
 def run_case(case, sim, build, exe, out_dir):
     """Outcome (True, False, or None for a known issue that failed) and the lines to print."""
     name = "%s-%s-%s" % (case["name"], sim, BUILDS[build])
@@ -124,6 +143,12 @@ def run_case(case, sim, build, exe, out_dir):
             returncode = 1
         for line in checks:
             handle.write("ERROR check: %s\n" % line)
+    if "per_frame" in case:
+        with open(log) as handle:
+            text = handle.read()
+        with open(log, "a") as handle:
+            for line in frame_figures(case["per_frame"], text):
+                handle.write(line + "\n")
     with open(log) as handle:
         text = handle.read()
     failed = ("ERROR" in text or "%Error" in text or "Assertion failed" in text
@@ -135,12 +160,13 @@ def run_case(case, sim, build, exe, out_dir):
         else:
             head = "FAIL %s (%s)" % (name, log)
         return (None if "known_issue" in case else False), [head] + ["    " + l for l in lines[:8]]
-    return True, ["PASS %s" % name]
+    figures = [l for l in text.splitlines() if l.startswith("figure:")]
+    return True, ["PASS %s" % name] + ["    " + l for l in figures]
 
 
 def main():
     parser = argparse.ArgumentParser()
-    parser.add_argument("--case", default="*", help="case name pattern")
+    parser.add_argument("--case", default="*", help="case name patterns, separated by commas")
     parser.add_argument("--sim", choices=SIMS, help="one simulator only")
     parser.add_argument("--build", choices=("hub", "soft"), help="one build only")
     parser.add_argument("--all-sims", action="store_true",
@@ -151,15 +177,18 @@ def main():
     args = parser.parse_args()
 
     out_dir = os.path.abspath(args.build_dir)
+    patterns = args.case.split(",")
     cases = []
     for path in sorted(glob.glob(os.path.join(ROOT, "dv", "tests", "cases", "*.json"))):
         with open(path) as handle:
             case = json.load(handle)
-        if case.get("suite", "test") == "test" and fnmatch.fnmatch(case["name"], args.case):
+        if case.get("suite", "test") == "test" and any(
+                fnmatch.fnmatch(case["name"], pattern) for pattern in patterns):
             cases.append(case)
 
     passed = failed = 0
-    if fnmatch.fnmatch("check_codes", args.case) and args.sim is None and args.build is None:
+    if (any(fnmatch.fnmatch("check_codes", pattern) for pattern in patterns)
+            and args.sim is None and args.build is None):
         result = subprocess.run([sys.executable, os.path.join(ROOT, "dv", "tests", "check_codes.py")],
                                 cwd=ROOT, stdout=subprocess.PIPE, stderr=subprocess.STDOUT, text=True)
         ok = result.returncode == 0
