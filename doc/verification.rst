@@ -194,7 +194,9 @@ build and simulator it lists, the runner writes the vectors into the build
 folder, compiles each bench once per simulator and build, runs it and prints a
 ``PASS`` or ``FAIL`` line per test and ``N passed, N failed`` at the end. A
 missing tool, file, build or vector is a failure. ``--case`` (a name pattern),
-``--sim`` and ``--build`` select a subset.
+``--sim`` and ``--build`` select a subset. ``--jobs N`` runs up to N
+simulations at once. Vectors are still written one case at a time, because the
+model builds its tables once per process.
 
 A case that fails because of a reported design fault carries ``"known_issue"``
 with a one-line reason. It is still run. When it fails the runner prints
@@ -217,7 +219,105 @@ names, the symbol rate, the start sample (or none, to start where the previous
 burst ends), the lead in symbols ahead of the unique word, the channel
 parameters of ``channel.Burst`` and an optional ``push_at`` sample. ``LEN``
 covers the lead, the burst and 8 symbols of tail unless the case gives it.
-Later tests add case files only.
+A burst with ``guard`` g and no ``LEN`` gets a lead of g / 2 symbols and a
+``LEN`` that ends g / 2 symbol periods after its last symbol, so two such bursts
+without start samples leave g symbol periods between them. ``step_symbol``,
+``phase_step`` (radians) and ``freq_step`` (cycles per symbol) add a carrier
+step from that symbol time on. The noise of a burst covers its whole pulse span
+unless ``noise_window`` is ``len`` (for the case or the burst), which limits it
+to the burst's ``LEN`` samples. A slow burst's noise per input sample is far
+above that of a fast one, so without the window it would bury the first
+symbols of a fast burst that follows at a short guard. Later tests add case
+files only.
+
+Checks
+~~~~~~
+
+A top-level case can carry a ``checks`` section, and a burst a ``checks``
+section of its own that overrides the case's entries for that burst (``null``
+removes one). The runner evaluates them when it writes the vectors, on the
+model's expected streams and jobs, the transmitted information bits and the
+channel parameters. Each failed check adds a line ``ERROR check:
+<burst>: <reason>`` to the test log and fails the test, whatever the
+simulation gave. The measured values are listed in ``checks.txt`` in the vector
+folder.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Key
+     - Value
+     - Fails when
+   * - ``found``
+     - true
+     - a burst is LATE or NO_UW
+   * - ``decode``
+     - ``pass``
+     - the burst's decoded stream holds other than ``NCW`` codewords, or a codeword fails its syndrome, uses the iteration limit, or differs from the transmitted information bits
+   * - ``decode``
+     - ``exhaust``
+     - other than ``NCW`` codewords, or a codeword stops before the iteration limit
+   * - ``no_ovf``
+     - true
+     - the expected job or timing record carries OVF. The command file also reads ``EVENTS`` at the end and expects ``OVF`` clear, besides the ``CNT_OVF`` read of every case
+   * - ``trunc``
+     - true or false
+     - TRUNC of the tracking record differs. A truncated burst must also have ``NCW`` x S LLR beats ending with a zero beat
+   * - ``estimates``
+     - list of ``freq``, ``phase``, ``amplitude``, ``snr``, ``timing``, ``tracked``
+     - an estimate is outside its tolerance below
+   * - ``evm_db``
+     - limit in dB
+     - the recovered-symbol EVM of the symbol stream, after a least-squares fit of gain, phase and frequency against the transmitted symbols that follow the unique word, is above the limit
+
+The decoder checks apply to the hub build. In the soft build they are listed as
+not evaluated.
+
+Estimates are compared with the channel truth of each burst below, where L is
+the unique-word length, rho = 1 / (1 / (Es/N0) + 10^-3.5) the Es/N0 with the
+-35 dB EVM target as a distortion floor (10^3.5 without noise), f the carrier
+offset and g(f) the on-time gain of the matched filter for a pulse offset by f
+(0.986 at 5 % of the symbol rate). The matched stream carries the input with 16
+times its LSB weight (Q1.11 in, Q1.15 out, unity gain through the front end and
+the matched filter). Each tolerance is four standard deviations of the
+estimator at its Cramer-Rao bound, sigma_f = sqrt(3 / (2 pi^2 rho L (L^2 - 1)))
+for the frequency, plus a floor for effects that noise does not set.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Estimate
+     - Truth
+     - Tolerance
+   * - ``FREQ_COARSE``
+     - f
+     - 4 sigma_f + 2^-12 cycles per symbol
+   * - ``PHASE``
+     - carrier phase at symbol L, the first symbol after the unique word
+     - 4 sqrt(1 / (2 L rho) + (pi (L + 1) sigma_f)^2) + 0.05 rad
+   * - ``AMP``
+     - 16 x amplitude x g(f)
+     - 4 sqrt(1 / (2 L rho)) + 3 %
+   * - ``SNR``
+     - rho g(f)^2, at most 65535 x 2^-8
+     - 4 x 4.34 / sqrt(L - 1) + 0.5 dB
+   * - ``UW_POS``, ``UW_FRAC``
+     - lead and timing in symbols, less the median over the case's bursts of the same rate plan, whose front-end delay the specification does not give
+     - 4 (sqrt(1 / (6.7 L rho)) + 0.01) symbols, 0.01 being the rms target of the search
+   * - tracked frequency
+     - f, plus the frequency step
+     - 4 sigma_f over 1 / (2 BnTs) symbols of the PLL, plus 2^-12 cycles per symbol
+
+A timing check needs two bursts of one rate plan in the case. Cases that check
+``SNR`` run at 18 dB or below, where noise rather than the residual timing
+error of the replay sets the estimate.
+
+A decoder-bench case can carry ``per_frame`` with ``max_cycles`` and
+``iterations``. The runner divides the cycles, iterations and codewords of the
+bench's ``FER`` line and fails the test when a codeword takes more cycles on
+average, or a different number of iterations. The average includes the fill
+and drain of the decoder, so it is never below the sustained figure. It is
+printed below the ``PASS`` line.
 
 Icarus runs the full design at a few hundred cycles per second, so only
 ``short_qpsk`` (one short burst through the whole chain, about 6,300 cycles and
@@ -262,6 +362,48 @@ and the other top-level cases leave one idle cycle between transfers
    * - ``ldpc_short``
      - hub
      - decoder bench, every rate and Z, iteration exhaustion, limits 4 and 40, offsets 0 to 2, an empty burst, gaps and backpressure
+   * - ``sweep_qpsk``, ``sweep_8psk``, ``sweep_16apsk``
+     - hub
+     - every rate and Z of one modulation, one codeword per burst, back to back at 20 and 10 Msym/s, depths 1 to 8 in turn, 32-symbol UW, no noise or 25 dB, every codeword decoded below the limit and equal to the sent bits
+   * - ``sweep_8psk_r34``, ``sweep_8psk_r34_z128``
+     - hub
+     - 8PSK rate 3/4 at every Z and every depth, 10 and 20 Msym/s, split in two because the queue holds 16 descriptors
+   * - ``ldpc_rate56_z32``, ``ldpc_rate56_z64``, ``ldpc_rate56_z128``
+     - hub
+     - decoder bench, rate 5/6 at 0 dB, 64, 32 and 16 codewords back to back, every one at the limit of 16, cycles per codeword at most 24 Z, the arrival interval of 16APSK at 20 Msym/s
+   * - ``throughput``
+     - hub
+     - 16APSK rate 5/6 at 20 Msym/s, 5 dB Es/N0 with a 128-symbol UW, every codeword at the limit of 16 iterations, no OVF, 11 bursts at the 8-symbol guard: Z = 128 with 3 codewords, four Z = 32 and three Z = 64 bursts of one codeword, then Z = 32 with 8, Z = 64 with 4 and Z = 128 with 2
+   * - ``throughput_long``
+     - hub
+     - the same with bursts of at least 1,536 symbols only: Z = 128 with 3 and 2 codewords, Z = 64 with 4, Z = 32 with 8
+   * - ``guard_rates``
+     - hub
+     - 20, 2.5, 20, 0.3125, 10, 2.5 and 20 Msym/s at the 8-symbol guard, every modulation, 20 dB
+   * - ``saturated``
+     - hub
+     - QPSK at full-scale RMS and at 4,000 LSB RMS, clipped at the input, through R = 2 without halfbands, R = 1 with one and with two, R = 8 with one, R = 16 with two
+   * - ``farrow_max``
+     - hub
+     - STEP = 2^23 - 1 at R = 1 with one halfband (10.000001 Msym/s) and at R = 4 with two, two bursts each, estimates checked
+   * - ``apsk_levels``
+     - hub
+     - four 16APSK bursts at 10 Msym/s, 200 ppm, no noise, alternately 6 dB apart, at the 8-symbol guard, every rate, amplitude, phase and frequency estimates
+   * - ``apsk_levels_evm``
+     - hub
+     - the same bursts against the -35 dB EVM target
+   * - ``carrier_offsets``
+     - hub, soft
+     - offsets of -5 % to +5 % of the symbol rate, every modulation, 18 dB, every estimate checked
+   * - ``apsk_ring_high``, ``apsk_ring_low``
+     - hub
+     - ``APSK_RING`` of 3.15 and 2.6, 16APSK rates 2/3 and 5/6, every estimate checked
+   * - ``pll_step``
+     - hub
+     - a 0.5 rad phase step, a 0.002 cycle per symbol frequency step and a -0.25 rad step on 8PSK within bursts, tracked frequency checked
+   * - ``trunc_burst``
+     - hub, soft
+     - two bursts whose ``LEN`` ends inside the data (QPSK, and 16APSK in its second codeword), TRUNC and zero LLRs, each followed by a whole burst
 
 Code checks
 -----------
@@ -315,6 +457,30 @@ Cover points
      - every top-level case
    * - decimation 2 and 128, Farrow ratio 2.0
      - ``modcods``
+   * - every modulation, rate and Z, every interleaver depth, decoded equal to the sent bits
+     - ``sweep_qpsk``, ``sweep_8psk``, ``sweep_16apsk``
+   * - every codeword at the iteration limit at 20 Msym/s, eight Z = 32 codewords in flight
+     - ``throughput``, ``throughput_long``
+   * - decoder throughput at the limit of 16 iterations, every Z
+     - ``ldpc_rate56_z32``, ``ldpc_rate56_z64``, ``ldpc_rate56_z128``
+   * - slow then fast and fast then slow at the 8-symbol guard
+     - ``guard_rates``
+   * - input clipped at full scale through every CIC ratio and halfband count in use
+     - ``saturated``
+   * - Farrow ratio just below 2
+     - ``farrow_max``
+   * - estimates against the channel at timing phases across the symbol and at every modulation
+     - ``carrier_offsets``, ``farrow_max``, ``apsk_ring_high``, ``apsk_ring_low``
+   * - 6 dB level step between back-to-back bursts
+     - ``apsk_levels``
+   * - carrier offset of 5 % of the symbol rate
+     - ``carrier_offsets``
+   * - 16APSK ring ratio other than the reset value
+     - ``apsk_ring_high``, ``apsk_ring_low``
+   * - phase and frequency step within a burst
+     - ``pll_step``
+   * - burst truncated inside its data, TRUNC
+     - ``trunc_burst``
 
 Mutants
 -------
@@ -362,10 +528,53 @@ Verilator). The decoder bench was bit exact at every point.
 The required Es/N0 at FER 1e-2 is 1.73 dB for the RTL and 1.71 dB for the
 floating-point decoder, a gap of 0.02 dB against the 0.3 dB allowed.
 
-``check_codes`` passes. Every top-level case passes in Verilator in each of
-its builds, ``short_qpsk`` passes in Icarus in both builds, and ``ldpc_short``
-passes in both simulators. Every internal stream, job port and result port
-matched the model bit for bit, and every case read ``CNT_OVF`` as zero.
+``check_codes`` passes. Every top-level case except ``throughput``,
+``apsk_levels_evm`` and ``sweep_8psk_r34`` passes in Verilator in each of its
+builds, ``short_qpsk``
+passes in Icarus in both builds, and ``ldpc_short`` passes in both simulators.
+In the passing cases every internal stream, job port and result port matched
+the model bit for bit, every check held, and every case read ``CNT_OVF`` as
+zero.
+
+The decoder cases at the limit of 16 iterations gave the figures below
+(``make test``, cases ``ldpc_rate56_z32`` to ``ldpc_rate56_z128``, rate 5/6,
+Verilator), against the interval at which 16APSK codewords arrive at
+20 Msym/s.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Z
+     - Codewords
+     - Cycles per codeword
+     - Arrival interval
+   * - 32
+     - 64
+     - 519.9
+     - 768
+   * - 64
+     - 32
+     - 1,023.3
+     - 1,536
+   * - 128
+     - 16
+     - 2,004.5
+     - 3,072
+
+``throughput`` fails. The burst buffer drops samples from the sixth burst on,
+the first Z = 64 burst of one codeword, and the later bursts are not found. The
+same bursts at 25 dB, where every codeword decodes in one iteration, fail in
+the same burst, so the decoder is not the cause. Pass 2 reads at most 0.6
+buffered samples per clock at rf = 1 (`Timing recovery`, section Throughput)
+while 0.5 arrive, so the backlog of a 128-symbol unique-word search (about
+550 samples) takes about 5,500 clocks to clear, longer than a burst of one
+Z = 32 or Z = 64 codeword. ``throughput_long``, with bursts of 1,536 symbols
+or more, passes. ``apsk_levels_evm`` fails the -35 dB EVM target at -32.1 to
+-33.2 dB on three of its four bursts, independently of their level.
+``sweep_8psk_r34`` pushes 16 descriptors before the first sample. The
+sixteenth push completes with PSLVERR, although ``STATUS`` then shows a queue
+level of 16, ``EVENTS`` stays clear and the burst is processed. Every codeword
+of both 8PSK rate 3/4 cases decodes.
 
 The main path ``main_qpsk`` in the hub build also passed once in Icarus, outside
 the suite, with ``run.py --case main_qpsk --sim icarus --build hub --all-sims``.
