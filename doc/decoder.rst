@@ -220,16 +220,16 @@ unit overwrites.
      - Bits
      - Value
    * - ``CW_FAIL``
-     - [546:539]
+     - [513:506]
      - codewords of the burst whose CWE bit 8 is 0, saturated at 255
    * - ``ITER_MAX``
-     - [552:547]
+     - [519:514]
      - largest iteration count of the burst, 0 for an empty burst
    * - ``ITER_TOTAL``
-     - [568:553]
+     - [535:520]
      - sum of the iteration counts, saturated at 65535
    * - ``CW_DONE``
-     - [576:569]
+     - [543:536]
      - codewords decoded, saturated at 255
 
 ``busy`` is high while the unit holds a job, a beat or a codeword and low
@@ -335,13 +335,18 @@ Queues
 ~~~~~~
 
 Jobs from ``hhb_dil`` enter a two-entry queue. An accepted SOB moves the head
-job into a job store of 16 entries in RAM, where it stays until the burst's
-EOB has left. A retirement queue of 32 entries records every SOB, codeword
-and EOB in input order. Retirement takes the head entry, waits for the head
-codeword's slot to finish in its base group, reads the hard decisions of one
-column per cycle, sends the CWE and frees the slot. An SOB waits for room in
-the job store and the retirement queue. With eight slots, 16 jobs and 32
-entries, these queues never limit the decoding of one-codeword bursts.
+job into a job store of 16 entries, where it stays until the burst's EOB has
+left. The store keeps bits [505:0] of the job, the fields below ``CW_FAIL``,
+because the four result fields are rewritten on the way out. A job is written
+as 16 words of 32 bits in 16 cycles, during which the next SOB waits, and the
+head job is read back into a register in the same way while the burst
+retires. A retirement queue of 32 entries records every SOB, codeword and EOB
+in input order. Retirement takes the head entry, waits for the head codeword's
+slot to finish in its base group, reads the hard decisions of one column per
+cycle, sends the CWE and frees the slot. An SOB waits for room in the job store
+and the retirement queue. With eight slots, 16 jobs and 32 entries, these
+queues never limit the decoding of one-codeword bursts, which occupy at least
+26 input beats each.
 
 Windows
 ~~~~~~~
@@ -350,11 +355,11 @@ All groups step through common windows. In even windows slot 0 of every group
 runs the minimum search of its current layer and slot 1 runs the update of the
 layer it has just searched, and odd windows swap the roles. A slot alone still
 alternates, so it searches in one window and updates in the next. A window
-lasts the largest degree among the layers being processed in it, plus 7 cycles
+lasts the largest degree among the layers being processed in it, plus 8 cycles
 of pipeline. The window ends only after every posterior write of its updates,
 so the next layer of the same slot always reads updated columns. This removes
 the read-after-write hazard between consecutive layers that share columns,
-whether one or both slots decode, at a cost of 7 cycles per window.
+whether one or both slots decode, at a cost of 8 cycles per window.
 
 .. list-table::
    :header-rows: 1
@@ -364,42 +369,149 @@ whether one or both slots decode, at a cost of 7 cycles per window.
      - Update
    * - issue
      - edge counter, ROM lookup of column and shift
-     - edge counter, ROM lookup, q buffer read, new message rebuilt
+     - edge counter, ROM lookup, q buffer read, new magnitude selected
    * - 1
      - posterior read
-     - sat(q + message), new hard decision
+     - sat(q + message) with the sign S XOR t_e, new hard decision
    * - 2
-     - rotator, shifts 1 to 8
-     - inverse rotator, shifts 1 to 8
+     - posterior register
+     - inverse rotator, shifts 1 to 8, message sign write
    * - 3
-     - rotator, shifts 16 to 64, old message rebuilt
+     - rotator, shifts 1 to 8, message sign read
      - inverse rotator, shifts 16 to 64
    * - 4
-     - q = sat(p - r)
+     - rotator, shifts 16 to 64, old magnitude selected
      - posterior write
    * - 5
+     - q = sat(p - r)
+     -
+   * - 6
      - minimum, sign and parity accumulation, q buffer write
      -
 
 The segmented rotator moves lane v_e to check lane l within each codeword's
 lanes, so a Z = 64 codeword rotates over 64 lanes of two groups while the other
 groups rotate within their own 32 lanes. The inverse rotator returns the
-updated values to their columns. The check-message memories are RAM wrappers
-of 44 bits per lane (m1, m2, idx, S and 24 signs), with one word per layer. The
-posterior memories are flop banks of 24 columns, split in two halves of 16
-lanes.
+updated values to their columns. Stage 2 registers the posterior macro's output
+before the rotator, because the macro's clock-to-output delay leaves too little
+of the cycle for the first rotator stages.
+
+Memories
+~~~~~~~~
+
+Every array of more than 4,096 bits is built from SG13G2 SRAM macros through
+the RAM wrappers, and the smaller queues are flops. Reads are synchronous, and
+no store reads a word in the cycle in which it is written or relies on its
+contents after reset.
+
+The posteriors of a slot are held in their own single-port memory of one
+256-bit word (32 lanes of 8 bits) per column. In any cycle a slot makes at most
+one access: a load write, a search read, an update write or a retirement read,
+because its search and its update fall in different windows and a slot being
+loaded or retired does not decode. Two single-port arrays per group therefore
+carry the same traffic as one dual-port array with 48 words. The retirement
+read is repeated every cycle until the output takes the column, so it does not
+depend on the macro holding its output.
+
+The check-message record of a layer and lane is split by its access pattern.
+The message sign of every edge, S XOR t_e, is one bit per lane and edge. It is
+written once per edge by the update and read once per edge by the search of
+the next iteration, so one 32-bit word per edge of the code lies at address
+128 s + (edges of the earlier layers) + e for slot s. In every window the search
+reads one slot's half and the update writes the other's. In the first
+iteration the signs read are replaced by zero.
+
+The minima (m1, m2 and idx, 19 bits per lane, 608 bits per group) are read and
+written once per layer window. They are stored as ten 64-bit words per slot and
+layer, the record of layer i of slot s starting at word 10 (12 s + i). During
+the window in which a slot updates layer i, its record is written from the
+update register in counts 1 to 10, and the record of its next layer is read in
+the same counts into a prefetch register. The slot searches that layer in the
+following window, which copies the prefetch register into the search register
+in count 1, or zero in the first iteration. An update window lasts at least 15
+cycles, so the ten words always arrive in time, and the two records differ
+because every code has at least four layers. S is kept only in the update
+register.
+
+The q buffer holds q and the hard decision read (9 bits per lane) for every
+edge of the layer being searched, one half per slot. The search writes one
+slot's half while the update reads the other's.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Store
+     - Instance
+     - Words x bits
+     - Count
+     - Total bits
+     - Built as
+     - Reason
+   * - posteriors
+     - ``g_group[g].g_post[s].u_post``
+     - 64 x 256 (24 used)
+     - 8
+     - 131,072
+     - 4 1P 64x64 each
+     - one access per slot and cycle, 256 bits wide
+   * - message signs
+     - ``g_group[g].u_signs``
+     - 256 x 32 (176 used)
+     - 4
+     - 32,768
+     - 2P 256x32
+     - one read and one write of one edge per cycle
+   * - minima
+     - ``g_group[g].u_minima``
+     - 256 x 64 (240 used)
+     - 4
+     - 65,536
+     - 2 2P 256x32 each
+     - one read and one write of a record per window, ten words each
+   * - q buffer
+     - ``g_group[g].u_cnu.u_qbuf``
+     - 64 x 288 (48 used)
+     - 4
+     - 73,728
+     - 9 2P 64x32 each
+     - one read and one write of 288 bits per cycle
+   * - job store
+     - ``u_job_held.u_ram``
+     - 256 x 32
+     - 1
+     - 8,192
+     - 2P 256x32
+     - one job of 16 words in and one out at a time
+   * - job input queue
+     - ``u_job_in``
+     - 2 x 544
+     - 1
+     - 1,088
+     - flops
+     - under 4,096 bits
+   * - retirement queue
+     - ``u_retire_queue``
+     - 32 x 25
+     - 1
+     - 800
+     - flops
+     - under 4,096 bits
+
+The decoder thus uses 32 macros 1P 64x64, 36 macros 2P 64x32 and 13 macros
+2P 256x32. The record registers of a group (prefetch 640, search 608 and
+update 640 bits) are pipeline registers, not arrays.
 
 Cycle budget
 ~~~~~~~~~~~~
 
-An iteration is 2 J windows, and a window lasts at most D + 7 cycles, D being
+An iteration is 2 J windows, and a window lasts at most D + 8 cycles, D being
 the largest layer degree of the codes in flight. A slot that decodes alone
-spends 2 E + 14 J cycles per iteration on a code of E edges. Two slots share
-the windows, so both advance by one iteration in at most 2 J (D + 7) cycles.
+spends 2 E + 16 J cycles per iteration on a code of E edges. Two slots share
+the windows, so both advance by one iteration in at most 2 J (D + 8) cycles.
 At rate 5/6 (layer degrees 22, 22, 23 and 21) an iteration takes at most
-8 x 30 = 240 cycles, 16 iterations 3,840 cycles, and a failing codeword at the
-limit 4,080 cycles with its final check pass. Loading, the wait for the first
-window of the right parity (at most 60 cycles) and retirement add less than
+8 x 31 = 248 cycles, 16 iterations 3,968 cycles, and a failing codeword at the
+limit 4,216 cycles with its final check pass. Loading, the wait for the first
+window of the right parity (at most 62 cycles) and retirement add less than
 150 cycles.
 
 .. list-table::
@@ -414,17 +526,17 @@ window of the right parity (at most 60 cycles) and retirement add less than
      - 768 cycles
      - 8
      - 6,144 cycles
-     - 4,230 cycles
+     - 4,366 cycles
    * - 64
      - 1,536 cycles
      - 4
      - 6,144 cycles
-     - 4,230 cycles
+     - 4,366 cycles
    * - 128
      - 3,072 cycles
      - 2
      - 6,144 cycles
-     - 4,230 cycles
+     - 4,366 cycles
 
 Groups decode codewords independently of burst boundaries, so the budget
 holds for one-codeword bursts as well.
@@ -433,7 +545,7 @@ Completion bound
 ~~~~~~~~~~~~~~~~
 
 A codeword that uses I iterations is finished, counted from the cycle after
-its last beat was accepted, within (2 J (I + 1) + 2) x 30 cycles. It then waits
+its last beat was accepted, within (2 J (I + 1) + 2) x 31 cycles. It then waits
 only for the codewords loaded before it to leave. The bound checker asserts
 this bound and that codewords retire in load order, none lost and none
 duplicated.
@@ -443,7 +555,8 @@ longer than the longest layer plus the pipeline. ``dv/formal/hhb_ldpc.sby``
 proves it by k-induction on one sequencer and the window controller at a small
 size: 4 layers of one edge each, 2 cycles of pipeline, two slots and limits of
 1 or 2 iterations, with the lane array's parity and change flags left free.
-The same proof shows that a slot without a codeword is never sequenced.
+The same proof shows that a slot without a codeword is never sequenced and that
+the minima record read in a window is never the one written in it.
 
 Resets
 ------
@@ -451,5 +564,6 @@ Resets
 ``rst_n`` and ``soft_rst`` have the same effect. Every slot becomes free, the
 job queues and the retirement queue are emptied and the output beat is
 dropped. The contents of the memories are not cleared, because a slot is
-always loaded in full before it is read and the first iteration does not read
-check messages.
+always loaded in full before it is read, the first iteration replaces the check
+messages it reads by zero, and a job is read only after all its words are
+written.

@@ -28,8 +28,6 @@ rtl/hhb_ldpc.v
 rtl/hhb_ldpc_cnu.v
 rtl/hhb_ldpc_core.v
 rtl/hhb_ldpc_jobq.v
-rtl/hhb_ldpc_post.v
-rtl/hhb_ldpc_ram.v
 rtl/hhb_ldpc_rom.v
 rtl/hhb_ldpc_rot.v
 rtl/hhb_ldpc_seq.v

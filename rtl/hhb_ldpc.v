@@ -44,6 +44,8 @@ module hhb_ldpc (
   localparam integer RQ_DEPTH = 32;
   localparam integer RQ_LEVEL_W = 6;
   localparam integer JOBQ_ADDR_W = 4;
+  // the job store keeps the fields below CW_FAIL, the results are written on the way out
+  localparam integer JOB_KEEP_W = 506;
 
   // retirement states
   localparam [1:0] RS_HEAD = 2'd0;
@@ -56,11 +58,14 @@ module hhb_ldpc (
   // job queues
   wire job_in_valid;
   wire job_in_ready;
+  // verilator lint_off UNUSEDSIGNAL
+  // the result fields of an incoming job are replaced on the way out
   wire [JOB_W-1:0] job_in_data;
+  // verilator lint_on UNUSEDSIGNAL
   wire [1:0] job_in_level;
   wire job_held_valid;
   wire job_held_ready;
-  wire [JOB_W-1:0] job_held_data;
+  wire [JOB_KEEP_W-1:0] job_held_data;
   wire job_held_busy;
   wire job_held_pop;
 
@@ -287,6 +292,9 @@ module hhb_ldpc (
   // decoding core
   reg [1:0] ret_state_reg;
   reg [COL_W-1:0] ret_col_reg;
+  reg hd_ready_reg;
+  wire hd_en;
+  wire [COL_W-1:0] hd_col;
 
   // the codeword being retired, kept apart from the queue head to shorten the read path
   reg ret_slot_reg;
@@ -330,7 +338,8 @@ module hhb_ldpc (
       .free_start   (ret_free),
       .free_mask    (ret_mask),
       .free_slot    (ret_slot_reg),
-      .hd_col       (ret_col_reg),
+      .hd_en        (hd_en),
+      .hd_col       (hd_col),
       .hd_data      (hd_data),
       .slot_idle    (slot_idle),
       .slot_done    (slot_done),
@@ -355,14 +364,14 @@ module hhb_ldpc (
   );
 
   hhb_ldpc_jobq #(
-      .WIDTH (JOB_W),
+      .WIDTH (JOB_KEEP_W),
       .ADDR_W(JOBQ_ADDR_W)
   ) u_job_held (
       .clk      (clk),
       .rst      (rst),
       .s_valid  (accept_sob),
       .s_ready  (job_held_ready),
-      .s_data   (job_in_data),
+      .s_data   (job_in_data[JOB_KEEP_W-1:0]),
       .m_valid  (job_held_valid),
       .m_ready  (job_held_pop),
       .m_data   (job_held_data),
@@ -408,7 +417,12 @@ module hhb_ldpc (
       job_held_valid;
   wire ret_eob = (ret_state_reg == RS_HEAD) && rq_valid && (rq_kind == RQ_EOB) && out_free;
   wire ret_start = (ret_state_reg == RS_HEAD) && rq_valid && (rq_kind == RQ_CW) && head_done;
-  wire ret_data = (ret_state_reg == RS_DATA) && out_free;
+  wire ret_data = (ret_state_reg == RS_DATA) && hd_ready_reg && out_free;
+  wire ret_last = (ret_col_reg == ret_last_col_reg);
+
+  // the column on offer is read again every cycle until it is taken
+  assign hd_en  = (ret_state_reg == RS_DATA);
+  assign hd_col = ret_data ? ret_col_reg + 1'b1 : ret_col_reg;
   wire ret_cwe = (ret_state_reg == RS_CWE) && out_free;
   wire job_out = (ret_state_reg == RS_JOB) && !out_valid_reg;
   assign job_held_pop = job_out && m_job_ready;
@@ -429,6 +443,7 @@ module hhb_ldpc (
     if (rst) begin
       ret_state_reg  <= RS_HEAD;
       ret_col_reg    <= {COL_W{1'b0}};
+      hd_ready_reg   <= 1'b0;
       out_valid_reg  <= 1'b0;
       out_data_reg   <= {DEC_W{1'b0}};
       out_kind_reg   <= `HHB_KIND_DATA;
@@ -437,6 +452,7 @@ module hhb_ldpc (
       iter_total_reg <= 16'd0;
       done_reg       <= 8'd0;
     end else begin
+      hd_ready_reg <= hd_en && !(ret_data && ret_last);
       if (out_valid_reg && m_dec_tready) begin
         out_valid_reg <= 1'b0;
       end
@@ -466,7 +482,7 @@ module hhb_ldpc (
             out_kind_reg  <= `HHB_KIND_DATA;
             out_data_reg  <= head_bits;
             ret_col_reg   <= ret_col_reg + 1'b1;
-            if (ret_col_reg == ret_last_col_reg) begin
+            if (ret_last) begin
               ret_state_reg <= RS_CWE;
             end
           end
@@ -506,7 +522,7 @@ module hhb_ldpc (
   // job with the decoding results
   reg [JOB_W-1:0] job_result;
   always @(*) begin
-    job_result = job_held_data;
+    job_result = {{(JOB_W - JOB_KEEP_W) {1'b0}}, job_held_data};
     job_result[`HHB_JOB_CW_FAIL] = fail_reg;
     job_result[`HHB_JOB_ITER_MAX] = iter_max_reg;
     job_result[`HHB_JOB_ITER_TOTAL] = iter_total_reg;

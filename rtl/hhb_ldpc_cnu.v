@@ -2,49 +2,63 @@ module hhb_ldpc_cnu #(
     parameter integer LANES = 32,
     parameter integer P_W = 8,
     parameter integer EDGE_W = 5,
-    parameter integer REC_W = 44,
-    parameter integer OFFSET_W = 4
+    parameter integer OFFSET_W = 4,
+    parameter integer MIN_WORD_W = 64,
+    parameter integer MIN_WORDS = 10
 ) (
-    input  wire                   clk,
-    input  wire                   rst,
-    input  wire                   win_start,
-    input  wire                   win_end,
-    input  wire                   rec_load,
-    input  wire                   first_iter,
-    input  wire [   OFFSET_W-1:0] offset,
-    input  wire                   min_valid,
-    input  wire [     EDGE_W-1:0] msg_edge,
-    input  wire [     EDGE_W-1:0] min_edge,
-    input  wire                   min_slot,
-    input  wire [  LANES*P_W-1:0] min_data,
-    input  wire [LANES*REC_W-1:0] old_rec,
-    output wire [LANES*REC_W-1:0] new_rec,
-    output wire                   parity_zero,
-    input  wire                   upd_issue,
-    input  wire [     EDGE_W-1:0] upd_edge,
-    input  wire                   upd_slot,
-    output wire [  LANES*P_W-1:0] upd_data,
-    output wire                   changed_any
+    input  wire                  clk,
+    input  wire                  rst,
+    input  wire                  win_start,
+    input  wire                  win_end,
+    input  wire                  rec_load,
+    input  wire                  first_iter,
+    input  wire [  OFFSET_W-1:0] offset,
+    input  wire                  min_valid,
+    input  wire [    EDGE_W-1:0] msg_edge,
+    input  wire [    EDGE_W-1:0] min_edge,
+    input  wire                  min_slot,
+    input  wire [ LANES*P_W-1:0] min_data,
+    input  wire [     LANES-1:0] sign_rd_data,
+    input  wire                  mn_rd_valid,
+    input  wire [MIN_WORD_W-1:0] mn_rd_data,
+    input  wire [           3:0] mn_word,
+    output wire [MIN_WORD_W-1:0] mn_wr_data,
+    output wire                  parity_zero,
+    input  wire                  upd_issue,
+    input  wire [    EDGE_W-1:0] upd_edge,
+    input  wire                  upd_slot,
+    output wire [ LANES*P_W-1:0] upd_data,
+    output wire [     LANES-1:0] upd_sign,
+    output wire                  upd_sign_valid,
+    output wire                  changed_any
 );
 
   localparam integer MAG_W = P_W - 1;
   localparam integer SUM_W = P_W + 1;
-  localparam integer MAX_DEG = 24;
   localparam integer Q_W = P_W + 1;
   localparam integer QBUF_ADDR_W = EDGE_W + 1;
+  localparam integer QBUF_DEPTH = 1 << QBUF_ADDR_W;
   localparam [MAG_W-1:0] MAG_MAX = {MAG_W{1'b1}};
   localparam signed [SUM_W-1:0] SAT_HIGH = (1 <<< (P_W - 1)) - 1;
   localparam signed [SUM_W-1:0] SAT_LOW = -((1 <<< (P_W - 1)) - 1);
 
-  // record fields of one lane
+  // record fields of one lane, all but S are stored
   localparam integer REC_M1 = 0;
   localparam integer REC_M2 = MAG_W;
   localparam integer REC_IDX = 2 * MAG_W;
   localparam integer REC_S = 2 * MAG_W + EDGE_W;
-  localparam integer REC_T = 2 * MAG_W + EDGE_W + 1;
+  localparam integer REC_W = REC_S + 1;
+  localparam integer MIN_W = REC_S;
+  localparam integer STORE_W = MIN_WORDS * MIN_WORD_W;
+  localparam integer PAD_W = STORE_W - LANES * MIN_W;
 
-  reg [LANES*REC_W-1:0] old_rec_reg;
+  reg [STORE_W-1:0] next_rec_reg;
+  reg [LANES*MIN_W-1:0] old_rec_reg;
   reg [LANES*REC_W-1:0] upd_rec_reg;
+  wire [LANES*REC_W-1:0] new_rec;
+  wire [STORE_W-1:0] store_rec;
+  reg [LANES-1:0] upd_sign_reg;
+  reg upd_sign_valid_reg;
 
   // stage 4 results
   reg d_valid_reg;
@@ -67,15 +81,37 @@ module hhb_ldpc_cnu #(
   wire [LANES-1:0] d_h_next;
   wire [LANES*P_W-1:0] upd_next;
   wire [LANES-1:0] changed_lanes;
+  wire [LANES-1:0] new_signs;
 
+  // minima of the next search arrive one word per cycle
   always @(posedge clk) begin
+    if (mn_rd_valid) begin
+      next_rec_reg <= {mn_rd_data, next_rec_reg[STORE_W-1:MIN_WORD_W]};
+    end
     if (rec_load) begin
-      old_rec_reg <= first_iter ? {(LANES * REC_W) {1'b0}} : old_rec;
+      old_rec_reg <= first_iter ? {(LANES * MIN_W) {1'b0}} : next_rec_reg[LANES*MIN_W-1:0];
     end
     if (win_end) begin
       upd_rec_reg <= new_rec;
     end
   end
+
+  // record words for the minima store
+  wire [MIN_WORD_W-1:0] store_words[0:15];
+
+  assign store_rec[STORE_W-1:LANES*MIN_W] = {PAD_W{1'b0}};
+  assign mn_wr_data = store_words[mn_word];
+
+  genvar word;
+  generate
+    for (word = 0; word < 16; word = word + 1) begin : g_word
+      if (word < MIN_WORDS) begin : g_used
+        assign store_words[word] = store_rec[word*MIN_WORD_W+:MIN_WORD_W];
+      end else begin : g_spare
+        assign store_words[word] = {MIN_WORD_W{1'b0}};
+      end
+    end
+  endgenerate
 
   genvar lane;
   generate
@@ -85,13 +121,12 @@ module hhb_ldpc_cnu #(
       reg [MAG_W-1:0] min2_reg;
       reg [EDGE_W-1:0] idx_reg;
       reg sign_reg;
-      reg [MAX_DEG-1:0] signs_reg;
       reg parity_reg;
 
-      wire [REC_W-1:0] old_lane = old_rec_reg[lane*REC_W+:REC_W];
+      wire [MIN_W-1:0] old_lane = old_rec_reg[lane*MIN_W+:MIN_W];
       wire [REC_W-1:0] upd_lane = upd_rec_reg[lane*REC_W+:REC_W];
-      wire [MAX_DEG-1:0] old_signs = old_lane[REC_T+:MAX_DEG];
-      wire [MAX_DEG-1:0] upd_signs = upd_lane[REC_T+:MAX_DEG];
+
+      assign store_rec[lane*MIN_W+:MIN_W] = upd_lane[MIN_W-1:0];
 
       // old message, one stage ahead of q
       reg [MAG_W-1:0] old_mag_reg;
@@ -100,7 +135,7 @@ module hhb_ldpc_cnu #(
       always @(posedge clk) begin
         old_mag_reg <= (msg_edge == old_lane[REC_IDX+:EDGE_W]) ? old_lane[REC_M2+:MAG_W] :
             old_lane[REC_M1+:MAG_W];
-        old_neg_reg <= old_lane[REC_S] ^ old_signs[msg_edge];
+        old_neg_reg <= !first_iter && sign_rd_data[lane];
       end
 
       wire [MAG_W-1:0] old_mag = old_mag_reg;
@@ -131,7 +166,6 @@ module hhb_ldpc_cnu #(
             min2_reg   <= MAG_MAX;
             idx_reg    <= {EDGE_W{1'b0}};
             sign_reg   <= q_neg;
-            signs_reg  <= {{(MAX_DEG - 1) {1'b0}}, q_neg};
             parity_reg <= d_h_reg[lane];
           end else begin
             if (mag < min1_reg) begin
@@ -141,8 +175,7 @@ module hhb_ldpc_cnu #(
             end else if (mag < min2_reg) begin
               min2_reg <= mag;
             end
-            sign_reg <= sign_reg ^ q_neg;
-            signs_reg[d_edge_reg] <= q_neg;
+            sign_reg   <= sign_reg ^ q_neg;
             parity_reg <= parity_reg ^ d_h_reg[lane];
           end
         end
@@ -155,24 +188,22 @@ module hhb_ldpc_cnu #(
       wire [MAG_W-1:0] m1_off = (min1_reg > off) ? (min1_reg - off) : {MAG_W{1'b0}};
       wire [MAG_W-1:0] m2_off = (min2_reg > off) ? (min2_reg - off) : {MAG_W{1'b0}};
 
-      assign new_rec[lane*REC_W+:REC_W]  = {signs_reg, sign_reg, idx_reg, m2_off, m1_off};
+      assign new_rec[lane*REC_W+:REC_W]  = {sign_reg, idx_reg, m2_off, m1_off};
 
       assign qbuf_wr_data[lane*Q_W+:Q_W] = {d_h_reg[lane], d_q_reg[lane*P_W+:P_W]};
 
       // update: new posterior from q and the new message
-      wire [Q_W-1:0] qbuf_lane = qbuf_rd_data[lane*Q_W+:Q_W];
-      reg [MAG_W-1:0] new_mag_reg;
-      reg new_neg_reg;
+      wire [  Q_W-1:0] qbuf_lane = qbuf_rd_data[lane*Q_W+:Q_W];
+      reg  [MAG_W-1:0] new_mag_reg;
 
-      // new message, built while the q buffer is read
+      // new magnitude, built while the q buffer is read
       always @(posedge clk) begin
         new_mag_reg <= (upd_edge == upd_lane[REC_IDX+:EDGE_W]) ? upd_lane[REC_M2+:MAG_W] :
             upd_lane[REC_M1+:MAG_W];
-        new_neg_reg <= upd_lane[REC_S] ^ upd_signs[upd_edge];
       end
 
       wire [MAG_W-1:0] new_mag = new_mag_reg;
-      wire new_neg = new_neg_reg;
+      wire new_neg = upd_lane[REC_S] ^ qbuf_lane[P_W-1];
       wire signed [SUM_W-1:0] q_value = {qbuf_lane[P_W-1], qbuf_lane[P_W-1:0]};
       wire signed [SUM_W-1:0] new_msg = new_neg ? -$signed(
           {2'b00, new_mag}
@@ -185,6 +216,7 @@ module hhb_ldpc_cnu #(
 
       assign upd_next[lane*P_W+:P_W] = p_sat;
       assign changed_lanes[lane] = p_sat[P_W-1] ^ qbuf_lane[P_W];
+      assign new_signs[lane] = new_neg;
     end
   endgenerate
 
@@ -194,17 +226,20 @@ module hhb_ldpc_cnu #(
     d_q_reg <= d_q_next;
     d_h_reg <= d_h_next;
     out_data_reg <= upd_next;
+    upd_sign_reg <= new_signs;
   end
 
   always @(posedge clk) begin
     if (rst) begin
       d_valid_reg <= 1'b0;
       u_valid_reg <= 1'b0;
+      upd_sign_valid_reg <= 1'b0;
       out_changed_reg <= 1'b0;
       changed_reg <= 1'b0;
     end else begin
       d_valid_reg <= min_valid;
       u_valid_reg <= upd_issue;
+      upd_sign_valid_reg <= u_valid_reg;
       out_changed_reg <= u_valid_reg && (|changed_lanes);
       if (win_start) begin
         changed_reg <= 1'b0;
@@ -217,9 +252,12 @@ module hhb_ldpc_cnu #(
   assign parity_zero = ~|parity_lanes;
   assign upd_data = out_data_reg;
   assign changed_any = changed_reg;
+  assign upd_sign = upd_sign_reg;
+  assign upd_sign_valid = upd_sign_valid_reg;
 
   // q buffer, one half per slot
-  hhb_ldpc_ram #(
+  hhb_ram_2p #(
+      .DEPTH (QBUF_DEPTH),
       .WIDTH (LANES * Q_W),
       .ADDR_W(QBUF_ADDR_W)
   ) u_qbuf (
@@ -227,6 +265,7 @@ module hhb_ldpc_cnu #(
       .wr_en  (d_valid_reg),
       .wr_addr({d_slot_reg, d_edge_reg}),
       .wr_data(qbuf_wr_data),
+      .wr_mask({(LANES * Q_W) {1'b1}}),
       .rd_en  (upd_issue),
       .rd_addr({upd_slot, upd_edge}),
       .rd_data(qbuf_rd_data)

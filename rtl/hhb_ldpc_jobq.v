@@ -1,5 +1,7 @@
 module hhb_ldpc_jobq #(
-    parameter integer WIDTH  = 640,
+    parameter integer WIDTH = 506,
+    parameter integer WORD_W = 32,
+    parameter integer WORD_ADDR_W = 4,
     parameter integer ADDR_W = 4
 ) (
     input  wire             clk,
@@ -13,70 +15,124 @@ module hhb_ldpc_jobq #(
     output wire             not_empty
 );
 
-  // jobs of the bursts in flight, too wide for flops at this depth
+  // a job moves in and out one word per cycle, so the store is one deep narrow macro
   localparam integer DEPTH = 1 << ADDR_W;
   localparam integer COUNT_W = ADDR_W + 1;
+  localparam integer WORDS = 1 << WORD_ADDR_W;
+  localparam integer SERIAL_W = WORDS * WORD_W;
+  localparam integer RAM_ADDR_W = ADDR_W + WORD_ADDR_W;
+  localparam integer RAM_DEPTH = 1 << RAM_ADDR_W;
+  localparam [WORD_ADDR_W-1:0] LAST_WORD = {WORD_ADDR_W{1'b1}};
 
   reg [ADDR_W-1:0] wr_ptr_reg;
   reg [ADDR_W-1:0] rd_ptr_reg;
+  reg [WORD_ADDR_W-1:0] wr_word_reg;
+  reg [WORD_ADDR_W-1:0] rd_word_reg;
+  reg writing_reg;
+  reg reading_reg;
+  reg rd_valid_reg;
+  reg rd_last_reg;
+  reg head_valid_reg;
   reg [COUNT_W-1:0] stored_reg;
   reg [COUNT_W-1:0] total_reg;
-  reg pending_reg;
-  reg head_valid_reg;
+  reg [SERIAL_W-1:0] wr_shift_reg;
+  reg [SERIAL_W-1:0] rd_shift_reg;
+  wire [WORD_W-1:0] rd_word;
 
   wire push = s_valid && s_ready;
   wire pop = head_valid_reg && m_ready;
-  wire issue = (stored_reg != {COUNT_W{1'b0}}) && !head_valid_reg && !pending_reg;
+  wire wr_done = writing_reg && (wr_word_reg == LAST_WORD);
+  wire rd_start = (stored_reg != {COUNT_W{1'b0}}) && !reading_reg && !rd_valid_reg &&
+      !head_valid_reg;
+  wire rd_done = reading_reg && (rd_word_reg == LAST_WORD);
 
+  // pointers and counts
   always @(posedge clk) begin
     if (rst) begin
       wr_ptr_reg     <= {ADDR_W{1'b0}};
       rd_ptr_reg     <= {ADDR_W{1'b0}};
+      wr_word_reg    <= {WORD_ADDR_W{1'b0}};
+      rd_word_reg    <= {WORD_ADDR_W{1'b0}};
+      writing_reg    <= 1'b0;
+      reading_reg    <= 1'b0;
+      rd_valid_reg   <= 1'b0;
+      rd_last_reg    <= 1'b0;
+      head_valid_reg <= 1'b0;
       stored_reg     <= {COUNT_W{1'b0}};
       total_reg      <= {COUNT_W{1'b0}};
-      pending_reg    <= 1'b0;
-      head_valid_reg <= 1'b0;
     end else begin
       if (push) begin
-        wr_ptr_reg <= wr_ptr_reg + 1'b1;
+        writing_reg <= 1'b1;
+      end else if (wr_done) begin
+        writing_reg <= 1'b0;
+        wr_ptr_reg  <= wr_ptr_reg + 1'b1;
       end
-      if (issue) begin
-        rd_ptr_reg <= rd_ptr_reg + 1'b1;
+      if (writing_reg) begin
+        wr_word_reg <= wr_word_reg + 1'b1;
       end
-      if (push && !issue) begin
+
+      if (rd_start) begin
+        reading_reg <= 1'b1;
+      end else if (rd_done) begin
+        reading_reg <= 1'b0;
+        rd_ptr_reg  <= rd_ptr_reg + 1'b1;
+      end
+      if (reading_reg) begin
+        rd_word_reg <= rd_word_reg + 1'b1;
+      end
+      rd_valid_reg <= reading_reg;
+      rd_last_reg  <= rd_done;
+
+      if (rd_last_reg) begin
+        head_valid_reg <= 1'b1;
+      end else if (pop) begin
+        head_valid_reg <= 1'b0;
+      end
+
+      if (wr_done && !rd_start) begin
         stored_reg <= stored_reg + 1'b1;
-      end else if (issue && !push) begin
+      end else if (rd_start && !wr_done) begin
         stored_reg <= stored_reg - 1'b1;
       end
+
       if (push && !pop) begin
         total_reg <= total_reg + 1'b1;
       end else if (pop && !push) begin
         total_reg <= total_reg - 1'b1;
       end
-      pending_reg <= issue;
-      if (pending_reg) begin
-        head_valid_reg <= 1'b1;
-      end else if (pop) begin
-        head_valid_reg <= 1'b0;
-      end
     end
   end
 
-  hhb_ldpc_ram #(
-      .WIDTH (WIDTH),
-      .ADDR_W(ADDR_W)
+  // word shifters
+  always @(posedge clk) begin
+    if (push) begin
+      wr_shift_reg <= {{(SERIAL_W - WIDTH) {1'b0}}, s_data};
+    end else if (writing_reg) begin
+      wr_shift_reg <= {{WORD_W{1'b0}}, wr_shift_reg[SERIAL_W-1:WORD_W]};
+    end
+    if (rd_valid_reg) begin
+      rd_shift_reg <= {rd_word, rd_shift_reg[SERIAL_W-1:WORD_W]};
+    end
+  end
+
+  hhb_ram_2p #(
+      .DEPTH (RAM_DEPTH),
+      .WIDTH (WORD_W),
+      .ADDR_W(RAM_ADDR_W)
   ) u_ram (
       .clk    (clk),
-      .wr_en  (push),
-      .wr_addr(wr_ptr_reg),
-      .wr_data(s_data),
-      .rd_en  (issue),
-      .rd_addr(rd_ptr_reg),
-      .rd_data(m_data)
+      .wr_en  (writing_reg),
+      .wr_addr({wr_ptr_reg, wr_word_reg}),
+      .wr_data(wr_shift_reg[WORD_W-1:0]),
+      .wr_mask({WORD_W{1'b1}}),
+      .rd_en  (reading_reg),
+      .rd_addr({rd_ptr_reg, rd_word_reg}),
+      .rd_data(rd_word)
   );
 
-  assign s_ready   = (total_reg != DEPTH[COUNT_W-1:0]);
+  assign s_ready   = !writing_reg && (total_reg != DEPTH[COUNT_W-1:0]);
   assign m_valid   = head_valid_reg;
+  assign m_data    = rd_shift_reg[WIDTH-1:0];
   assign not_empty = (total_reg != {COUNT_W{1'b0}});
 
 endmodule

@@ -5,50 +5,57 @@ module hhb_ldpc_seq #(
     parameter integer SHIFT_W = 7,
     parameter integer LAYER_W = 4,
     parameter integer ITER_W = 6,
-    parameter integer OFFSET_W = 4
+    parameter integer OFFSET_W = 4,
+    parameter integer SIGN_ADDR_W = 8,
+    parameter integer MIN_ADDR_W = 8,
+    parameter integer MIN_WORDS = 10
 ) (
-    input  wire                clk,
-    input  wire                rst,
-    input  wire                win_start,
-    input  wire                win_end,
-    input  wire                win_parity,
-    input  wire [ COUNT_W-1:0] win_count,
-    input  wire                load_start,
-    input  wire                load_done,
-    input  wire                done_slot,
-    input  wire                load_slot,
-    input  wire [         1:0] load_rate,
-    input  wire [         1:0] load_zsel,
-    input  wire [  ITER_W-1:0] load_max_iter,
-    input  wire [OFFSET_W-1:0] load_offset,
-    input  wire                free_start,
-    input  wire                free_slot,
-    input  wire                parity_zero,
-    input  wire                changed_any,
-    output wire [         1:0] ok,
-    input  wire [         1:0] comb_ok,
-    output wire [  EDGE_W-1:0] degree_max,
-    output reg                 min_valid,
-    output reg  [  EDGE_W-1:0] min_edge,
-    output reg  [   COL_W-1:0] min_col,
-    output reg  [ SHIFT_W-1:0] min_shift,
-    output reg  [         1:0] min_mode,
-    output wire                upd_issue,
-    output wire [  EDGE_W-1:0] upd_issue_edge,
-    output reg                 upd_valid,
-    output reg  [   COL_W-1:0] upd_col,
-    output reg  [ SHIFT_W-1:0] upd_shift,
-    output reg  [         1:0] upd_mode,
-    output wire [   LAYER_W:0] cn_rd_addr,
-    output wire                cn_wr_en,
-    output wire [   LAYER_W:0] cn_wr_addr,
-    output reg                 first_iter,
-    output wire [OFFSET_W-1:0] min_offset,
-    output wire [         1:0] slot_idle,
-    output wire [         1:0] slot_done,
-    output wire [         3:0] slot_mode,
-    output wire [2*ITER_W-1:0] slot_iter,
-    output wire [         1:0] slot_pass
+    input  wire                   clk,
+    input  wire                   rst,
+    input  wire                   win_start,
+    input  wire                   win_end,
+    input  wire                   win_parity,
+    input  wire [    COUNT_W-1:0] win_count,
+    input  wire                   load_start,
+    input  wire                   load_done,
+    input  wire                   done_slot,
+    input  wire                   load_slot,
+    input  wire [            1:0] load_rate,
+    input  wire [            1:0] load_zsel,
+    input  wire [     ITER_W-1:0] load_max_iter,
+    input  wire [   OFFSET_W-1:0] load_offset,
+    input  wire                   free_start,
+    input  wire                   free_slot,
+    input  wire                   parity_zero,
+    input  wire                   changed_any,
+    output wire [            1:0] ok,
+    input  wire [            1:0] comb_ok,
+    output wire [     EDGE_W-1:0] degree_max,
+    output reg                    min_valid,
+    output reg  [     EDGE_W-1:0] min_edge,
+    output reg  [      COL_W-1:0] min_col,
+    output reg  [    SHIFT_W-1:0] min_shift,
+    output reg  [            1:0] min_mode,
+    output wire                   upd_issue,
+    output wire [     EDGE_W-1:0] upd_issue_edge,
+    output reg                    upd_valid,
+    output reg  [      COL_W-1:0] upd_col,
+    output reg  [    SHIFT_W-1:0] upd_shift,
+    output reg  [            1:0] upd_mode,
+    output reg  [SIGN_ADDR_W-1:0] min_sign_addr,
+    output reg  [SIGN_ADDR_W-1:0] upd_sign_addr,
+    output wire                   mn_rd_en,
+    output wire [ MIN_ADDR_W-1:0] mn_rd_addr,
+    output wire                   mn_wr_en,
+    output wire [ MIN_ADDR_W-1:0] mn_wr_addr,
+    output wire [            3:0] mn_word,
+    output reg                    first_iter,
+    output wire [   OFFSET_W-1:0] min_offset,
+    output wire [            1:0] slot_idle,
+    output wire [            1:0] slot_done,
+    output wire [            3:0] slot_mode,
+    output wire [   2*ITER_W-1:0] slot_iter,
+    output wire [            1:0] slot_pass
 );
 
   localparam integer SLOTS = 2;
@@ -57,6 +64,9 @@ module hhb_ldpc_seq #(
   localparam [2:0] ST_DECODE = 3'd2;
   localparam [2:0] ST_CHECK = 3'd3;
   localparam [2:0] ST_DONE = 3'd4;
+  localparam integer BASE_W = SIGN_ADDR_W - 1;
+  localparam integer REC_W = 5;
+  localparam [REC_W-1:0] SLOT_RECORDS = 5'd12;
 
   // slot contexts, registers inside g_slot
   wire [2:0] state_reg[0:SLOTS-1];
@@ -66,12 +76,15 @@ module hhb_ldpc_seq #(
   wire [LAYER_W-1:0] layer_reg[0:SLOTS-1];
   wire [ITER_W-1:0] iter_reg[0:SLOTS-1];
   wire pending_reg[0:SLOTS-1];
+  wire [BASE_W-1:0] edge_base_reg[0:SLOTS-1];
 
   // window roles latched at the window start
   reg act_min_reg;
   reg act_upd_reg;
   reg [EDGE_W-1:0] deg_min_reg;
   reg [EDGE_W-1:0] deg_upd_reg;
+  reg [MIN_ADDR_W-1:0] mn_rd_base_reg;
+  reg [MIN_ADDR_W-1:0] mn_wr_base_reg;
 
   wire min_slot = win_parity;
   wire upd_slot = ~win_parity;
@@ -97,6 +110,18 @@ module hhb_ldpc_seq #(
         2'd1: reduce_shift = {1'b0, shift[5:0]};
         default: reduce_shift = shift;
       endcase
+    end
+  endfunction
+
+  // first word of the minima of a slot and layer, ten words per record
+  function [MIN_ADDR_W-1:0] record_base;
+    input slot;
+    input [LAYER_W-1:0] layer;
+    reg [MIN_ADDR_W-1:0] record;
+    begin
+      record = {{(MIN_ADDR_W - LAYER_W) {1'b0}}, layer} +
+          (slot ? {{(MIN_ADDR_W - REC_W) {1'b0}}, SLOT_RECORDS} : {MIN_ADDR_W{1'b0}});
+      record_base = (record << 3) + (record << 1);
     end
   endfunction
 
@@ -163,21 +188,45 @@ module hhb_ldpc_seq #(
     end
   end
 
-  // stage 1 addresses
+  // the slot updating now searches next, so its next layer's minima are fetched
+  wire [LAYER_W-1:0] upd_layer = layer_reg[upd_slot];
+  wire [LAYER_W-1:0] upd_next_layer = (upd_layer == last_layer(
+      rate_reg[upd_slot]
+  )) ? {LAYER_W{1'b0}} : upd_layer + 1'b1;
+
   always @(posedge clk) begin
-    min_edge  <= edge_index;
-    min_col   <= min_rom_col;
-    min_shift <= reduce_shift(min_rom_shift, zsel_reg[min_slot]);
-    min_mode  <= act_min_reg ? zsel_reg[min_slot] : 2'd0;
-    upd_col   <= upd_rom_col;
-    upd_shift <= reduce_shift(upd_rom_shift, zsel_reg[upd_slot]);
-    upd_mode  <= act_upd_reg ? zsel_reg[upd_slot] : 2'd0;
+    if (win_start) begin
+      mn_rd_base_reg <= record_base(upd_slot, upd_next_layer);
+      mn_wr_base_reg <= record_base(upd_slot, upd_layer);
+    end
   end
 
-  // check-message memory
-  assign cn_rd_addr = {min_slot, layer_reg[min_slot]};
-  assign cn_wr_en   = win_end && act_min_reg && (state_reg[min_slot] == ST_DECODE);
-  assign cn_wr_addr = {min_slot, layer_reg[min_slot]};
+  // minima moves on counts 1 to 10 of an update window
+  wire mn_move = act_upd_reg && count_nonzero && (win_count <= MIN_WORDS[COUNT_W-1:0]);
+  wire [MIN_ADDR_W-1:0] mn_offset = {{(MIN_ADDR_W - EDGE_W) {1'b0}}, edge_index};
+
+  assign mn_rd_en   = mn_move;
+  assign mn_rd_addr = mn_rd_base_reg + mn_offset;
+  assign mn_wr_en   = mn_move;
+  assign mn_wr_addr = mn_wr_base_reg + mn_offset;
+  assign mn_word    = edge_index[3:0];
+
+  // message signs, one word per slot and edge of the code
+  wire [BASE_W-1:0] edge_offset = {{(BASE_W - EDGE_W) {1'b0}}, edge_index};
+
+  // stage 1 addresses
+  always @(posedge clk) begin
+    min_sign_addr <= {min_slot, edge_base_reg[min_slot] + edge_offset};
+    upd_sign_addr <= {upd_slot, edge_base_reg[upd_slot] + edge_offset};
+    min_edge <= edge_index;
+    min_col <= min_rom_col;
+    min_shift <= reduce_shift(min_rom_shift, zsel_reg[min_slot]);
+    min_mode <= act_min_reg ? zsel_reg[min_slot] : 2'd0;
+    upd_col <= upd_rom_col;
+    upd_shift <= reduce_shift(upd_rom_shift, zsel_reg[upd_slot]);
+    upd_mode <= act_upd_reg ? zsel_reg[upd_slot] : 2'd0;
+  end
+
   assign min_offset = offset_reg[min_slot];
 
   genvar slot;
@@ -189,6 +238,7 @@ module hhb_ldpc_seq #(
       reg [ITER_W-1:0] slot_max_iter_reg;
       reg [OFFSET_W-1:0] slot_offset_reg;
       reg [LAYER_W-1:0] slot_layer_reg;
+      reg [BASE_W-1:0] slot_edge_base_reg;
       reg [ITER_W-1:0] slot_iter_reg;
       reg slot_pending_reg;
       reg slot_parity_ok_reg;
@@ -208,6 +258,7 @@ module hhb_ldpc_seq #(
         if (rst) begin
           slot_state_reg     <= ST_IDLE;
           slot_layer_reg     <= {LAYER_W{1'b0}};
+          slot_edge_base_reg <= {BASE_W{1'b0}};
           slot_iter_reg      <= {ITER_W{1'b0}};
           slot_pending_reg   <= 1'b0;
           slot_parity_ok_reg <= 1'b1;
@@ -216,6 +267,7 @@ module hhb_ldpc_seq #(
         end else if (load_start && (load_slot == slot)) begin
           slot_state_reg     <= ST_LOAD;
           slot_layer_reg     <= {LAYER_W{1'b0}};
+          slot_edge_base_reg <= {BASE_W{1'b0}};
           slot_iter_reg      <= {ITER_W{1'b0}};
           slot_pending_reg   <= 1'b0;
           slot_parity_ok_reg <= 1'b1;
@@ -242,6 +294,7 @@ module hhb_ldpc_seq #(
           if (at_last) begin
             slot_iter_reg      <= iter_next;
             slot_layer_reg     <= {LAYER_W{1'b0}};
+            slot_edge_base_reg <= {BASE_W{1'b0}};
             slot_parity_ok_reg <= 1'b1;
             slot_changed_reg   <= 1'b0;
             if (comb_ok[slot]) begin
@@ -251,8 +304,9 @@ module hhb_ldpc_seq #(
               slot_state_reg <= ST_CHECK;
             end
           end else begin
-            slot_layer_reg   <= slot_layer_reg + 1'b1;
-            slot_changed_reg <= slot_changed_reg || changed_any;
+            slot_layer_reg     <= slot_layer_reg + 1'b1;
+            slot_edge_base_reg <= slot_edge_base_reg + {{(BASE_W - EDGE_W) {1'b0}}, deg_upd_reg};
+            slot_changed_reg   <= slot_changed_reg || changed_any;
           end
         end
       end
@@ -274,6 +328,7 @@ module hhb_ldpc_seq #(
       assign layer_reg[slot] = slot_layer_reg;
       assign iter_reg[slot] = slot_iter_reg;
       assign pending_reg[slot] = slot_pending_reg;
+      assign edge_base_reg[slot] = slot_edge_base_reg;
 
       assign slot_idle[slot] = (slot_state_reg == ST_IDLE);
       assign slot_done[slot] = (slot_state_reg == ST_DONE);

@@ -4,7 +4,7 @@ module hhb_ldpc_chk #(
     parameter int GROUPS = 4,
     parameter int SLOTS = 2,
     parameter int ITER_W = 6,
-    parameter int WINDOW_MAX = 30,
+    parameter int WINDOW_MAX = 31,
     parameter int BUSY_FALL = 0
 ) (
     input logic clk,

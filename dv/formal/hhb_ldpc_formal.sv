@@ -40,6 +40,10 @@ module hhb_ldpc_formal (
   logic [1:0] slot_pass;
   logic min_valid;
   logic upd_issue;
+  logic mn_rd_en;
+  logic [7:0] mn_rd_addr;
+  logic mn_wr_en;
+  logic [7:0] mn_wr_addr;
 
   hhb_ldpc_win #(
       .GROUPS(1),
@@ -91,9 +95,13 @@ module hhb_ldpc_formal (
       .upd_col       (),
       .upd_shift     (),
       .upd_mode      (),
-      .cn_rd_addr    (),
-      .cn_wr_en      (),
-      .cn_wr_addr    (),
+      .min_sign_addr (),
+      .upd_sign_addr (),
+      .mn_rd_en      (mn_rd_en),
+      .mn_rd_addr    (mn_rd_addr),
+      .mn_wr_en      (mn_wr_en),
+      .mn_wr_addr    (mn_wr_addr),
+      .mn_word       (),
       .first_iter    (),
       .min_offset    (),
       .slot_idle     (slot_idle),
@@ -133,6 +141,11 @@ module hhb_ldpc_formal (
       assert (win_start || win_count <= u_win.last_reg);
       assert (win_count < 6'(WINDOW));
     end
+  end
+
+  // the minima fetched for the next search never share a word with those being written
+  always @(posedge clk) begin
+    if (!rst && mn_rd_en && mn_wr_en) assert (mn_rd_addr != mn_wr_addr);
   end
 
   // only slots holding a codeword are sequenced
