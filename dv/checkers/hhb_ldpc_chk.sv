@@ -185,6 +185,40 @@ module hhb_ldpc_chk #(
     end
   endgenerate
 
+  // memory rules of the macros: one access per single-port cycle, no read of a word being written
+  for (genvar g = 0; g < GROUPS; g++) begin : g_memory
+    for (genvar k = 0; k < SLOTS; k++) begin : g_post
+      a_post_one_access :
+      assert property (@(posedge clk) disable iff (rst)
+          $onehot0(
+          {
+            u_core.g_group[g].g_post[k].load_write,
+            u_core.g_group[g].g_post[k].upd_write,
+            u_core.g_group[g].g_post[k].min_read,
+            u_core.g_group[g].g_post[k].hd_read
+          }
+      ));
+    end
+
+    a_sign_conflict :
+    assert property (@(posedge clk) disable iff (rst)
+        u_core.g_group[g].u_signs.wr_en && u_core.g_group[g].u_signs.rd_en |->
+        u_core.g_group[g].u_signs.wr_addr != u_core.g_group[g].u_signs.rd_addr);
+    a_minima_conflict :
+    assert property (@(posedge clk) disable iff (rst)
+        u_core.g_group[g].u_minima.wr_en && u_core.g_group[g].u_minima.rd_en |->
+        u_core.g_group[g].u_minima.wr_addr != u_core.g_group[g].u_minima.rd_addr);
+    a_qbuf_conflict :
+    assert property (@(posedge clk) disable iff (rst)
+        u_core.g_group[g].u_cnu.u_qbuf.wr_en && u_core.g_group[g].u_cnu.u_qbuf.rd_en |->
+        u_core.g_group[g].u_cnu.u_qbuf.wr_addr != u_core.g_group[g].u_cnu.u_qbuf.rd_addr);
+  end
+
+  a_job_store_conflict :
+  assert property (@(posedge clk) disable iff (rst)
+      u_job_held.u_ram.wr_en && u_job_held.u_ram.rd_en |->
+      u_job_held.u_ram.wr_addr != u_job_held.u_ram.rd_addr);
+
   // retirement in load order, none lost and none duplicated
   logic [2:0] load_order[QUEUE];
   int load_rows[QUEUE];
