@@ -287,8 +287,8 @@ check lane l from 0 to Z - 1 of the layer, with v_e = (l + s_e) mod Z:
 Because no column appears twice in a layer, the order of the writes within a
 layer does not matter. Layer i + 1 reads the posteriors that layer i wrote.
 
-The stored message record of a layer and lane holds m1, m2, idx, S and every
-t_e. The message of edge e is rebuilt from it as in step 6.
+The stored message of edge e of a layer and lane is rebuilt as in step 6 from
+m1, m2 and idx of the lane and the sign S XOR t_e of the edge.
 
 Stopping and results
 ~~~~~~~~~~~~~~~~~~~~
@@ -409,7 +409,8 @@ The posteriors of a slot are held in their own single-port memory of one
 one access: a load write, a search read, an update write or a retirement read,
 because its search and its update fall in different windows and a slot being
 loaded or retired does not decode. Two single-port arrays per group therefore
-carry the same traffic as one dual-port array with 48 words. The retirement
+carry the same traffic as one dual-port array of 48 words, with the same
+number of macros. The retirement
 read is repeated every cycle until the output takes the column, so it does not
 depend on the macro holding its output.
 
