@@ -2,10 +2,11 @@ Deinterleaver
 =============
 
 ``hhb_dil`` inverts the row-column bit interleaver of the transmitter. It
-takes the LLRs of one symbol per clock from ``hhb_trk``, writes each LLR at its
-codeword position into the filling half of a double buffer, and sends every
-complete codeword as 24 beats of Z LLRs, one beat per clock. The decoder takes
-this stream in the hub build and ``hhb_out`` in the soft build.
+takes the LLRs of one symbol at a time from ``hhb_trk``, writes each LLR into
+the filling half of a double buffer of SRAM macros, and reads every complete
+codeword back in codeword order as 24 beats of Z LLRs. The decoder takes this
+stream in the hub build and ``hhb_out`` in the soft build. Both accept beats
+with gaps.
 
 Ports
 -----
@@ -95,55 +96,156 @@ equals c mod m, because C is a multiple of m.
 Beat b of an outgoing codeword (b from 0 to 23) carries in lane l the LLR of
 codeword bit n = b Z + l for l < Z, unchanged. Lanes Z to 127 are zero.
 
-The hardware computes n with counters and adds only. It keeps the row r and
-the column c0 = (s m) mod C of the symbol's bit 0, steps c0 by m per symbol
-and r by one when c0 wraps, and keeps base = start(c0) by adding
-m Rs + min(m, max(0, e - c0)) per step. LLR i then goes to
-
-n_i = base + r + i Rs + min(i, max(0, e - c0)).
-
-Rs and e are computed per burst by a serial shift-subtract divider of 12
-steps when the job is taken.
-
-The index walk is ``hhb_dil_addr``. ``dv/formal/hhb_dil_addr.sby`` checks it
-by bounded model checking to a depth of 14 cycles, at every m and d with
-N = 24 and N = 48 (C <= N). Each LLR index must lie in the codeword and be
-new within it, the indices of one symbol must differ, and the last symbol
-must complete the codeword. The depth covers a whole codeword at N = 24 for
-every m and at N = 48 for m = 4, and the first 13 symbols otherwise. The
-bound checker asserts the same write-once and completeness rules on the RAM
-writes at full size in every simulation.
+The hardware does not form n. It writes every LLR at its place in a bank of
+the buffer, and the read side walks the banks in codeword order.
 
 Storage
 -------
 
-The double buffer is split into four banks, one per bit position i. LLR i of
-every symbol is written into bank i, so the up to four LLRs of a symbol never
-meet in one bank and are written in one cycle at independent addresses. Each
-bank holds both halves of the double buffer as 48 rows (half h, beat b at row
-24 h + b) of 128 lanes of 6 bits, built from twelve ``hhb_ram_2p`` instances of
-64 bits by 48 words. Lane l occupies bits [6l+5:6l] of the 768-bit row, so an
-LLR that straddles two instances is written into both with the bit mask. The
-write port of every bank belongs to the filling half and the read port to the
-draining half.
+Column c of the interleaver is stored in bank c mod 2 of the filling half.
+Within a bank the columns of its parity follow each other in column order,
+each with its rows in order, so a bank holds its LLRs in codeword order. With
+c = 2 q + k, the LLR at row r of column c has the bank offset
 
-A bank holds only the LLRs of its own columns (c mod m = i), and the other
-entries of its rows are stale. A read of beat b therefore reads row b from all
-four banks and takes lane l from bank column(b Z + l) mod m. Because every
-column has at least Rs >= 3 Z / 4 rows, the Z lanes of a beat span at most
-three columns, so the selection needs only the first column of the beat and up
-to two column boundaries inside it. The storage is four times the size of one
-double buffer (147,456 bits). This buys one symbol per clock at every m and d
-without write conflicts.
+j = B(c) + r = q Rs + min(q, e_k) + r,
+
+where e_k is the number of long columns of parity k. The bank offset selects
+word j div 8 and slot j mod 8 of the bank, and slot s occupies bits
+[6s+5:6s] of the 48-bit word.
+
+The m columns of a symbol are consecutive, so LLRs 0 and 1 always lie in
+different banks, as do LLRs 2 and 3. A symbol is written in two cycles, LLRs
+0 and 1 in the first and LLRs 2 and 3 in the second, each as a bit-masked
+write of one slot. This needs one write port per bank, which matches the
+symbol rate of ``hhb_trk`` (at most one symbol every two cycles).
+
+The offsets come from counters and adds. Because c0 and e are multiples of
+m, the m columns of a symbol are either all long or all short and have the
+same length L = Rs + 1 or Rs. ``hhb_dil_addr`` keeps the row r, the column
+c0, the bank of column c0 (the lead bank) and the offsets lead = B(c0) and
+follow = B(c0 + 1). LLR i goes to the lead bank for even i and to the other
+bank for odd i, at the offsets below.
+
+.. list-table::
+   :header-rows: 1
+
+   * - LLR
+     - Bank
+     - Offset
+   * - 0
+     - lead bank
+     - lead + r
+   * - 1
+     - other bank
+     - follow + r
+   * - 2
+     - lead bank
+     - lead + L + r
+   * - 3
+     - other bank
+     - follow + L + r
+
+After each symbol, lead and follow both grow by L at m = 2 and by 2 L at
+m = 4. At m = 3 the next symbol starts on the other parity, so the new lead
+is follow + L, the new follow is lead + 2 L and the lead bank changes. When
+c0 wraps, r is incremented and lead, follow and the lead bank are cleared.
+Rs and e are computed per burst by a serial shift-subtract divider of 12
+steps when the job is taken.
+
+Each half and bank is one single-port macro. The filling half is only
+written and the draining half only read, so a macro never needs two ports
+in one cycle, and the single-port macros take about half the area per bit of
+the dual-port ones. A bank holds N / 2 LLRs when C is even. When C is odd
+(8PSK with d = 1, 3, 5 or 7) bank 0 holds one column more, at most 2 N / 3
+LLRs at d = 1, which is 2,048 LLRs or exactly 256 words at Z = 128. Words of
+eight LLRs are the widest a bank of this depth needs, and they let the drain
+move up to eight LLRs per read.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Store
+     - Words x bits
+     - Count
+     - Total bits
+     - Built from
+     - Reason
+   * - codeword buffer, ``u_buf`` (half h, bank k)
+     - 256 x 48
+     - 4
+     - 49,152
+     - 1P 256x48 macro, bit mask
+     - 2,048 LLRs per bank, one port per macro because halves never read and write at once
+   * - job slots
+     - 2 x 544
+     - 1
+     - 1,088
+     - flops
+     - two jobs, read field by field
+   * - output beat register
+     - 1 x 768
+     - 1
+     - 768
+     - flops
+     - assembled lane by lane, offered on ``m_cw``
+   * - event queue
+     - 4 x 38
+     - 1
+     - 152
+     - flops
+     - markers and codewords between fill and drain
+   * - write stages
+     - 6 x 17
+     - 1
+     - 102
+     - flops
+     - LLRs and offsets of the two write cycles
+
+The drain walks the codeword in codeword order, column c from bank c mod 2,
+with one read pointer per bank. Every read delivers a run of LLRs that starts
+at the pointer and ends at the end of the word, of the column or of the beat,
+whichever comes first. The run is rotated and placed into the output beat
+register at lanes n mod Z. A complete beat is offered on ``m_cw``, and the
+reads of the next beat start in the cycle after it is taken, so that
+``m_cw_tready`` never reaches the RAM enables. Lanes Z to 127 stay zero
+because the register is cleared when a beat is taken.
+
+A run ends at one of at most N / 8 + 2 word ends, C column ends or 24 beat
+ends, so a codeword takes at most N / 8 + C + 26 reads. With two idle cycles
+after each beat and up to two cycles before the first read, a codeword is
+drained in at most N / 8 + C + 74 cycles from the start of the drain to its
+last read, not counting cycles in which a finished beat waits for
+``m_cw_tready``. Its last beat is offered two cycles later. At C = 32 the
+drain time is 204, 300 and 492 cycles at Z = 32, 64 and 128, against a
+codeword every 768, 1,536 and 3,072 cycles at 20 Msym/s 16APSK. The bound
+checker asserts the bound at C = 32 in every top-level simulation
+(``make test``).
+
+Verification
+------------
+
+``dv/formal/hhb_dil_addr.sby`` (``make formal``) checks ``hhb_dil_addr`` by
+bounded model checking to a depth of 28 cycles, at every m and d with N = 24
+and N = 48 (C <= N). Each LLR must land at the bank and offset that the
+definition above gives for its serial position, be new within the codeword,
+and the last symbol must complete the codeword. The depth covers a whole
+codeword and the start of the next one at every m, d and N of the proof.
+
+The bound checker asserts at full size in every simulation that every LLR
+of a fill is written exactly once, that a fill holds N LLRs when its codeword
+is passed to the drain, that the drain reads every written LLR exactly once
+and nothing else, and that a half is never read and written in the same
+cycle.
 
 Throughput
 ----------
 
-The unit accepts one symbol per clock while the filling half is free and sends
-one beat per clock while the consumer is ready, so the two halves overlap.
-After each SOB, ``s_llr_tready`` is low for 13 cycles while Rs and e are
-computed. An SOB is accepted only while a job is waiting in the input slots. When both halves hold complete codewords, ``s_llr_tready`` stays low
-until one has been sent.
+The unit accepts one symbol per cycle at QPSK and one every two cycles at
+8PSK and 16APSK, because ``s_llr_tready`` is low in the cycle after each
+symbol of three or four LLRs. After each SOB, ``s_llr_tready`` is low for 13
+cycles while Rs and e are computed. An SOB is accepted only while a job is
+waiting in the input slots. When both halves hold complete codewords,
+``s_llr_tready`` stays low until one has been read out.
 
 Stream
 ------
@@ -187,5 +289,5 @@ Resets
 ``rst_n`` and ``soft_rst`` have the same effect. The unit drops every job,
 codeword and marker it holds and returns to idle. While either is asserted,
 ``s_llr_tready``, ``s_job_ready``, ``m_cw_tvalid`` and ``m_job_valid`` are low.
-The buffer contents are not cleared, because every entry that is read has been
+The buffer contents are not cleared, because every LLR that is read has been
 written for the codeword being sent.

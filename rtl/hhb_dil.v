@@ -23,17 +23,15 @@ module hhb_dil (
 
   localparam integer JOB_W = `HHB_JOB_W;
   localparam integer LLR_W = `HHB_LLR_W;
-  localparam integer BANKS = 4;
-  localparam integer IDX_W = 12;
+  localparam integer LLRS = 4;
+  localparam integer IDX_W = 11;
+  localparam integer DIV_W = 12;
   localparam integer COL_W = 6;
   localparam integer SYM_W = 11;
-  localparam integer ROW_W = 6;
-  localparam integer LANE_W = 7;
-  localparam integer EV_W = 42;
+  localparam integer EV_W = 38;
   localparam integer EV_DEPTH = 4;
   localparam integer EV_LEVEL_W = 3;
   localparam [3:0] DIV_STEPS = 4'd12;
-  localparam [ROW_W-1:0] HALF_ROWS = 6'd24;
 
   // event types
   localparam [1:0] EV_SOB = 2'd0;
@@ -103,15 +101,13 @@ module hhb_dil (
   reg [1:0] zsel_reg;
   reg [IDX_W-1:0] rows_reg;
   reg [COL_W-1:0] long_reg;
-  reg [IDX_W-1:0] rows_times_reg[0:BANKS-1];
-  reg [IDX_W-1:0] base_step_reg;
   reg [SYM_W-1:0] sym_last_reg;
 
   // serial divider for Rs = N div C and e = N mod C
-  reg [IDX_W-1:0] div_num_reg;
+  reg [DIV_W-1:0] div_num_reg;
   reg [COL_W-1:0] div_rem_reg;
   reg [3:0] div_count_reg;
-  wire [COL_W:0] div_trial = {div_rem_reg, div_num_reg[IDX_W-1]};
+  wire [COL_W:0] div_trial = {div_rem_reg, div_num_reg[DIV_W-1]};
   wire div_fits = (div_trial >= {1'b0, cols_reg});
   // the remainder stays below C, so bit 6 is always clear
   /* verilator lint_off UNUSEDSIGNAL */
@@ -120,6 +116,7 @@ module hhb_dil (
 
   reg fill_buf_reg;
   reg [1:0] full_reg;
+  reg bubble_reg;
 
   // event queue room covers the two pipeline stages behind the input
   wire [EV_LEVEL_W-1:0] ev_level;
@@ -131,10 +128,11 @@ module hhb_dil (
 
   reg ready;
 
+  // a symbol of three or four LLRs takes two write cycles
   always @(*) begin
     case (fill_reg)
       FILL_IDLE: ready = is_sob ? (job_pending_reg != 2'd0) && ev_room : 1'b1;
-      FILL_DATA: ready = is_data ? !full_reg[fill_buf_reg] : ev_room;
+      FILL_DATA: ready = is_data ? !full_reg[fill_buf_reg] && !bubble_reg : ev_room;
       default:   ready = 1'b0;
     endcase
   end
@@ -148,29 +146,22 @@ module hhb_dil (
   wire sym_is_last;
   wire cw_done = sym_take && sym_is_last;
 
-  // codeword index of each LLR of the symbol
-  wire [BANKS*IDX_W-1:0] index_bus;
-  wire [BANKS*IDX_W-1:0] rows_times_bus;
-
-  genvar bit_pos;
-  generate
-    for (bit_pos = 0; bit_pos < BANKS; bit_pos = bit_pos + 1) begin : g_rows_times
-      assign rows_times_bus[bit_pos*IDX_W+:IDX_W] = rows_times_reg[bit_pos];
-    end
-  endgenerate
+  // bank offset of each LLR of the symbol
+  wire [LLRS*IDX_W-1:0] index_bus;
+  wire lead_bank;
 
   hhb_dil_addr u_addr (
-      .clk       (clk),
-      .clear     ((fill_reg != FILL_DATA) || eob_take),
-      .step      (sym_take),
-      .mod_bits  (mod_reg),
-      .cols      (cols_reg),
-      .long_cols (long_reg),
-      .base_step (base_step_reg),
-      .rows_times(rows_times_bus),
-      .sym_last  (sym_last_reg),
-      .index     (index_bus),
-      .last      (sym_is_last)
+      .clk      (clk),
+      .clear    ((fill_reg != FILL_DATA) || eob_take),
+      .step     (sym_take),
+      .mod_bits (mod_reg),
+      .cols     (cols_reg),
+      .long_cols(long_reg),
+      .rows     (rows_reg),
+      .sym_last (sym_last_reg),
+      .index    (index_bus),
+      .lead_bank(lead_bank),
+      .last     (sym_is_last)
   );
 
   wire [2:0] job_mod = {1'b0, job_in[`HHB_JOB_MOD]} + 3'd2;
@@ -183,7 +174,9 @@ module hhb_dil (
       fill_reg <= FILL_IDLE;
       fill_buf_reg <= 1'b0;
       div_count_reg <= 4'd0;
+      bubble_reg <= 1'b0;
     end else begin
+      bubble_reg <= sym_take && (mod_reg != 3'd2);
       case (fill_reg)
         FILL_IDLE: begin
           if (sob_take) begin
@@ -219,20 +212,12 @@ module hhb_dil (
       div_num_reg <= {2'b00, 10'd768} << job_in[`HHB_JOB_ZSEL];
       div_rem_reg <= {COL_W{1'b0}};
     end else if (fill_reg == FILL_SETUP && div_count_reg != 4'd0) begin
-      div_num_reg <= {div_num_reg[IDX_W-2:0], div_fits};
+      div_num_reg <= {div_num_reg[DIV_W-2:0], div_fits};
       div_rem_reg <= div_left[COL_W-1:0];
     end else if (fill_reg == FILL_SETUP) begin
-      rows_reg <= div_num_reg;
+      // C >= 2 keeps Rs below 2,048
+      rows_reg <= div_num_reg[IDX_W-1:0];
       long_reg <= div_rem_reg;
-      rows_times_reg[0] <= {IDX_W{1'b0}};
-      rows_times_reg[1] <= div_num_reg;
-      rows_times_reg[2] <= {div_num_reg[IDX_W-2:0], 1'b0};
-      rows_times_reg[3] <= {div_num_reg[IDX_W-2:0], 1'b0} + div_num_reg;
-      case (mod_reg)
-        3'd2: base_step_reg <= {div_num_reg[IDX_W-2:0], 1'b0};
-        3'd3: base_step_reg <= {div_num_reg[IDX_W-2:0], 1'b0} + div_num_reg;
-        default: base_step_reg <= {div_num_reg[IDX_W-3:0], 2'b00};
-      endcase
       case (mod_reg)
         3'd2: sym_last_reg <= {1'b0, 10'd383} << zsel_reg | ((11'd1 << zsel_reg) - 11'd1);
         3'd3: sym_last_reg <= ({3'd0, 8'd255} << zsel_reg) | ((11'd1 << zsel_reg) - 11'd1);
@@ -241,70 +226,75 @@ module hhb_dil (
     end
   end
 
-  // stage b: indices, stage c: RAM rows and lanes
-  reg                  b_valid_reg;
-  reg     [       1:0] b_event_reg;
-  reg                  b_event_valid_reg;
-  reg     [ BANKS-1:0] b_en_reg;
-  reg     [ IDX_W-1:0] b_index_reg       [0:BANKS-1];
-  reg     [ LLR_W-1:0] b_llr_reg         [0:BANKS-1];
-  reg                  b_buf_reg;
-  reg     [       1:0] b_zsel_reg;
-  reg     [      15:0] b_tag_reg;
-  reg     [      15:0] c_tag_reg;
-  reg                  c_event_valid_reg;
-  reg     [       1:0] c_event_reg;
-  reg                  c_buf_reg;
-  reg     [ BANKS-1:0] c_en_reg;
-  reg     [ ROW_W-1:0] c_row_reg         [0:BANKS-1];
-  reg     [LANE_W-1:0] c_lane_reg        [0:BANKS-1];
-  reg     [ LLR_W-1:0] c_llr_reg         [0:BANKS-1];
-  integer              bank;
-
-  // block column of each index, 0 to 23, so the upper bits stay clear
-  reg     [ ROW_W-1:0] block             [0:BANKS-1];
-  /* verilator lint_off UNUSEDSIGNAL */
-  reg     [ IDX_W-1:0] shifted;
-  /* verilator lint_on UNUSEDSIGNAL */
-
-  always @(*) begin
-    for (bank = 0; bank < BANKS; bank = bank + 1) begin
-      shifted = b_index_reg[bank] >> (5 + b_zsel_reg);
-      block[bank] = shifted[ROW_W-1:0];
-    end
-  end
+  // stage b writes LLRs 0 and 1, stage c writes LLRs 2 and 3 one cycle later
+  reg                 b_valid_reg;
+  reg     [      1:0] b_event_reg;
+  reg                 b_event_valid_reg;
+  reg     [     15:0] b_tag_reg;
+  reg                 b_buf_reg;
+  reg                 b_lead_reg;
+  reg     [      1:0] b_second_reg;
+  reg     [IDX_W-1:0] b_index_reg       [0:LLRS-1];
+  reg     [LLR_W-1:0] b_llr_reg         [0:LLRS-1];
+  reg     [      1:0] c_event_reg;
+  reg                 c_event_valid_reg;
+  reg     [     15:0] c_tag_reg;
+  reg                 c_buf_reg;
+  reg                 c_lead_reg;
+  reg     [      1:0] c_second_reg;
+  reg     [IDX_W-1:0] c_index_reg       [     0:1];
+  reg     [LLR_W-1:0] c_llr_reg         [     0:1];
+  integer             llr;
 
   always @(posedge clk) begin
     if (rst) begin
       b_valid_reg <= 1'b0;
       b_event_valid_reg <= 1'b0;
-      b_en_reg <= {BANKS{1'b0}};
+      b_second_reg <= 2'b00;
       c_event_valid_reg <= 1'b0;
-      c_en_reg <= {BANKS{1'b0}};
+      c_second_reg <= 2'b00;
     end else begin
       b_valid_reg <= sym_take;
       b_event_valid_reg <= sob_take || eob_take || cw_done;
-      for (bank = 0; bank < BANKS; bank = bank + 1) begin
-        b_en_reg[bank] <= sym_take && (bank < mod_reg);
-      end
+      b_second_reg <= {sym_take && (mod_reg == 3'd4), sym_take && (mod_reg != 3'd2)};
       c_event_valid_reg <= b_event_valid_reg;
-      c_en_reg <= b_en_reg;
+      c_second_reg <= b_second_reg;
     end
     b_event_reg <= sob_take ? EV_SOB : eob_take ? EV_EOB : EV_CW;
-    b_buf_reg   <= fill_buf_reg;
-    b_zsel_reg  <= zsel_reg;
     b_tag_reg   <= s_llr_tdata[15:0];
-    c_tag_reg   <= b_tag_reg;
-    for (bank = 0; bank < BANKS; bank = bank + 1) begin
-      b_index_reg[bank] <= index_bus[bank*IDX_W+:IDX_W];
-      b_llr_reg[bank]   <= s_llr_tdata[bank*LLR_W+:LLR_W];
-      c_row_reg[bank]   <= block[bank] + (b_buf_reg ? HALF_ROWS : {ROW_W{1'b0}});
-      c_lane_reg[bank]  <= b_index_reg[bank][LANE_W-1:0] & ((7'd32 << b_zsel_reg) - 7'd1);
-      c_llr_reg[bank]   <= b_llr_reg[bank];
+    b_buf_reg   <= fill_buf_reg;
+    b_lead_reg  <= lead_bank;
+    for (llr = 0; llr < LLRS; llr = llr + 1) begin
+      b_index_reg[llr] <= index_bus[llr*IDX_W+:IDX_W];
+      b_llr_reg[llr]   <= s_llr_tdata[llr*LLR_W+:LLR_W];
     end
     c_event_reg <= b_event_reg;
-    c_buf_reg   <= b_buf_reg;
+    c_tag_reg <= b_tag_reg;
+    c_buf_reg <= b_buf_reg;
+    c_lead_reg <= b_lead_reg;
+    c_index_reg[0] <= b_index_reg[2];
+    c_index_reg[1] <= b_index_reg[3];
+    c_llr_reg[0] <= b_llr_reg[2];
+    c_llr_reg[1] <= b_llr_reg[3];
   end
+
+  // bank k takes the LLR of its column parity, lead_bank being that of LLR 0
+  wire               second = (c_second_reg != 2'b00);
+  wire               wr_lead = second ? c_lead_reg : b_lead_reg;
+  wire               wr_buf = second ? c_buf_reg : b_buf_reg;
+  wire [  IDX_W-1:0] lead_index = second ? c_index_reg[0] : b_index_reg[0];
+  wire [  IDX_W-1:0] follow_index = second ? c_index_reg[1] : b_index_reg[1];
+  wire [  LLR_W-1:0] lead_llr = second ? c_llr_reg[0] : b_llr_reg[0];
+  wire [  LLR_W-1:0] follow_llr = second ? c_llr_reg[1] : b_llr_reg[1];
+  wire               lead_en = b_valid_reg || c_second_reg[0];
+  wire               follow_en = b_valid_reg || c_second_reg[1];
+  wire [        1:0] wr_en;
+  wire [2*IDX_W-1:0] wr_index;
+  wire [2*LLR_W-1:0] wr_llr;
+
+  assign wr_en = wr_lead ? {lead_en, follow_en} : {follow_en, lead_en};
+  assign wr_index = wr_lead ? {lead_index, follow_index} : {follow_index, lead_index};
+  assign wr_llr = wr_lead ? {lead_llr, follow_llr} : {follow_llr, lead_llr};
 
   // buffer ownership
   wire free_valid;
@@ -341,7 +331,7 @@ module hhb_dil (
       .rst    (rst),
       .s_valid(c_event_valid_reg),
       .s_ready(ev_room_flag),
-      .s_data ({c_event_reg, c_tag_reg, c_buf_reg, mod_reg, zsel_reg, rows_reg, long_reg}),
+      .s_data ({c_event_reg, c_tag_reg, c_buf_reg, zsel_reg, rows_reg, long_reg}),
       .m_valid(ev_valid),
       .m_ready(ev_pop),
       .m_data (ev_head),
@@ -349,31 +339,23 @@ module hhb_dil (
   );
 
   // storage
-  wire [BANKS*ROW_W-1:0] wr_row;
-  wire [BANKS*LANE_W-1:0] wr_lane;
-  wire [BANKS*LLR_W-1:0] wr_llr;
-  wire rd_en;
-  wire [ROW_W-1:0] rd_row;
-  wire [BANKS*`HHB_CW_BEAT_W-1:0] rd_data;
-
-  genvar port;
-  generate
-    for (port = 0; port < BANKS; port = port + 1) begin : g_port
-      assign wr_row[port*ROW_W+:ROW_W] = c_row_reg[port];
-      assign wr_lane[port*LANE_W+:LANE_W] = c_lane_reg[port];
-      assign wr_llr[port*LLR_W+:LLR_W] = c_llr_reg[port];
-    end
-  endgenerate
+  wire        rd_en;
+  wire        rd_buf;
+  wire        rd_bank;
+  wire [ 7:0] rd_word;
+  wire [47:0] rd_data;
 
   hhb_dil_buf u_buf (
-      .clk    (clk),
-      .wr_en  (c_en_reg),
-      .wr_row (wr_row),
-      .wr_lane(wr_lane),
-      .wr_llr (wr_llr),
-      .rd_en  (rd_en),
-      .rd_row (rd_row),
-      .rd_data(rd_data)
+      .clk     (clk),
+      .wr_buf  (wr_buf),
+      .wr_en   (wr_en),
+      .wr_index(wr_index),
+      .wr_llr  (wr_llr),
+      .rd_en   (rd_en),
+      .rd_buf  (rd_buf),
+      .rd_bank (rd_bank),
+      .rd_word (rd_word),
+      .rd_data (rd_data)
   );
 
   wire drain_busy;
@@ -387,7 +369,9 @@ module hhb_dil (
       .job_offer  (job_offer),
       .job_taken  (job_pop),
       .rd_en      (rd_en),
-      .rd_row     (rd_row),
+      .rd_buf     (rd_buf),
+      .rd_bank    (rd_bank),
+      .rd_word    (rd_word),
       .rd_data    (rd_data),
       .free_valid (free_valid),
       .free_buf   (free_buf),
@@ -399,6 +383,6 @@ module hhb_dil (
   );
 
   assign busy = (job_count_reg != 2'd0) || (fill_reg != FILL_IDLE) || b_valid_reg ||
-      b_event_valid_reg || c_event_valid_reg || ev_valid || drain_busy;
+      (c_second_reg != 2'b00) || b_event_valid_reg || c_event_valid_reg || ev_valid || drain_busy;
 
 endmodule

@@ -1,66 +1,70 @@
 module hhb_dil_buf #(
-    parameter integer BANKS  = 4,
-    parameter integer LANES  = 128,
-    parameter integer LLR_W  = 6,
-    parameter integer ROWS   = 48,
-    parameter integer ROW_W  = 6,
-    parameter integer LANE_W = 7
+    parameter integer LLR_W = 6,
+    parameter integer SLOTS = 8,
+    parameter integer SLOT_W = 3,
+    parameter integer WORDS = 256,
+    parameter integer WORD_ADDR_W = 8
 ) (
-    input  wire                         clk,
-    input  wire [            BANKS-1:0] wr_en,
-    input  wire [      BANKS*ROW_W-1:0] wr_row,
-    input  wire [     BANKS*LANE_W-1:0] wr_lane,
-    input  wire [      BANKS*LLR_W-1:0] wr_llr,
-    input  wire                         rd_en,
-    input  wire [            ROW_W-1:0] rd_row,
-    output wire [BANKS*LANES*LLR_W-1:0] rd_data
+    input  wire                              clk,
+    input  wire                              wr_buf,
+    input  wire [                       1:0] wr_en,
+    input  wire [2*(WORD_ADDR_W+SLOT_W)-1:0] wr_index,
+    input  wire [               2*LLR_W-1:0] wr_llr,
+    input  wire                              rd_en,
+    input  wire                              rd_buf,
+    input  wire                              rd_bank,
+    input  wire [           WORD_ADDR_W-1:0] rd_word,
+    output wire [           SLOTS*LLR_W-1:0] rd_data
 );
 
-  localparam integer LINE_W = LANES * LLR_W;
-  localparam integer WORD_W = 64;
-  localparam integer WORDS = LINE_W / WORD_W;
+  localparam integer WORD_W = SLOTS * LLR_W;
+  localparam integer INDEX_W = WORD_ADDR_W + SLOT_W;
 
+  wire [WORD_W-1:0] bank_data   [0:3];
+  reg               rd_buf_reg;
+  reg               rd_bank_reg;
+
+  // one macro per half and bank, so every port either writes or reads
+  genvar half;
   genvar bank;
-  genvar word;
   generate
-    for (bank = 0; bank < BANKS; bank = bank + 1) begin : g_bank
-      wire [LANE_W-1:0] lane = wr_lane[bank*LANE_W+:LANE_W];
-      wire [LLR_W-1:0] llr = wr_llr[bank*LLR_W+:LLR_W];
-      wire [ROW_W-1:0] row = wr_row[bank*ROW_W+:ROW_W];
-      reg [LINE_W-1:0] mask;
-      integer index;
+    for (half = 0; half < 2; half = half + 1) begin : g_half
+      for (bank = 0; bank < 2; bank = bank + 1) begin : g_bank
+        wire [INDEX_W-1:0] index = wr_index[bank*INDEX_W+:INDEX_W];
+        wire [LLR_W-1:0] llr = wr_llr[bank*LLR_W+:LLR_W];
+        wire write = wr_en[bank] && (wr_buf == half);
+        wire read = rd_en && (rd_buf == half) && (rd_bank == bank);
+        wire [WORD_W-1:0] mask;
+        genvar slot;
 
-      // one lane of six bits, which may straddle two RAM words
-      always @(*) begin
-        mask = {LINE_W{1'b0}};
-        for (index = 0; index < LANES; index = index + 1) begin
-          if (lane == index[LANE_W-1:0]) begin
-            mask[index*LLR_W+:LLR_W] = {LLR_W{1'b1}};
-          end
+        for (slot = 0; slot < SLOTS; slot = slot + 1) begin : g_mask
+          assign mask[slot*LLR_W+:LLR_W] = {LLR_W{index[SLOT_W-1:0] == slot}};
         end
-      end
 
-      wire [LINE_W-1:0] line = {LANES{llr}};
-
-      for (word = 0; word < WORDS; word = word + 1) begin : g_word
-        wire [WORD_W-1:0] word_mask = mask[word*WORD_W+:WORD_W];
-
-        hhb_ram_2p #(
-            .DEPTH (ROWS),
+        hhb_ram_1p #(
+            .DEPTH (WORDS),
             .WIDTH (WORD_W),
-            .ADDR_W(ROW_W)
+            .ADDR_W(WORD_ADDR_W)
         ) u_ram (
-            .clk    (clk),
-            .wr_en  (wr_en[bank] && (word_mask != {WORD_W{1'b0}})),
-            .wr_addr(row),
-            .wr_data(line[word*WORD_W+:WORD_W]),
-            .wr_mask(word_mask),
-            .rd_en  (rd_en),
-            .rd_addr(rd_row),
-            .rd_data(rd_data[bank*LINE_W+word*WORD_W+:WORD_W])
+            .clk  (clk),
+            .en   (write || read),
+            .we   (write),
+            .addr (write ? index[INDEX_W-1:SLOT_W] : rd_word),
+            .wdata({SLOTS{llr}}),
+            .wmask(mask),
+            .rdata(bank_data[half*2+bank])
         );
       end
     end
   endgenerate
+
+  always @(posedge clk) begin
+    if (rd_en) begin
+      rd_buf_reg  <= rd_buf;
+      rd_bank_reg <= rd_bank;
+    end
+  end
+
+  assign rd_data = bank_data[{rd_buf_reg, rd_bank_reg}];
 
 endmodule

@@ -1,23 +1,25 @@
 `include "hhb_defs.vh"
 
 module hhb_dil_drain (
-    input  wire                        clk,
-    input  wire                        rst,
-    input  wire                        ev_valid,
-    input  wire [                41:0] ev_data,
-    output wire                        ev_pop,
-    output wire                        job_offer,
-    input  wire                        job_taken,
-    output wire                        rd_en,
-    output wire [                 5:0] rd_row,
-    input  wire [4*`HHB_CW_BEAT_W-1:0] rd_data,
-    output wire                        free_valid,
-    output wire                        free_buf,
-    output wire                        m_cw_tvalid,
-    input  wire                        m_cw_tready,
-    output wire [  `HHB_CW_BEAT_W-1:0] m_cw_tdata,
-    output wire [     `HHB_KIND_W-1:0] m_cw_tkind,
-    output wire                        busy
+    input  wire                      clk,
+    input  wire                      rst,
+    input  wire                      ev_valid,
+    input  wire [              37:0] ev_data,
+    output wire                      ev_pop,
+    output wire                      job_offer,
+    input  wire                      job_taken,
+    output wire                      rd_en,
+    output wire                      rd_buf,
+    output wire                      rd_bank,
+    output wire [               7:0] rd_word,
+    input  wire [              47:0] rd_data,
+    output wire                      free_valid,
+    output wire                      free_buf,
+    output wire                      m_cw_tvalid,
+    input  wire                      m_cw_tready,
+    output wire [`HHB_CW_BEAT_W-1:0] m_cw_tdata,
+    output wire [   `HHB_KIND_W-1:0] m_cw_tkind,
+    output wire                      busy
 );
 
   localparam integer KIND_W = `HHB_KIND_W;
@@ -25,22 +27,20 @@ module hhb_dil_drain (
   localparam integer LLR_W = `HHB_LLR_W;
   localparam integer LANES = `HHB_LANES;
   localparam [4:0] LAST_BEAT = `HHB_BASE_COLS - 1;
-  localparam integer IDX_W = 13;
-  localparam integer OUT_DEPTH = 4;
-  localparam integer OUT_LEVEL_W = 3;
-  localparam integer ENTRY_W = KIND_W + BEAT_W;
+  localparam integer SLOTS = 8;
+  localparam integer IDX_W = 11;
+  localparam integer LANE_W = 7;
 
   // event fields
   localparam [1:0] EV_SOB = 2'd0;
   localparam [1:0] EV_CW = 2'd1;
   localparam [1:0] EV_EOB = 2'd2;
 
-  wire [      1:0] ev_type = ev_data[41:40];
-  wire [     15:0] ev_tag = ev_data[39:24];
-  wire             ev_buf = ev_data[23];
-  wire [      2:0] ev_mod = ev_data[22:20];
-  wire [      1:0] ev_zsel = ev_data[19:18];
-  wire [IDX_W-1:0] ev_rows = {1'b0, ev_data[17:6]};
+  wire [      1:0] ev_type = ev_data[37:36];
+  wire [     15:0] ev_tag = ev_data[35:20];
+  wire             ev_buf = ev_data[19];
+  wire [      1:0] ev_zsel = ev_data[18:17];
+  wire [IDX_W-1:0] ev_rows = ev_data[16:6];
   wire [      5:0] ev_long = ev_data[5:0];
 
   // drain states
@@ -49,41 +49,61 @@ module hhb_dil_drain (
   localparam [1:0] ST_SOB = 2'd2;
   localparam [1:0] ST_CW = 2'd3;
 
-  reg [1:0] state_reg;
-  reg [1:0] inflight_reg;
-  wire [OUT_LEVEL_W-1:0] out_level;
-  wire credit = ({1'b0, inflight_reg} + out_level) < OUT_DEPTH[OUT_LEVEL_W-1:0];
+  reg  [       1:0] state_reg;
 
-  // column walk over the codeword, col is the column of bit b Z
-  reg [4:0] beat_reg;
-  reg [5:0] col_reg;
-  reg [1:0] col_mod_reg;
-  reg [IDX_W-1:0] next1_reg;
-  reg [IDX_W-1:0] next2_reg;
-  reg [IDX_W-1:0] window_reg;
+  // output beat register and its hand-over
+  reg  [BEAT_W-1:0] beat_data_reg;
+  reg  [KIND_W-1:0] kind_reg;
+  reg               out_valid_reg;
+  reg               hold_reg;
+  wire              out_take = out_valid_reg && m_cw_tready;
+  // ready does not reach the RAM enables, so a taken beat frees the register
+  // one cycle later
+  wire              reg_open = !hold_reg && !out_valid_reg;
 
-  wire [IDX_W-1:0] lanes_z = {{(IDX_W - 8) {1'b0}}, 8'd32} << ev_zsel;
-  wire [IDX_W-1:0] window_next = window_reg + lanes_z;
-  wire [5:0] col_plus2 = col_reg + 6'd2;
-  wire [IDX_W-1:0] next3 = next2_reg + ev_rows + {{(IDX_W - 1) {1'b0}}, (col_plus2 < ev_long)};
-  wire cross2 = (next2_reg <= window_next);
-  wire cross1 = (next1_reg <= window_next);
-  wire [1:0] mod_m1 = ev_mod[1:0] - 2'd1;
-  wire [1:0] col_mod_inc1 = (col_mod_reg == mod_m1) ? 2'd0 : col_mod_reg + 2'd1;
-  wire [1:0] col_mod_inc2 = (col_mod_inc1 == mod_m1) ? 2'd0 : col_mod_inc1 + 2'd1;
-  wire [IDX_W-1:0] start1 = ev_rows + {{(IDX_W - 1) {1'b0}}, (ev_long != 6'd0)};
-  wire [IDX_W-1:0] start2 = start1 + ev_rows + {{(IDX_W - 1) {1'b0}}, (ev_long > 6'd1)};
+  // walk over the codeword in codeword order, one run of LLRs per read
+  reg  [       5:0] col_reg;
+  reg  [ IDX_W-1:0] col_left_reg;
+  reg  [ IDX_W-1:0] ptr_reg                                              [0:1];
+  reg  [LANE_W-1:0] lane_reg;
+  reg  [       4:0] beat_reg;
 
-  wire issue_beat = (state_reg == ST_CW) && credit;
-  wire last_beat = (beat_reg == LAST_BEAT);
-  wire issue_sob = (state_reg == ST_SOB) && credit;
-  wire issue_eob = (state_reg == ST_IDLE) && ev_valid && (ev_type == EV_EOB) && credit;
+  wire              bank = col_reg[0];
+  wire [ IDX_W-1:0] ptr = ptr_reg[bank];
+  wire [       2:0] slot = ptr[2:0];
+  wire [       3:0] word_left = 4'd8 - {1'b0, slot};
+  wire [       7:0] lanes_z = 8'd32 << ev_zsel;
+  wire [       7:0] beat_left = lanes_z - {1'b0, lane_reg};
+  reg  [       3:0] count;
 
-  assign ev_pop = issue_sob || issue_eob || (issue_beat && last_beat);
+  // a run ends at the end of a RAM word, of a column or of a beat
+  always @(*) begin
+    count = word_left;
+    if (col_left_reg < {{(IDX_W - 4) {1'b0}}, count}) begin
+      count = col_left_reg[3:0];
+    end
+    if (beat_left < {4'd0, count}) begin
+      count = beat_left[3:0];
+    end
+  end
+
+  wire             col_end = (col_left_reg == {{(IDX_W - 4) {1'b0}}, count});
+  wire             beat_end = (beat_left == {4'd0, count});
+  wire             cw_end = beat_end && (beat_reg == LAST_BEAT);
+  wire [      5:0] col_next = col_reg + 6'd1;
+  wire [IDX_W-1:0] col_length = ev_rows + {{(IDX_W - 1) {1'b0}}, (col_next < ev_long)};
+
+  wire             issue = (state_reg == ST_CW) && reg_open;
+  wire             sob_load = (state_reg == ST_SOB) && reg_open;
+  wire             eob_load = (state_reg == ST_IDLE) && ev_valid && (ev_type == EV_EOB) && reg_open;
+
+  assign ev_pop = sob_load || eob_load || (issue && cw_end);
   assign job_offer = (state_reg == ST_JOB);
-  assign rd_en = issue_beat;
-  assign rd_row = {1'b0, beat_reg} + (ev_buf ? 6'd24 : 6'd0);
-  assign free_valid = issue_beat && last_beat;
+  assign rd_en = issue;
+  assign rd_buf = ev_buf;
+  assign rd_bank = bank;
+  assign rd_word = ptr[IDX_W-1:3];
+  assign free_valid = issue && cw_end;
   assign free_buf = ev_buf;
 
   always @(posedge clk) begin
@@ -104,12 +124,12 @@ module hhb_dil_drain (
           end
         end
         ST_SOB: begin
-          if (credit) begin
+          if (reg_open) begin
             state_reg <= ST_IDLE;
           end
         end
         default: begin
-          if (issue_beat && last_beat) begin
+          if (issue && cw_end) begin
             state_reg <= ST_IDLE;
           end
         end
@@ -119,124 +139,103 @@ module hhb_dil_drain (
 
   always @(posedge clk) begin
     if (state_reg == ST_IDLE) begin
-      beat_reg <= 5'd0;
       col_reg <= 6'd0;
-      col_mod_reg <= 2'd0;
-      window_reg <= {IDX_W{1'b0}};
-      next1_reg <= start1;
-      next2_reg <= start2;
-    end else if (issue_beat) begin
-      beat_reg   <= beat_reg + 5'd1;
-      window_reg <= window_next;
-      if (cross2) begin
-        col_reg <= col_plus2;
-        col_mod_reg <= col_mod_inc2;
-        next1_reg <= next3;
-        next2_reg <= next3 + ev_rows + {{(IDX_W - 1) {1'b0}}, ((col_reg + 6'd3) < ev_long)};
-      end else if (cross1) begin
-        col_reg <= col_reg + 6'd1;
-        col_mod_reg <= col_mod_inc1;
-        next1_reg <= next2_reg;
-        next2_reg <= next3;
+      col_left_reg <= ev_rows + {{(IDX_W - 1) {1'b0}}, (ev_long != 6'd0)};
+      ptr_reg[0] <= {IDX_W{1'b0}};
+      ptr_reg[1] <= {IDX_W{1'b0}};
+      lane_reg <= {LANE_W{1'b0}};
+      beat_reg <= 5'd0;
+    end else if (issue) begin
+      ptr_reg[bank] <= ptr + {{(IDX_W - 4) {1'b0}}, count};
+      if (col_end) begin
+        col_reg <= col_next;
+        col_left_reg <= col_length;
+      end else begin
+        col_left_reg <= col_left_reg - {{(IDX_W - 4) {1'b0}}, count};
+      end
+      if (beat_end) begin
+        lane_reg <= {LANE_W{1'b0}};
+        beat_reg <= beat_reg + 5'd1;
+      end else begin
+        lane_reg <= lane_reg + {3'd0, count};
       end
     end
   end
 
-  // read pipeline, stage one holds the lane selection of the beat being read
-  reg                p1_valid_reg;
-  reg  [ KIND_W-1:0] p1_kind_reg;
-  reg  [       15:0] p1_tag_reg;
-  reg  [        7:0] p1_edge1_reg;
-  reg  [        7:0] p1_edge2_reg;
-  reg  [        1:0] p1_col_mod_reg;
-  reg  [        2:0] p1_mod_reg;
-  reg  [        7:0] p1_lanes_reg;
-  reg                p2_valid_reg;
-  reg  [ENTRY_W-1:0] p2_entry_reg;
-
-  // a boundary at or beyond the window end selects no lane
-  wire [  IDX_W-1:0] edge1 = next1_reg - window_reg;
-  wire [  IDX_W-1:0] edge2 = next2_reg - window_reg;
+  // placement stage, one cycle behind the read
+  reg              place_reg;
+  reg              place_last_reg;
+  reg [       2:0] place_shift_reg;
+  reg [LANE_W-1:0] place_lane_reg;
+  reg [       7:0] place_end_reg;
 
   always @(posedge clk) begin
     if (rst) begin
-      p1_valid_reg <= 1'b0;
-      p2_valid_reg <= 1'b0;
-      inflight_reg <= 2'd0;
+      place_reg <= 1'b0;
     end else begin
-      p1_valid_reg <= issue_beat || issue_sob || issue_eob;
-      p2_valid_reg <= p1_valid_reg;
-      inflight_reg <= inflight_reg + {1'b0, (issue_beat || issue_sob || issue_eob)} -
-          {1'b0, p2_valid_reg};
+      place_reg <= issue;
     end
-    p1_kind_reg <= issue_beat ? `HHB_KIND_DATA : issue_sob ? `HHB_KIND_SOB : `HHB_KIND_EOB;
-    p1_tag_reg <= ev_tag;
-    p1_edge1_reg <= (edge1 > 13'd128) ? 8'd128 : edge1[7:0];
-    p1_edge2_reg <= (edge2 > 13'd128) ? 8'd128 : edge2[7:0];
-    p1_col_mod_reg <= col_mod_reg;
-    p1_mod_reg <= ev_mod;
-    p1_lanes_reg <= lanes_z[7:0];
+    place_last_reg  <= beat_end;
+    place_shift_reg <= slot - lane_reg[2:0];
+    place_lane_reg  <= lane_reg;
+    place_end_reg   <= {1'b0, lane_reg} + {4'd0, count};
   end
 
-  // lane selection from the bank that owns each bit
-  reg     [BEAT_W-1:0] beat;
-  reg     [       2:0] owner;
-  integer              lane;
+  // rotate the word so that the LLR for lane l sits at position l mod 8
+  reg     [SLOTS*LLR_W-1:0] rotated;
+  reg     [     BEAT_W-1:0] beat_next;
+  reg     [            2:0] source;
+  integer                   position;
+  integer                   lane;
 
   always @(*) begin
+    for (position = 0; position < SLOTS; position = position + 1) begin
+      source = position[2:0] + place_shift_reg;
+      rotated[position*LLR_W+:LLR_W] = rd_data[source*LLR_W+:LLR_W];
+    end
+    beat_next = out_take ? {BEAT_W{1'b0}} : beat_data_reg;
     for (lane = 0; lane < LANES; lane = lane + 1) begin
-      owner = {1'b0, p1_col_mod_reg} + {2'b00, (lane[7:0] >= p1_edge1_reg)} +
-          {2'b00, (lane[7:0] >= p1_edge2_reg)};
-      if (owner >= p1_mod_reg) begin
-        owner = owner - p1_mod_reg;
-      end
-      if (lane[7:0] >= p1_lanes_reg) begin
-        beat[lane*LLR_W+:LLR_W] = {LLR_W{1'b0}};
-      end else begin
-        case (owner[1:0])
-          2'd0: beat[lane*LLR_W+:LLR_W] = rd_data[0*BEAT_W+lane*LLR_W+:LLR_W];
-          2'd1: beat[lane*LLR_W+:LLR_W] = rd_data[1*BEAT_W+lane*LLR_W+:LLR_W];
-          2'd2: beat[lane*LLR_W+:LLR_W] = rd_data[2*BEAT_W+lane*LLR_W+:LLR_W];
-          default: beat[lane*LLR_W+:LLR_W] = rd_data[3*BEAT_W+lane*LLR_W+:LLR_W];
-        endcase
+      if (place_reg && lane[7:0] >= {1'b0, place_lane_reg} && lane[7:0] < place_end_reg) begin
+        beat_next[lane*LLR_W+:LLR_W] = rotated[(lane%SLOTS)*LLR_W+:LLR_W];
       end
     end
   end
 
   always @(posedge clk) begin
-    if (p1_kind_reg == `HHB_KIND_DATA) begin
-      p2_entry_reg <= {p1_kind_reg, beat};
+    if (rst) begin
+      beat_data_reg <= {BEAT_W{1'b0}};
+      kind_reg <= `HHB_KIND_DATA;
+      out_valid_reg <= 1'b0;
+    end else if (sob_load || eob_load) begin
+      beat_data_reg <= {{(BEAT_W - 16) {1'b0}}, ev_tag};
+      kind_reg <= sob_load ? `HHB_KIND_SOB : `HHB_KIND_EOB;
+      out_valid_reg <= 1'b1;
     end else begin
-      p2_entry_reg <= {p1_kind_reg, {(BEAT_W - 16) {1'b0}}, p1_tag_reg};
+      beat_data_reg <= beat_next;
+      if (out_take) begin
+        kind_reg <= `HHB_KIND_DATA;
+        out_valid_reg <= 1'b0;
+      end
+      if (place_reg && place_last_reg) begin
+        out_valid_reg <= 1'b1;
+      end
     end
   end
 
-  wire               out_valid;
-  wire [ENTRY_W-1:0] out_entry;
-  // never full because reads are issued against credit
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire               out_room;
-  /* verilator lint_on UNUSEDSIGNAL */
+  // a finished beat holds the register until it has been taken
+  always @(posedge clk) begin
+    if (rst) begin
+      hold_reg <= 1'b0;
+    end else if (issue && beat_end) begin
+      hold_reg <= 1'b1;
+    end else if (out_take) begin
+      hold_reg <= 1'b0;
+    end
+  end
 
-  hhb_fifo #(
-      .WIDTH  (ENTRY_W),
-      .DEPTH  (OUT_DEPTH),
-      .LEVEL_W(OUT_LEVEL_W)
-  ) u_out_fifo (
-      .clk    (clk),
-      .rst    (rst),
-      .s_valid(p2_valid_reg),
-      .s_ready(out_room),
-      .s_data (p2_entry_reg),
-      .m_valid(out_valid),
-      .m_ready(m_cw_tready),
-      .m_data (out_entry),
-      .level  (out_level)
-  );
-
-  assign m_cw_tvalid = out_valid && !rst;
-  assign m_cw_tkind = out_entry[ENTRY_W-1-:KIND_W];
-  assign m_cw_tdata = out_entry[BEAT_W-1:0];
-  assign busy = (state_reg != ST_IDLE) || (inflight_reg != 2'd0) || out_valid;
+  assign m_cw_tvalid = out_valid_reg && !rst;
+  assign m_cw_tkind = kind_reg;
+  assign m_cw_tdata = beat_data_reg;
+  assign busy = (state_reg != ST_IDLE) || place_reg || out_valid_reg || hold_reg;
 
 endmodule

@@ -24,26 +24,31 @@ module hhb_dil_chk (
     input logic [1:0] job_count,
     input logic [1:0] full,
     input logic fill_buf,
-    input logic [3:0] write_en,
-    input logic [23:0] write_row,
-    input logic [27:0] write_lane,
-    input logic [1:0] write_zsel,
-    input logic [2:0] write_mod,
+    input logic pair_first,
+    input logic pair_second,
+    input logic write_buf,
+    input logic [1:0] write_en,
+    input logic [21:0] write_index,
+    input logic [1:0] zsel,
     input logic event_push,
     input logic [1:0] event_type,
     input logic event_buf,
     input logic event_room,
     input logic read_en,
-    input logic [5:0] read_row,
+    input logic read_buf,
+    input logic read_bank,
+    input logic [7:0] read_word,
+    input logic [2:0] read_slot,
+    input logic [3:0] read_count,
+    input logic draining,
+    input logic [1:0] drain_zsel,
     input logic free_valid,
-    input logic free_buf,
-    input logic [1:0] inflight,
-    input logic [2:0] out_level
+    input logic free_buf
 );
 
-  localparam int BANKS = 4;
-  localparam int HALF_ROWS = 24;
-  localparam int N_MAX = 3072;
+  localparam int SLOTS = 8;
+  localparam int BANK_LLRS = 2048;
+  localparam int IDX_W = 11;
   localparam logic [1:0] EV_CW = 2'd1;
   localparam logic [1:0] EV_EOB = 2'd2;
 
@@ -80,10 +85,18 @@ module hhb_dil_chk (
   assert property (@(posedge clk) disable iff (rst) event_push |-> event_room);
   a_free_owned :
   assert property (@(posedge clk) disable iff (rst) free_valid |-> full[free_buf]);
-  a_out_credit :
-  assert property (@(posedge clk) disable iff (rst) inflight + out_level <= 3'd4);
-  a_read_row :
-  assert property (@(posedge clk) disable iff (rst) read_en |-> read_row < 6'd48);
+  a_read_full :
+  assert property (@(posedge clk) disable iff (rst) read_en |-> full[read_buf]);
+  a_write_not_full :
+  assert property (@(posedge clk) disable iff (rst) write_en != 2'b00 |-> !full[write_buf]);
+
+  // one port per macro: a half is never read and written in one cycle, and
+  // the two write cycles of a symbol never overlap the next symbol
+  a_port_single :
+  assert property (@(posedge clk) disable iff (rst)
+      read_en && write_en != 2'b00 |-> read_buf != write_buf);
+  a_pairs_apart :
+  assert property (@(posedge clk) disable iff (rst) !(pair_first && pair_second));
 
   // output markers alternate, DATA beats come in whole codewords
   logic in_burst;
@@ -123,63 +136,103 @@ module hhb_dil_chk (
   a_busy :
   assert property (@(posedge clk) disable iff (rst) m_cw_tvalid || m_job_valid |-> busy);
 
-  // every codeword index of a fill is written exactly once, which makes the
-  // addressing a bijection for the burst's m, d and Z
-  logic [N_MAX-1:0] written[0:1];
+  // every LLR of a fill is written exactly once, the fill holds N LLRs when
+  // its codeword is announced, and the drain reads every written LLR exactly
+  // once and nothing else
+  logic [BANK_LLRS-1:0] written[0:1][0:1];
+  logic [BANK_LLRS-1:0] fetched[0:1][0:1];
   logic [12:0] write_count[0:1];
-  logic [BANKS-1:0] duplicate;
-  logic [12:0] fill_count;
+  logic [1:0] duplicate;
+  logic [BANK_LLRS-1:0] read_mask;
   logic [12:0] n_total;
-
-  function automatic logic [12:0] codeword_index(input logic [5:0] row, input logic [6:0] lane,
-                                                 input logic [1:0] zsel);
-    logic [5:0] block;
-    block = (row >= HALF_ROWS) ? row - HALF_ROWS : row;
-    return (13'(block) << (5 + zsel)) + 13'(lane);
-  endfunction
+  logic [12:0] fill_count;
+  logic [IDX_W-1:0] bank_index[0:1];
 
   always_comb begin
-    n_total = 13'd768 << write_zsel;
-    for (int bank = 0; bank < BANKS; bank++) begin
-      duplicate[bank] = write_en[bank] && written[write_row[bank*6+:6]>=HALF_ROWS][
-          codeword_index(write_row[bank*6+:6], write_lane[bank*7+:7], write_zsel)];
+    n_total   = 13'd768 << zsel;
+    read_mask = '0;
+    for (int slot = 0; slot < SLOTS; slot++) begin
+      if (slot >= read_slot && slot < int'(read_slot) + int'(read_count)) begin
+        read_mask[int'(read_word)*SLOTS+slot] = 1'b1;
+      end
     end
+    for (int bank = 0; bank < 2; bank++) begin
+      bank_index[bank] = write_index[bank*IDX_W+:IDX_W];
+      duplicate[bank]  = write_en[bank] && written[write_buf][bank][bank_index[bank]];
+    end
+    fill_count = write_count[event_buf] +
+        ((write_buf == event_buf) ? 13'($countones(write_en)) : 13'd0);
   end
 
   always_ff @(posedge clk) begin
     if (rst) begin
-      written[0] <= '0;
-      written[1] <= '0;
-      write_count[0] <= '0;
-      write_count[1] <= '0;
-    end else begin
-      for (int bank = 0; bank < BANKS; bank++) begin
-        if (write_en[bank]) begin
-          written[write_row[bank*6+:6]>=HALF_ROWS][
-              codeword_index(write_row[bank*6+:6], write_lane[bank*7+:7], write_zsel)] <= 1'b1;
+      for (int half = 0; half < 2; half++) begin
+        write_count[half] <= '0;
+        for (int bank = 0; bank < 2; bank++) begin
+          written[half][bank] <= '0;
+          fetched[half][bank] <= '0;
         end
       end
-      write_count[event_buf] <= write_count[event_buf] + 13'($countones(write_en));
-      if (event_push && (event_type == EV_CW || event_type == EV_EOB)) begin
-        written[event_buf] <= '0;
+    end else begin
+      for (int bank = 0; bank < 2; bank++) begin
+        if (write_en[bank]) begin
+          written[write_buf][bank][bank_index[bank]] <= 1'b1;
+        end
+      end
+      write_count[write_buf] <= write_count[write_buf] + 13'($countones(write_en));
+      if (read_en) begin
+        fetched[read_buf][read_bank] <= fetched[read_buf][read_bank] | read_mask;
+      end
+      if (event_push && event_type == EV_CW) begin
         write_count[event_buf] <= '0;
+      end
+      if (event_push && event_type == EV_EOB && !full[event_buf]) begin
+        write_count[event_buf] <= '0;
+        written[event_buf][0]  <= '0;
+        written[event_buf][1]  <= '0;
+      end
+      if (free_valid) begin
+        for (int bank = 0; bank < 2; bank++) begin
+          written[free_buf][bank] <= '0;
+          fetched[free_buf][bank] <= '0;
+        end
       end
     end
   end
 
-  assign fill_count = write_count[event_buf];
-
   a_write_once :
   assert property (@(posedge clk) disable iff (rst) duplicate == '0);
-  a_bank_per_bit :
-  assert property (@(posedge clk) disable iff (rst)
-      write_en != '0 |-> (write_en == 4'b0011 && write_mod == 3'd2) ||
-      (write_en == 4'b0111 && write_mod == 3'd3) || (write_en == 4'b1111 && write_mod == 3'd4));
   a_codeword_complete :
   assert property (@(posedge clk) disable iff (rst)
-      event_push && event_type == EV_CW |-> fill_count + 13'($countones(
-      write_en
-  )) == n_total);
+      event_push && event_type == EV_CW |-> fill_count == n_total);
+  a_read_written :
+  assert property (@(posedge clk) disable iff (rst)
+      read_en |-> (read_mask & ~written[read_buf][read_bank]) == '0 &&
+      (read_mask & fetched[read_buf][read_bank]) == '0 && read_count != 4'd0);
+  a_read_all :
+  assert property (@(posedge clk) disable iff (rst)
+      free_valid |-> read_en && read_buf == free_buf &&
+      (fetched[free_buf][read_bank] | read_mask) == written[free_buf][read_bank] &&
+      fetched[free_buf][!read_bank] == written[free_buf][!read_bank]);
+
+  // drain time: N / 8 + C + 74 cycles from the first to the last read of a
+  // codeword, C taken at its largest, not counting cycles in which a finished
+  // beat waits for ready
+  logic [12:0] drain_cycles;
+  logic [12:0] drain_limit;
+
+  always_ff @(posedge clk) begin
+    if (rst || !draining) begin
+      drain_cycles <= '0;
+    end else if (!(m_cw_tvalid && !m_cw_tready)) begin
+      drain_cycles <= drain_cycles + 13'd1;
+    end
+  end
+
+  assign drain_limit = (13'd96 << drain_zsel) + 13'd106;
+
+  a_drain_time :
+  assert property (@(posedge clk) disable iff (rst) draining |-> drain_cycles < drain_limit);
 
   c_full_both :
   cover property (@(posedge clk) disable iff (rst) full == 2'b11);
@@ -212,19 +265,24 @@ bind hhb_dil hhb_dil_chk u_hhb_dil_chk (
     .job_count   (job_count_reg),
     .full        (full_reg),
     .fill_buf    (fill_buf_reg),
-    .write_en    (c_en_reg),
-    .write_row   (wr_row),
-    .write_lane  (wr_lane),
-    .write_zsel  (zsel_reg),
-    .write_mod   (mod_reg),
+    .pair_first  (b_valid_reg),
+    .pair_second (second),
+    .write_buf   (wr_buf),
+    .write_en    (wr_en),
+    .write_index (wr_index),
+    .zsel        (zsel_reg),
     .event_push  (c_event_valid_reg),
     .event_type  (c_event_reg),
     .event_buf   (c_buf_reg),
     .event_room  (ev_room_flag),
     .read_en     (rd_en),
-    .read_row    (rd_row),
+    .read_buf    (rd_buf),
+    .read_bank   (rd_bank),
+    .read_word   (rd_word),
+    .read_slot   (u_drain.slot),
+    .read_count  (u_drain.count),
+    .draining    (u_drain.state_reg == 2'd3),
+    .drain_zsel  (u_drain.ev_zsel),
     .free_valid  (free_valid),
-    .free_buf    (free_buf),
-    .inflight    (u_drain.inflight_reg),
-    .out_level   (u_drain.out_level)
+    .free_buf    (free_buf)
 );

@@ -1,9 +1,9 @@
 [options]
 mode bmc
-depth 14
+depth 28
 
 [engines]
-smtbmc
+abc bmc3
 
 [script]
 read_slang hhb_dil_addr.v hhb_dil_addr_formal.sv --top hhb_dil_addr_formal

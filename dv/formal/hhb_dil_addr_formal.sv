@@ -3,8 +3,47 @@ module hhb_dil_addr_formal (
     input logic step
 );
 
-  localparam int BANKS = 4;
-  localparam int IDX_W = 12;
+  localparam int LLRS = 4;
+  localparam int IDX_W = 11;
+  localparam int KEY_W = 7;
+  localparam int MAX_TOTAL = 48;
+
+  typedef logic [KEY_W-1:0] table_t[MAX_TOTAL];
+
+  // bank and bank offset of every serial position, straight from the
+  // row-column definition: column c goes to bank c mod 2, and its rows follow
+  // the earlier columns of that bank
+  function automatic table_t reference(input int cols, input int total);
+    table_t entries;
+    int rows, long_cols, row, col, offset;
+    rows = total / cols;
+    long_cols = total % cols;
+    for (int position = 0; position < MAX_TOTAL; position++) begin
+      entries[position] = '0;
+      if (position < total) begin
+        row = position / cols;
+        col = position % cols;
+        offset = 0;
+        for (int other = col % 2; other < col; other += 2) begin
+          offset += rows + ((other < long_cols) ? 1 : 0);
+        end
+        entries[position] = {1'(col % 2), 6'(offset + row)};
+      end
+    end
+    return entries;
+  endfunction
+
+  // keys of both banks that one codeword fills
+  function automatic logic [2**KEY_W-1:0] filled(input int cols, input int total);
+    table_t entries;
+    logic [2**KEY_W-1:0] mask;
+    entries = reference(cols, total);
+    mask = '0;
+    for (int position = 0; position < total; position++) begin
+      mask[entries[position]] = 1'b1;
+    end
+    return mask;
+  endfunction
 
   logic init_reg = 1'b1;
 
@@ -19,57 +58,67 @@ module hhb_dil_addr_formal (
         localparam int TOTAL = size_sel ? 48 : 24;
         localparam int ROWS = TOTAL / COLS;
         localparam int LONG = TOTAL % COLS;
+        localparam int SYMBOLS = TOTAL / M;
+        localparam table_t EXPECTED = reference(COLS, TOTAL);
+        localparam logic [2**KEY_W-1:0] FILLED = filled(COLS, TOTAL);
 
         if (COLS <= TOTAL) begin : g_case
-          logic [47:0] index;
+          logic [43:0] index;
+          logic lead_bank;
           logic last;
-          logic [TOTAL-1:0] written_reg = '0;
-          logic [TOTAL-1:0] fresh;
-          logic [IDX_W-1:0] lane_index[BANKS];
+          logic [5:0] position_reg = '0;
+          logic [2**KEY_W-1:0] written_reg = '0;
+          logic [2**KEY_W-1:0] fresh;
+          logic [KEY_W-1:0] key[LLRS];
+          logic [IDX_W-1:0] llr_index[LLRS];
 
           hhb_dil_addr u_addr (
-              .clk       (clk),
-              .clear     (init_reg),
-              .step      (step && !init_reg),
-              .mod_bits  (3'(M)),
-              .cols      (6'(COLS)),
-              .long_cols (6'(LONG)),
-              .base_step (12'(M * ROWS)),
-              .rows_times({12'(3 * ROWS), 12'(2 * ROWS), 12'(ROWS), 12'd0}),
-              .sym_last  (11'(TOTAL / M - 1)),
-              .index     (index),
-              .last      (last)
+              .clk      (clk),
+              .clear    (init_reg),
+              .step     (step && !init_reg),
+              .mod_bits (3'(M)),
+              .cols     (6'(COLS)),
+              .long_cols(6'(LONG)),
+              .rows     (11'(ROWS)),
+              .sym_last (11'(SYMBOLS - 1)),
+              .index    (index),
+              .lead_bank(lead_bank),
+              .last     (last)
           );
 
           always_comb begin
             fresh = '0;
-            for (int i = 0; i < BANKS; i++) begin
-              lane_index[i] = index[i*IDX_W+:IDX_W];
-              if (i < M && lane_index[i] < IDX_W'(TOTAL)) begin
-                fresh[lane_index[i]] = 1'b1;
+            for (int i = 0; i < LLRS; i++) begin
+              llr_index[i] = index[i*IDX_W+:IDX_W];
+              key[i] = {lead_bank ^ i[0], llr_index[i][5:0]};
+              if (i < M) begin
+                fresh[key[i]] = 1'b1;
               end
             end
           end
 
           always_ff @(posedge clk) begin
             if (!init_reg && step) begin
-              written_reg <= last ? '0 : (written_reg | fresh);
+              position_reg <= last ? '0 : position_reg + 6'(M);
+              written_reg  <= last ? '0 : (written_reg | fresh);
             end
           end
 
-          // every index of a symbol lies in the codeword and is new, the
-          // indices of a symbol differ, and the last symbol completes it
+          // every LLR lands where the definition puts it, never twice in one
+          // codeword, and the last symbol is the one that completes it
           always_ff @(posedge clk) begin
+            if (!init_reg) begin
+              assert (position_reg < 6'(TOTAL));
+              assert (last == (position_reg == 6'(TOTAL - M)));
+            end
             if (!init_reg && step) begin
               for (int i = 0; i < M; i++) begin
-                assert (lane_index[i] < IDX_W'(TOTAL));
-                assert (!written_reg[lane_index[i]]);
-                for (int j = 0; j < i; j++) begin
-                  assert (lane_index[i] != lane_index[j]);
-                end
+                assert (llr_index[i] < IDX_W'(TOTAL));
+                assert (key[i] == EXPECTED[position_reg+6'(i)]);
+                assert (!written_reg[key[i]]);
               end
               if (last) begin
-                assert ((written_reg | fresh) == '1);
+                assert ((written_reg | fresh) == FILLED);
               end
             end
           end
