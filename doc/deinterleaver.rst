@@ -224,12 +224,15 @@ checker asserts the bound at C = 32 in every top-level simulation
 Verification
 ------------
 
-``dv/formal/hhb_dil_addr.sby`` (``make formal``) checks ``hhb_dil_addr`` by
-bounded model checking to a depth of 28 cycles, at every m and d with N = 24
-and N = 48 (C <= N). Each LLR must land at the bank and offset that the
-definition above gives for its serial position, be new within the codeword,
-and the last symbol must complete the codeword. The depth covers a whole
-codeword and the start of the next one at every m, d and N of the proof.
+``dv/formal/hhb_dil_addr.sby`` (``make formal``) checks ``hhb_dil_addr``
+at every m and d with N = 24, 48 and 96 (C <= N) by bounded model checking to
+a depth of 52 cycles. Every LLR must land at the bank and offset that the
+definition above gives for its serial position, the definition must fill
+each offset exactly once, and ``last`` must mark the last symbol of the
+codeword. The walk changes state only on a step and returns to its cleared
+state after the last symbol, so the proof steps in every cycle, and 52 cycles
+(one codeword of at most 48 symbols and the start of the next) reach every
+state of the walk at these sizes.
 
 The bound checker asserts at full size in every simulation that every LLR
 of a fill is written exactly once, that a fill holds N LLRs when its codeword

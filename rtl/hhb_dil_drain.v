@@ -57,6 +57,7 @@ module hhb_dil_drain (
   reg               out_valid_reg;
   reg               hold_reg;
   wire              out_take = out_valid_reg && m_cw_tready;
+
   // ready does not reach the RAM enables, so a taken beat frees the register
   // one cycle later
   wire              reg_open = !hold_reg && !out_valid_reg;
@@ -64,7 +65,7 @@ module hhb_dil_drain (
   // walk over the codeword in codeword order, one run of LLRs per read
   reg  [       5:0] col_reg;
   reg  [ IDX_W-1:0] col_left_reg;
-  reg  [ IDX_W-1:0] ptr_reg                                              [0:1];
+  reg  [ IDX_W-1:0] ptr_reg                                 [0:1];
   reg  [LANE_W-1:0] lane_reg;
   reg  [       4:0] beat_reg;
 

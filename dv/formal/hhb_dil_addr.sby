@@ -1,9 +1,9 @@
 [options]
 mode bmc
-depth 28
+depth 52
 
 [engines]
-abc bmc3
+smtbmc
 
 [script]
 read_slang hhb_dil_addr.v hhb_dil_addr_formal.sv --top hhb_dil_addr_formal

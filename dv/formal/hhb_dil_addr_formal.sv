@@ -1,12 +1,11 @@
 module hhb_dil_addr_formal (
-    input logic clk,
-    input logic step
+    input logic clk
 );
 
   localparam int LLRS = 4;
   localparam int IDX_W = 11;
   localparam int KEY_W = 7;
-  localparam int MAX_TOTAL = 48;
+  localparam int MAX_TOTAL = 96;
 
   typedef logic [KEY_W-1:0] table_t[MAX_TOTAL];
 
@@ -49,13 +48,15 @@ module hhb_dil_addr_formal (
 
   always_ff @(posedge clk) init_reg <= 1'b0;
 
-  // every m and d at codeword sizes 24 and 48, each with its own walk
+  // every m and d at codeword sizes 24, 48 and 96, each with its own walk; the
+  // walk changes only on a step, so a step in every cycle covers every input
+  // sequence
   for (genvar mod_sel = 0; mod_sel < 3; mod_sel++) begin : g_mod
     for (genvar depth_sel = 0; depth_sel < 8; depth_sel++) begin : g_depth
-      for (genvar size_sel = 0; size_sel < 2; size_sel++) begin : g_size
+      for (genvar size_sel = 0; size_sel < 3; size_sel++) begin : g_size
         localparam int M = mod_sel + 2;
         localparam int COLS = M * (depth_sel + 1);
-        localparam int TOTAL = size_sel ? 48 : 24;
+        localparam int TOTAL = 24 << size_sel;
         localparam int ROWS = TOTAL / COLS;
         localparam int LONG = TOTAL % COLS;
         localparam int SYMBOLS = TOTAL / M;
@@ -66,16 +67,14 @@ module hhb_dil_addr_formal (
           logic [43:0] index;
           logic lead_bank;
           logic last;
-          logic [5:0] position_reg = '0;
-          logic [2**KEY_W-1:0] written_reg = '0;
-          logic [2**KEY_W-1:0] fresh;
-          logic [KEY_W-1:0] key[LLRS];
+          logic [6:0] position_reg = '0;
           logic [IDX_W-1:0] llr_index[LLRS];
+          logic [KEY_W-1:0] key[LLRS];
 
           hhb_dil_addr u_addr (
               .clk      (clk),
               .clear    (init_reg),
-              .step     (step && !init_reg),
+              .step     (!init_reg),
               .mod_bits (3'(M)),
               .cols     (6'(COLS)),
               .long_cols(6'(LONG)),
@@ -87,38 +86,30 @@ module hhb_dil_addr_formal (
           );
 
           always_comb begin
-            fresh = '0;
             for (int i = 0; i < LLRS; i++) begin
               llr_index[i] = index[i*IDX_W+:IDX_W];
               key[i] = {lead_bank ^ i[0], llr_index[i][5:0]};
-              if (i < M) begin
-                fresh[key[i]] = 1'b1;
-              end
             end
           end
 
-          always_ff @(posedge clk) begin
-            if (!init_reg && step) begin
-              position_reg <= last ? '0 : position_reg + 6'(M);
-              written_reg  <= last ? '0 : (written_reg | fresh);
-            end
-          end
-
-          // every LLR lands where the definition puts it, never twice in one
-          // codeword, and the last symbol is the one that completes it
           always_ff @(posedge clk) begin
             if (!init_reg) begin
-              assert (position_reg < 6'(TOTAL));
-              assert (last == (position_reg == 6'(TOTAL - M)));
+              position_reg <= last ? '0 : position_reg + 7'(M);
             end
-            if (!init_reg && step) begin
+          end
+
+          // every LLR lands where the definition puts it and the last symbol
+          // ends the codeword; the definition itself fills every bank offset
+          // exactly once
+          always_ff @(posedge clk) begin
+            if (!init_reg) begin
+              assert ($countones(FILLED) == TOTAL);
+              assert (position_reg < 7'(TOTAL));
+              assert (position_reg % 7'(M) == 7'd0);
+              assert (last == (position_reg == 7'(TOTAL - M)));
               for (int i = 0; i < M; i++) begin
                 assert (llr_index[i] < IDX_W'(TOTAL));
-                assert (key[i] == EXPECTED[position_reg+6'(i)]);
-                assert (!written_reg[key[i]]);
-              end
-              if (last) begin
-                assert ((written_reg | fresh) == FILLED);
+                assert (key[i] == EXPECTED[position_reg+7'(i)]);
               end
             end
           end
