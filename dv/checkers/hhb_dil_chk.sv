@@ -215,9 +215,9 @@ module hhb_dil_chk (
       (fetched[free_buf][read_bank] | read_mask) == written[free_buf][read_bank] &&
       fetched[free_buf][!read_bank] == written[free_buf][!read_bank]);
 
-  // drain time: N / 8 + C + 74 cycles from the first to the last read of a
-  // codeword, C taken at its largest, not counting cycles in which a finished
-  // beat waits for ready
+  // drain time: N / 8 + C + 74 cycles from the start of a codeword's drain to
+  // its last read, C taken at its largest, not counting cycles in which a
+  // finished beat waits for ready
   logic [12:0] drain_cycles;
   logic [12:0] drain_limit;
 
