@@ -327,8 +327,9 @@ decision and is never waited on.
 
 A codeword is loaded into the first free allocation in the order slot 0 of
 groups 0, 1, 2, 3, then slot 1 of groups 0, 1, 2, 3 (pairs 0-1 and 2-3 at Z =
-64). Loading writes one column per accepted beat, so it takes 24 cycles and
-runs while the other slots decode. When no allocation is free, the first DATA
+64). Loading writes one column per accepted beat, so it lasts as long as the
+deinterleaver's drain of the codeword, and it runs while the other slots
+decode. When no allocation is free, the first DATA
 beat of the codeword waits.
 
 Queues
@@ -511,9 +512,10 @@ spends 2 E + 16 J cycles per iteration on a code of E edges. Two slots share
 the windows, so both advance by one iteration in at most 2 J (D + 8) cycles.
 At rate 5/6 (layer degrees 22, 22, 23 and 21) an iteration takes at most
 8 x 31 = 248 cycles, 16 iterations 3,968 cycles, and a failing codeword at the
-limit 4,216 cycles with its final check pass. Loading, the wait for the first
-window of the right parity (at most 62 cycles) and retirement add less than
-150 cycles.
+limit 4,216 cycles with its final check pass. Loading lasts at most 204, 300
+and 492 cycles at Z = 32, 64 and 128 (`Deinterleaver`, section Drain), and the
+wait for the first window of the right parity (at most 62 cycles) and
+retirement add less than 100 cycles.
 
 .. list-table::
    :header-rows: 1
@@ -527,17 +529,17 @@ window of the right parity (at most 62 cycles) and retirement add less than
      - 768 cycles
      - 8
      - 6,144 cycles
-     - 4,366 cycles
+     - 4,520 cycles
    * - 64
      - 1,536 cycles
      - 4
      - 6,144 cycles
-     - 4,366 cycles
+     - 4,616 cycles
    * - 128
      - 3,072 cycles
      - 2
      - 6,144 cycles
-     - 4,366 cycles
+     - 4,808 cycles
 
 Groups decode codewords independently of burst boundaries, so the budget
 holds for one-codeword bursts as well.
