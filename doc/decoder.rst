@@ -513,7 +513,7 @@ the windows, so both advance by one iteration in at most 2 J (D + 8) cycles.
 At rate 5/6 (layer degrees 22, 22, 23 and 21) an iteration takes at most
 8 x 31 = 248 cycles, 16 iterations 3,968 cycles, and a failing codeword at the
 limit 4,216 cycles with its final check pass. Loading lasts at most 204, 300
-and 492 cycles at Z = 32, 64 and 128 (`Deinterleaver`, section Drain), and the
+and 492 cycles at Z = 32, 64 and 128 (`Deinterleaver`, section Storage), and the
 wait for the first window of the right parity (at most 62 cycles) and
 retirement add less than 100 cycles.
 
