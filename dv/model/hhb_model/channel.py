@@ -10,6 +10,12 @@ FULL_SCALE = (1 << (SAMPLE_BITS - 1)) - 1
 # half span in symbols; the energy outside +/-24 symbols is below -50 dB
 PULSE_SPAN = 24
 
+# The noise of a burst is drawn over the pulse span and cut to this many symbols
+# either side of the burst, inside the lead and tail of its slot. The pulse
+# tails of a slow burst reach thousands of samples into the slot of a burst
+# sent back to back, and its noise there buries that burst.
+NOISE_GUARD = 8
+
 CHUNK = 1 << 16
 
 
@@ -78,6 +84,13 @@ class Burst:
                                              PULSE_SPAN))) + 1
         return first, last
 
+    def noise_span(self):
+        """First and one-past-last sample that carry the burst's noise."""
+        first = int(np.floor(self.symbol_time(-NOISE_GUARD)))
+        last = int(np.ceil(self.symbol_time(len(self.symbols) - 1 +
+                                             NOISE_GUARD))) + 1
+        return first, last
+
 
 def burst_waveform(burst, first, last):
     """Noiseless complex waveform of one burst over samples [first, last)."""
@@ -133,8 +146,11 @@ def render(bursts, length, noise_rms=0.0, seed=0):
         if low >= high:
             continue
         wave = burst_waveform(burst, low, high)
-        wave += burst_noise(burst, high - low)
-        total[low:high] += wave
+        noise = burst_noise(burst, high - low)
+        first, last = burst.noise_span()
+        noise[:max(first - low, 0)] = 0.0
+        noise[max(last - low, 0):] = 0.0
+        total[low:high] += wave + noise
     if noise_rms > 0.0:
         rng = np.random.default_rng(seed)
         total += noise_rms / np.sqrt(2.0) * (rng.standard_normal(length)
