@@ -83,9 +83,13 @@ each component to the nearest integer, ties away from zero, with saturation to
    * - ``timing``
      - delay of every symbol in symbol periods
    * - ``esn0_db``, ``seed``
-     - Es/N0 over the burst span, and the seed of its noise
+     - Es/N0 of the burst, and the seed of its noise
    * - ``full_scale``
      - RMS set to full scale, so that the peaks saturate
+   * - ``step_symbol``, ``phase_step``, ``freq_step``
+     - symbol time of a carrier step, and the phase and frequency added from it on
+   * - ``noise_span``
+     - first and one-past-last input sample that carry the burst's noise
 
 Symbol k is centred at input sample ``start + (k + timing) 80e6 / (rate (1 +
 1e-6 ppm))``. Its root-raised-cosine pulse has roll-off 0.2 and unit energy
@@ -93,7 +97,10 @@ and is truncated to +/-24 symbols, outside which less than -50 dB of its
 energy lies. With unit-energy pulses, the matched filter of `Timing recovery`
 returns the symbol value times the amplitude. The noise is complex white
 Gaussian over the whole 80 MHz band, with variance A^2 (80e6 / rate) / (Es/N0)
-for amplitude A, so Es/N0 holds at the matched-filter output.
+for amplitude A, so Es/N0 holds at the matched-filter output. The noise is
+drawn over the pulse span and kept only from 8 symbols before the first
+symbol to 8 symbols after the last, or over ``noise_span`` when it is given,
+so bursts sent back to back do not carry each other's noise.
 ``channel.stream()`` packs the result into the 32-bit input words.
 
 Front-end model

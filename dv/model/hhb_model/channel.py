@@ -10,6 +10,12 @@ FULL_SCALE = (1 << (SAMPLE_BITS - 1)) - 1
 # half span in symbols; the energy outside +/-24 symbols is below -50 dB
 PULSE_SPAN = 24
 
+# The noise of a burst is drawn over the pulse span and cut to this many symbols
+# either side of the burst, inside the lead and tail of its slot. The pulse
+# tails of a slow burst reach thousands of samples into the slot of a burst
+# sent back to back, and its noise there buries that burst.
+NOISE_GUARD = 8
+
 CHUNK = 1 << 16
 
 
@@ -48,7 +54,8 @@ class Burst:
     step_symbol symbol time from which the carrier steps, None for no step
     phase_step  carrier phase step in radians at step_symbol
     freq_step   carrier frequency step in cycles per symbol at step_symbol
-    noise_span  first and one-past-last sample of the noise, None for the burst span
+    noise_span  first and one-past-last sample of the noise, None for 8 symbols
+                around the burst
     """
 
     def __init__(self, symbols, rate, start, amplitude=512.0, freq=0.0,
@@ -85,6 +92,15 @@ class Burst:
         first = int(np.floor(self.symbol_time(-PULSE_SPAN)))
         last = int(np.ceil(self.symbol_time(len(self.symbols) - 1 +
                                              PULSE_SPAN))) + 1
+        return first, last
+
+    def noise_window(self):
+        """First and one-past-last sample that carry the burst's noise."""
+        if self.noise_span is not None:
+            return self.noise_span
+        first = int(np.floor(self.symbol_time(-NOISE_GUARD)))
+        last = int(np.ceil(self.symbol_time(len(self.symbols) - 1 +
+                                             NOISE_GUARD))) + 1
         return first, last
 
 
@@ -148,11 +164,10 @@ def render(bursts, length, noise_rms=0.0, seed=0):
             continue
         wave = burst_waveform(burst, low, high)
         noise = burst_noise(burst, high - low)
-        if burst.noise_span is not None:
-            index = np.arange(low, high)
-            noise[(index < burst.noise_span[0]) | (index >= burst.noise_span[1])] = 0.0
-        wave += noise
-        total[low:high] += wave
+        first, last = burst.noise_window()
+        noise[:max(first - low, 0)] = 0.0
+        noise[max(last - low, 0):] = 0.0
+        total[low:high] += wave + noise
     if noise_rms > 0.0:
         rng = np.random.default_rng(seed)
         total += noise_rms / np.sqrt(2.0) * (rng.standard_normal(length)
