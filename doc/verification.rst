@@ -356,6 +356,9 @@ and the other top-level cases leave one idle cycle between transfers
    * - ``modcods``
      - hub, soft
      - 16APSK rate 5/6 at 20 Msym/s (decimation 2), 8PSK rate 3/4 at 10 Msym/s, QPSK rate 2/3 at 0.3125 Msym/s (decimation 128, rf = 2)
+   * - ``cw_8psk_r34``
+     - hub, soft
+     - the 8PSK rate 3/4 burst of ``modcods`` on its own (10 Msym/s, Z = 64, depth 3, 18 dB Es/N0)
    * - ``cut_burst``
      - hub, soft
      - a burst of 150 samples at 20 Msym/s, which ends before the search has an outcome, then a normal burst
