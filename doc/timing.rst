@@ -12,8 +12,8 @@ loop and forwards one on-time matched-filter output per symbol. Both passes are
 functions of the buffered samples and the job only.
 
 The datapath is a Farrow interpolator, a 25-tap matched filter and, in pass 2,
-an AGC, a Gardner detector and a PI loop filter that sets the interpolator
-step. Every value below is an integer, and every stage is exact integer
+an AGC, a prefiltered Gardner detector and a PI loop filter that sets the
+interpolator step. Every value below is an integer, and every stage is exact integer
 arithmetic followed by the stated rounding and saturation.
 
 Ports
@@ -261,8 +261,9 @@ the start symbol s0 = L + 8 + A = 24, the gain is
      - g_s = min(max(g_{s-1} + D_{s-1-A}, 2^8), 2^20 - 1)
 
 Because the gain is zero before s0, the detector input is zero and e_s = 0 for
-every s <= s0, so the timing loop holds the replay timing until the start gain
-has taken effect. The first detector output that counts is e_{s0+1}.
+every s < s0 - 1, so the timing loop holds the replay timing until the start
+gain has taken effect. The first detector output that counts is e_{s0-1},
+because the prefilter reaches two interpolants ahead.
 
 The start gain is computed from the unscaled power of the measured symbols.
 
@@ -343,24 +344,44 @@ for the worst 8PSK pattern, and saturate for fewer than 10^-4 of the 16APSK
 midpoints, which only adds detector noise. A higher target leaves less
 headroom.
 
+Detector prefilter
+~~~~~~~~~~~~~~~~~~
+
+The Gardner detector has strong self-noise at roll-off 0.2, because the
+midpoint samples carry the inter-symbol interference of the neighbouring
+symbols. A five-tap prefilter at half-symbol spacing on the detector input
+removes most of it. Its taps p[-2..2] are symmetric, signed 16 bits, LSB
+2^-12, and for every j >= -2
+
+  f_j = sat16(rnd(p[2] (u_{j-2} + u_{j+2}) + p[1] (u_{j-1} + u_{j+1}) + p[0] u_j, 12))
+
+with u_j = 0 for j < -2. The shape minimizes the detector's self-noise density
+at zero frequency for QPSK without noise, which falls by 14.5 dB against the
+plain detector, and the scale gives the prefiltered detector the slope of the
+plain one below, so the loop gains are unchanged. The function
+``prefilter_table()`` of ``rtl/gen/gen_tim_tables.py`` returns the taps
+(4147, -9759, 12723, -9759, 4147). The prefilter never changes the forwarded
+stream or the AGC.
+
 Gardner detector
 ~~~~~~~~~~~~~~~~
 
-For every symbol s >= 0 the detector uses the on-time outputs of symbols s - 1
-and s and the midpoint between them:
+For every symbol s >= 0 the detector uses the prefiltered on-time outputs of
+symbols s - 1 and s and the midpoint between them:
 
-  e_s = rnd((uI_{2s-2} - uI_{2s}) uI_{2s-1} + (uQ_{2s-2} - uQ_{2s}) uQ_{2s-1}, 14)
+  e_s = rnd((fI_{2s-2} - fI_{2s}) fI_{2s-1} + (fQ_{2s-2} - fQ_{2s}) fQ_{2s-1}, 14)
 
-signed 20 bits, LSB 2^-16, never saturated. Its mean is Kd eps, where eps is the
-timing error in symbols, positive when the on-time interpolants lie before the
-symbol centres (sampling early). With the detector input at power P on time,
-and no noise,
+signed 20 bits, LSB 2^-16, never saturated. Because f_{2s} needs u_{2s+2}, e_s
+is known after matched-filter output 2s + 2. Its mean is Kd eps, where eps is
+the timing error in symbols, positive when the on-time interpolants lie before
+the symbol centres (sampling early). With the detector input at power P on
+time, and no noise,
 
   Kd = kappa P,    kappa = 0.6093
 
 in real units of e (e times 2^-16). At AGC lock P equals the target, so
 Kd = 0.6093 T_agc 2^-16, which is 0.1523 at the recommended target. The function
-``gardner_slope()`` returns kappa.
+``gardner_slope()`` returns kappa, and the quantized prefilter gives 0.6095.
 
 PI loop filter and NCO step
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -380,30 +401,29 @@ symbol rate. The bound on v is 0.5, which neither the proportional term nor the
 noise reaches at any supported BnTs (0.002 to 0.02), so only the integral term
 is ever limited. With D = ``HHB_TIM_LOOP_DELAY`` (8) the step is
 
-  w(s) = 4 S    for s < D + 6
+  w(s) = 4 S    for s < D + 7
 
-  w(s) = 4 S + rnd(S rnd(v_{s-D-6}, 14), 22)    for s >= D + 6
+  w(s) = 4 S + rnd(S rnd(v_{s-D-7}, 14), 22)    for s >= D + 7
 
 with 24 fractional bits, which is rf (1 + v). The step w(s) leads into the
 on-time interpolant of symbol s, so the correction computed from symbol k's
-error first moves the on-time interpolant of symbol k + D + 6. The
-matched-filter output of symbol k + D is the first output that the correction
-changes, which is how the delay of D symbols is counted. The delay is the same
-at every rate. In a loop model where the error of symbol k first moves the
-estimate of symbol k + 1 + D', this loop has D' = D + 5 = 13 for the on-time
-positions. The detector sees the move through the matched filter, whose taps
-spread it over the outputs of symbols k + D to k + D + 12 around that centre,
-so a delay correction table that must hold the bandwidth to within a few
-percent is best computed from the equations of this chapter.
+error first moves the on-time interpolant of symbol k + D + 7. The delay is the
+same at every rate. In a loop model where the error of symbol k first moves the
+estimate of symbol k + 1 + D', this loop has D' = D + 6 = 14 for the on-time
+positions. The detector sees the move through the matched filter and the
+prefilter, whose taps spread it over the outputs around that centre, so a delay
+correction table that must hold the bandwidth to within a few percent is best
+computed from the equations of this chapter.
 
-The delay is counted at the matched-filter output, not at the interpolant,
-because e_k is available only after interpolant 2k + 12. Counted at the
-interpolant, a delay of 8 symbols would leave 4 interpolants for the whole
-interpolator, filter and loop pipeline, and pass 2 would run at about one
-eighth of an interpolant per clock.
+The delay is counted in symbols from the detector output, because e_k is
+available only after interpolant 2k + 14. A delay counted at the interpolant
+would leave too few interpolants for the whole interpolator, filter and loop
+pipeline, and pass 2 would run at a small fraction of an interpolant per clock.
 
 The rate offset of a burst is sat16(rnd(I, 18)) (signed, LSB 2^-20), taken
-after the update of the last forwarded symbol. The integral bound keeps it
+after the update of symbol last - 1, where last is the last forwarded symbol.
+The detector output of the last symbol would need matched-filter outputs beyond
+the end of the pass, so it is never formed. The integral bound keeps it
 within -5243 to 5243, so the saturation never acts. It is known only at the
 end of pass 2, after the job has left (see `Jobs`_), and leaves on the result
 port instead. Because the EOB clears the loop, the read engine issues the EOB
@@ -485,12 +505,12 @@ Throughput
 ----------
 
 Pass 1 requests up to one interpolant per clock and pass 2 reads up to one
-buffered sample per clock. In pass 2 the step of symbol s needs v_{s-D-6},
-which needs interpolant 2(s - D - 6) + 12, so the read engine waits for the
-loop when its pipeline latency (25 clocks from interpolant request to step)
+buffered sample per clock. In pass 2 the step of symbol s needs v_{s-D-7},
+which needs interpolant 2(s - D - 7) + 14, so the read engine waits for the
+loop when its pipeline latency (28 clocks from interpolant request to step)
 exceeds the 15 interpolants in between. Pass 2 therefore requests at most
-about 0.6 interpolants per clock, which is 0.6 buffered samples per clock at
-rf = 1 and 1.0 at rf of 1.7 and above. The waiting changes no value. ``m_mf``
+about 0.54 interpolants per clock, which is 0.54 buffered samples per clock at
+rf = 1 (against 0.5 arriving at 20 Msym/s) and 1.0 at rf of 1.9 and above. The waiting changes no value. ``m_mf``
 backpressure stops the read engine through a 64-beat output FIFO, and the
 buffer keeps accepting input.
 

@@ -73,7 +73,7 @@ module hhb_tim_seq #(
   localparam [TOKEN_COUNT_W-1:0] PASS1_FIRST = 12;
   localparam [TOKEN_COUNT_W-1:0] PASS2_LOOP = 24;
   localparam [TOKEN_COUNT_W-1:0] PASS2_EMIT = 26;
-  localparam integer LOOP_STEP_AT = 2 * LOOP_DELAY + 25;
+  localparam integer LOOP_STEP_AT = 2 * LOOP_DELAY + 27;
   localparam integer PAYLOAD_AT = 2 * LEAD + 14;
   localparam [TOKEN_COUNT_W-1:0] PASS2_LOOP_STEP = LOOP_STEP_AT[TOKEN_COUNT_W-1:0];
   localparam [TOKEN_COUNT_W-1:0] PASS2_PAYLOAD = PAYLOAD_AT[TOKEN_COUNT_W-1:0];

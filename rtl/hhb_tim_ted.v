@@ -41,6 +41,109 @@ module hhb_tim_ted (
   localparam integer OFFSET_SHIFT = 18;
   localparam [INT_W-1:0] OFFSET_ROUND = 1 << (OFFSET_SHIFT - 1);
 
+  `include "gen/hhb_tim_prefilter_coef.vh"
+
+  localparam integer PF_SUM_W = SMP_W + 1;
+  localparam integer PF_PROD_W = PF_SUM_W + PREFILTER_COEF_W;
+  localparam integer PF_ACC_W = PF_PROD_W + 2;
+  localparam integer PF_SHIFT = 12;
+  localparam signed [PF_ACC_W-1:0] PF_ROUND = 1 << (PF_SHIFT - 1);
+  localparam signed [PF_ACC_W-PF_SHIFT-1:0] SMP_HI = (1 << (SMP_W - 1)) - 1;
+  localparam signed [PF_ACC_W-PF_SHIFT-1:0] SMP_LO = -(1 << (SMP_W - 1));
+  localparam signed [PREFILTER_COEF_W-1:0] PF_C0 = PREFILTER_COEF[0+:PREFILTER_COEF_W];
+  localparam signed [PREFILTER_COEF_W-1:0] PF_C1 = PREFILTER_COEF[PREFILTER_COEF_W+:PREFILTER_COEF_W];
+  localparam signed [PREFILTER_COEF_W-1:0] PF_C2 = PREFILTER_COEF[2*PREFILTER_COEF_W+:PREFILTER_COEF_W];
+  localparam integer TAPS = 2 * PREFILTER_HALF + 1;
+
+  // prefilter window and pre-adders, zero before the first input of the pass
+  reg signed [SMP_W-1:0] win_i_reg[0:TAPS-2];
+  reg signed [SMP_W-1:0] win_q_reg[0:TAPS-2];
+  reg [1:0] fill_reg;
+  reg pb_valid_reg;
+  reg pb_ontime_reg;
+  reg signed [PF_SUM_W-1:0] pb_outer_i_reg;
+  reg signed [PF_SUM_W-1:0] pb_outer_q_reg;
+  reg signed [PF_SUM_W-1:0] pb_inner_i_reg;
+  reg signed [PF_SUM_W-1:0] pb_inner_q_reg;
+  reg signed [PF_SUM_W-1:0] pb_centre_i_reg;
+  reg signed [PF_SUM_W-1:0] pb_centre_q_reg;
+  wire signed [SMP_W-1:0] new_i = s_data[SMP_W-1:0];
+  wire signed [SMP_W-1:0] new_q = s_data[2*SMP_W-1:SMP_W];
+  integer tap;
+
+  always @(posedge clk) begin
+    if (rst || clear) begin
+      fill_reg <= 2'd0;
+      pb_valid_reg <= 1'b0;
+      for (tap = 0; tap < TAPS - 1; tap = tap + 1) begin
+        win_i_reg[tap] <= {SMP_W{1'b0}};
+        win_q_reg[tap] <= {SMP_W{1'b0}};
+      end
+    end else begin
+      pb_valid_reg <= s_valid && (fill_reg == PREFILTER_HALF[1:0]);
+      if (s_valid) begin
+        if (fill_reg != PREFILTER_HALF[1:0]) fill_reg <= fill_reg + 1'b1;
+        for (tap = 0; tap < TAPS - 2; tap = tap + 1) begin
+          win_i_reg[tap] <= win_i_reg[tap+1];
+          win_q_reg[tap] <= win_q_reg[tap+1];
+        end
+        win_i_reg[TAPS-2] <= new_i;
+        win_q_reg[TAPS-2] <= new_q;
+      end
+    end
+    if (s_valid) begin
+      pb_ontime_reg   <= s_ontime;
+      pb_outer_i_reg  <= pf_add(win_i_reg[0], new_i);
+      pb_outer_q_reg  <= pf_add(win_q_reg[0], new_q);
+      pb_inner_i_reg  <= pf_add(win_i_reg[1], win_i_reg[3]);
+      pb_inner_q_reg  <= pf_add(win_q_reg[1], win_q_reg[3]);
+      pb_centre_i_reg <= pf_add(win_i_reg[2], {SMP_W{1'b0}});
+      pb_centre_q_reg <= pf_add(win_q_reg[2], {SMP_W{1'b0}});
+    end
+  end
+
+  // prefilter products
+  reg pc_valid_reg;
+  reg pc_ontime_reg;
+  reg signed [PF_PROD_W-1:0] pc_outer_i_reg;
+  reg signed [PF_PROD_W-1:0] pc_outer_q_reg;
+  reg signed [PF_PROD_W-1:0] pc_inner_i_reg;
+  reg signed [PF_PROD_W-1:0] pc_inner_q_reg;
+  reg signed [PF_PROD_W-1:0] pc_centre_i_reg;
+  reg signed [PF_PROD_W-1:0] pc_centre_q_reg;
+
+  always @(posedge clk) begin
+    if (rst || clear) begin
+      pc_valid_reg <= 1'b0;
+    end else begin
+      pc_valid_reg <= pb_valid_reg;
+    end
+    pc_ontime_reg   <= pb_ontime_reg;
+    pc_outer_i_reg  <= pb_outer_i_reg * PF_C2;
+    pc_outer_q_reg  <= pb_outer_q_reg * PF_C2;
+    pc_inner_i_reg  <= pb_inner_i_reg * PF_C1;
+    pc_inner_q_reg  <= pb_inner_q_reg * PF_C1;
+    pc_centre_i_reg <= pb_centre_i_reg * PF_C0;
+    pc_centre_q_reg <= pb_centre_q_reg * PF_C0;
+  end
+
+  // prefilter sum, rounding and saturation
+  reg pf_valid_reg;
+  reg pf_ontime_reg;
+  reg signed [SMP_W-1:0] pf_i_reg;
+  reg signed [SMP_W-1:0] pf_q_reg;
+
+  always @(posedge clk) begin
+    if (rst || clear) begin
+      pf_valid_reg <= 1'b0;
+    end else begin
+      pf_valid_reg <= pc_valid_reg;
+    end
+    pf_ontime_reg <= pc_ontime_reg;
+    pf_i_reg <= pf_round(pc_outer_i_reg, pc_inner_i_reg, pc_centre_i_reg);
+    pf_q_reg <= pf_round(pc_outer_q_reg, pc_inner_q_reg, pc_centre_q_reg);
+  end
+
   // history of on-time and midpoint inputs
   reg signed [SMP_W-1:0] last_i_reg;
   reg signed [SMP_W-1:0] last_q_reg;
@@ -49,24 +152,26 @@ module hhb_tim_ted (
   reg signed [PROD_W-1:0] last_mid_i_reg;
   reg signed [PROD_W-1:0] last_mid_q_reg;
   reg seen_reg;
-  wire signed [SMP_W-1:0] in_i = s_data[SMP_W-1:0];
-  wire signed [SMP_W-1:0] in_q = s_data[2*SMP_W-1:SMP_W];
+  wire in_valid = pf_valid_reg;
+  wire in_ontime = pf_ontime_reg;
+  wire signed [SMP_W-1:0] in_i = pf_i_reg;
+  wire signed [SMP_W-1:0] in_q = pf_q_reg;
 
   always @(posedge clk) begin
     if (rst || clear) begin
       seen_reg <= 1'b0;
-    end else if (s_valid && s_ontime) begin
+    end else if (in_valid && in_ontime) begin
       seen_reg <= 1'b1;
     end
   end
 
   // the product of the previous on-time input and the midpoint is formed early
   always @(posedge clk) begin
-    if (s_valid && s_ontime) begin
+    if (in_valid && in_ontime) begin
       last_i_reg <= in_i;
       last_q_reg <= in_q;
     end
-    if (s_valid && !s_ontime) begin
+    if (in_valid && !in_ontime) begin
       mid_i_reg <= in_i;
       mid_q_reg <= in_q;
       last_mid_i_reg <= last_i_reg * in_i;
@@ -85,7 +190,7 @@ module hhb_tim_ted (
     if (rst || clear) begin
       b_valid_reg <= 1'b0;
     end else begin
-      b_valid_reg <= s_valid && s_ontime && seen_reg;
+      b_valid_reg <= in_valid && in_ontime && seen_reg;
     end
     b_last_i_reg <= last_mid_i_reg;
     b_last_q_reg <= last_mid_q_reg;
@@ -240,7 +345,34 @@ module hhb_tim_ted (
 
   // the clamped integral rounds to 15 bits, so the 16-bit saturation is a sign extension
   assign rate = {offset_sum[INT_W-1], offset_sum[INT_W-1:OFFSET_SHIFT]};
-  assign rate_busy = b_valid_reg || c_valid_reg || d_valid_reg;
+  assign rate_busy = pb_valid_reg || pc_valid_reg || pf_valid_reg || b_valid_reg || c_valid_reg ||
+      d_valid_reg;
+
+  function automatic signed [PF_SUM_W-1:0] pf_add;
+    input signed [SMP_W-1:0] a;
+    input signed [SMP_W-1:0] b;
+    begin
+      pf_add = {a[SMP_W-1], a} + {b[SMP_W-1], b};
+    end
+  endfunction
+
+  function automatic signed [SMP_W-1:0] pf_round;
+    input signed [PF_PROD_W-1:0] outer;
+    input signed [PF_PROD_W-1:0] inner;
+    input signed [PF_PROD_W-1:0] centre;
+    // verilator lint_off UNUSEDSIGNAL
+    // the low bits are dropped by the rounding shift
+    reg signed [PF_ACC_W-1:0] sum;
+    // verilator lint_on UNUSEDSIGNAL
+    reg signed [PF_ACC_W-PF_SHIFT-1:0] shifted;
+    begin
+      sum = {{2{outer[PF_PROD_W-1]}}, outer} + {{2{inner[PF_PROD_W-1]}}, inner} +
+          {{2{centre[PF_PROD_W-1]}}, centre} + PF_ROUND;
+      shifted = sum[PF_ACC_W-1:PF_SHIFT];
+      pf_round = (shifted > SMP_HI) ? SMP_HI[SMP_W-1:0] : (shifted < SMP_LO) ? SMP_LO[SMP_W-1:0] :
+          shifted[SMP_W-1:0];
+    end
+  endfunction
 
   function automatic signed [SUM_W-1:0] wide;
     input signed [PROD_W-1:0] value;

@@ -11,7 +11,7 @@ import numpy as np
 from scipy import optimize, signal
 
 # The error of symbol k first moves the estimate of symbol k + 1 + delay.
-TIM_LOOP_DELAY = 13
+TIM_LOOP_DELAY = 14
 PLL_LOOP_DELAY = 1
 ENTRIES = 32
 INDEX_SHIFT = 7

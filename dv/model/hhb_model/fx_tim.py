@@ -13,9 +13,11 @@ import gen_tim_tables  # noqa: E402
 KIND_DATA, KIND_SOB, KIND_EOB, KIND_SOR, KIND_CWE, KIND_EOP = range(6)
 REPLAY_LEAD = 8
 LOOP_DELAY = 8
-STEP_LAG = 6
+STEP_LAG = 7
 AGC_DELAY = 8
 MF_HALF = 12
+PREFILTER_HALF = 2
+PREFILTER_SHIFT = 12
 FRAC_BITS = 24
 MU_SHIFT = 8
 AGC_MEASURE = 8
@@ -54,6 +56,11 @@ def farrow():
     if os.path.exists(TABLE_FILE):
         return _read_farrow(TABLE_FILE)
     return [[int(c) for c in row] for row in gen_tim_tables.farrow_table()]
+
+
+@functools.lru_cache(maxsize=None)
+def prefilter():
+    return [int(c) for c in gen_tim_tables.prefilter_table()]
 
 
 @functools.lru_cache(maxsize=None)
@@ -212,6 +219,7 @@ def pass2(job, xi, xq, pos, frac, uw_len):
     length = len(xi)
     lead = REPLAY_LEAD
     taps = matched()
+    pf_taps = prefilter()
     interp = _Interpolator(xi, xq)
 
     first = -MF_HALF - 2
@@ -220,6 +228,7 @@ def pass2(job, xi, xq, pos, frac, uw_len):
     z_q = []
     y = {}
     u = {}
+    f = {}
     gain = {}
     change = {}
     v = {}
@@ -272,7 +281,7 @@ def pass2(job, xi, xq, pos, frac, uw_len):
             u[centre] = (sat(rnd(y[centre][0] * g, 12), 16),
                          sat(rnd(y[centre][1] * g, 12), 16))
 
-        # loop update on every on-time output
+        # AGC update on every on-time output
         if centre >= 0 and centre % 2 == 0:
             s = centre >> 1
             ui, uq = u[centre]
@@ -282,13 +291,30 @@ def pass2(job, xi, xq, pos, frac, uw_len):
             hold = ((yi * yi + yq * yq) >> 6) < floor_power
             normalized = rnd(k_agc * deviation, 14)
             change[s] = 0 if hold else rnd(g * normalized, 16)
-            e = rnd((u[centre - 2][0] - ui) * u[centre - 1][0]
-                    + (u[centre - 2][1] - uq) * u[centre - 1][1], 14)
+
+        # prefilter output f_{centre-2}, inputs before u_{-2} are zero
+        middle = centre - PREFILTER_HALF
+        if middle >= -2:
+            acc_i = 0
+            acc_q = 0
+            for n, c in enumerate(pf_taps):
+                ui, uq = u.get(middle - PREFILTER_HALF + n, (0, 0))
+                acc_i += c * ui
+                acc_q += c * uq
+            f[middle] = (sat(rnd(acc_i, PREFILTER_SHIFT), 16),
+                         sat(rnd(acc_q, PREFILTER_SHIFT), 16))
+
+        # loop update on every prefiltered on-time output
+        if middle >= 0 and middle % 2 == 0:
+            s = middle >> 1
+            fi, fq = f[middle]
+            e = rnd((f[middle - 2][0] - fi) * f[middle - 1][0]
+                    + (f[middle - 2][1] - fq) * f[middle - 1][1], 14)
             error[s] = e
             # the integral is read before its update, in the chapter's order
             v[s] = clamp((k1 * e << 6) + integral, V_BOUND)
             integral = clamp(integral + k2 * e, I_BOUND)
-            if s == last:
+            if last is not None and s == last - 1:
                 rate = sat(rnd(integral, 18), 16)
 
         # forwarding decision on the on-time position
@@ -381,7 +407,7 @@ def chapter_gains(bnts, damping=0.707, target=16384, agc_bnts=0.005,
     import gen_gain_table
     k1n, k2n = gen_gain_table.nominal_gains(bnts, damping)
     if delay_table is None:
-        factor = gen_gain_table.correction(bnts, LOOP_DELAY, damping)
+        factor = gen_gain_table.correction(bnts, LOOP_DELAY + STEP_LAG - 1, damping)
     else:
         factor = delay_table
     kd = gen_tim_tables.gardner_slope() * target / 65536.0
