@@ -24,10 +24,11 @@ test:
 	$(PYTHON) dv/tests/check_frontend_response.py
 	$(PYTHON) dv/tests/unit_front.py --build-dir $(BUILD_DIR)/front
 	$(PYTHON) dv/tests/run.py --build-dir $(BUILD_DIR)/test
+	$(PYTHON) dv/tests/measure_timing.py --build-dir $(BUILD_DIR)/measure
 
 measure:
-	$(PYTHON) dv/tests/unit_front.py --measure control --bnts 0.005 --bursts 4 --amplitude 32
-	$(PYTHON) dv/tests/unit_front.py --measure control --bnts 0.005 --bursts 4 --amplitude 600
+	$(PYTHON) dv/tests/unit_front.py --measure control --bnts 0.01 --bursts 4 --amplitude 32
+	$(PYTHON) dv/tests/unit_front.py --measure control --bnts 0.01 --bursts 4 --amplitude 600
 
 fer:
 	$(PYTHON) dv/tests/fer.py --build-dir $(BUILD_DIR)/fer

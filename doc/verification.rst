@@ -283,6 +283,40 @@ required Es/N0 at FER 1e-2 is interpolated on log10 FER for both, and the run
 passes when the bench is bit exact at every point and its required Es/N0 is at
 most 0.3 dB above that of the floating-point decoder.
 
+Timing targets
+--------------
+
+``make test`` ends with ``dv/tests/measure_timing.py``, which measures the
+EVM and timing-loop BnTs targets on the RTL of ``hhb_tim``. At 20, 2.5 and
+0.3125 Msym/s it builds one case of noiseless QPSK bursts at 32 LSB rms with
+the model and runs it through the timing bench in Verilator with ``+dump=1``,
+so the bench checks the matched stream against the model and also writes the
+beats that the RTL produced. The loop registers keep their reset values. The
+figures are computed in Python from the dumped pass-2 symbols, never from the
+model's.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - Bursts per rate
+     - Computation
+     - Passes when
+   * - EVM
+     - 3, clock offset 200 ppm, random timing phase, carrier offset 0.01 of the symbol rate, two codewords
+     - data symbols after a least-squares fit of gain, phase and frequency
+     - the worst burst is at or below -35 dB
+   * - BnTs
+     - 2, no clock offset up to 400 symbols after the unique word, 2,000 ppm from there, four codewords
+     - data-aided timing error after the step, averaged over the bursts, fitted with the PI loop of `Timing recovery` at its delay, noise bandwidth of the fit
+     - within 10 % of the programmed value
+
+The unique-word answers come from the acquisition model, which the acquisition
+bench matches bit for bit. A figure that misses its target fails the test
+unless the script lists it as a known issue with its reason, and it is then
+reported as KNOWN. The three rates run in parallel and take about two minutes
+on 8 cores. ``make measure`` runs the longer sweep of the bit-accurate model.
+
 Cover points
 ------------
 

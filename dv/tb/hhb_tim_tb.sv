@@ -312,6 +312,8 @@ module hhb_tim_tb;
   reg exp_pass1;
   reg mf_reported;
   integer mf_report_limit;
+  integer mf_dump;
+  integer mf_dump_fd;
 
   task automatic mf_fetch;
     begin
@@ -333,6 +335,8 @@ module hhb_tim_tb;
     mf_reported = 1'b0;
     if (!$value$plusargs("report=%d", mf_report_limit)) mf_report_limit = 1;
     if (!$value$plusargs("vec=%s", dir)) dir = ".";
+    if (!$value$plusargs("dump=%d", mf_dump)) mf_dump = 0;
+    mf_dump_fd = (mf_dump != 0) ? $fopen({dir, "/mf.observed.txt"}, "w") : 0;
     mf_fd = $fopen({dir, "/mf.txt"}, "r");
     if (mf_fd == 0) begin
       $display("ERROR mf: cannot open %s/mf.txt", dir);
@@ -346,6 +350,9 @@ module hhb_tim_tb;
   // verilator lint_off BLKSEQ
   // the checker walks the vector file within one clock, so it updates in place
   always @(posedge clk) begin
+    if (m_mf_tvalid === 1'b1 && m_mf_tready === 1'b1 && mf_dump_fd != 0) begin
+      $fdisplay(mf_dump_fd, "%h %h", m_mf_tkind, m_mf_tdata);
+    end
     if (m_mf_tvalid === 1'b1 && m_mf_tready === 1'b1 && mf_fd != 0) begin
       if (m_mf_tkind != `HHB_KIND_DATA && have_exp && exp_pass1 && exp_kind == `HHB_KIND_DATA) begin
         while (have_exp && exp_kind == `HHB_KIND_DATA) mf_fetch();
@@ -425,6 +432,7 @@ module hhb_tim_tb;
       total_errors = total_errors + 1;
     end
     check_end = 1'b1;
+    if (mf_dump_fd != 0) $fclose(mf_dump_fd);
     @(posedge clk);
     total_errors = total_errors + mf_errors + job_mon_errors + res_mon_errors;
     if (total_errors == 0) begin

@@ -94,7 +94,10 @@ def make_burst(index, burst, case):
                            ppm=burst.get("ppm", 0.0), timing=burst.get("timing", 0.0),
                            esn0_db=burst.get("esn0"), seed=int(rng.integers(1 << 30)),
                            full_scale=burst.get("full_scale", False))
-    words = channel.stream([on_air], length)
+    if "step_symbol" in burst:
+        words = measure.rate_step_stream(on_air, length, burst["step_symbol"], burst["step_ppm"])
+    else:
+        words = channel.stream([on_air], length)
     return job, words, data, symbols
 
 
@@ -102,9 +105,11 @@ def model(case):
     """Every stream that the two unit benches need, from the model."""
     jobs = []
     stream = []
+    sent = []
     for index, burst in enumerate(case["bursts"]):
-        job, words, _, _ = make_burst(index, burst, case)
+        job, words, data, symbols = make_burst(index, burst, case)
         jobs.append(job)
+        sent.append((data, symbols))
         stream.append((KIND_SOB, job["tag"]))
         stream.extend((KIND_DATA, word) for word in words)
         stream.append((KIND_EOB, job["tag"]))
@@ -136,7 +141,7 @@ def model(case):
         "rsmp_jobs": rsmp_jobs, "rsmp": rsmp_stream, "searches": searches,
         "answers": answers, "pass1": pass1_counts, "tim_jobs": tim_jobs,
         "mf": mf_stream, "acq_jobs": acq_jobs, "sym": sym_stream,
-        "tim_res": fx_tim.result_beats(tim_extra),
+        "tim_res": fx_tim.result_beats(tim_extra), "sent": sent,
     }
 
 

@@ -267,3 +267,36 @@ def measure_bnts(errors, step, delays=range(4, 17)):
                 best = (cost, k1, k2, delay)
     _, k1, k2, delay = best
     return noise_bandwidth(k1, k2, delay), k1, k2, delay
+
+
+def rate_step_stream(burst, length, symbol, ppm):
+    """Input words of a noiseless burst whose clock offset steps to ppm at a symbol.
+
+    The symbols up to the step keep the burst's own offset, and the later
+    ones come at the new one, so the timing error of a locked loop sees a
+    rate step there.
+    """
+    sps = burst.samples_per_symbol()
+    after = channel.SAMPLE_RATE / (burst.rate * (1.0 + 1e-6 * ppm))
+    step_time = burst.symbol_time(symbol)
+    count = len(burst.symbols)
+    span = channel.PULSE_SPAN
+    padded = np.concatenate([np.zeros(span + 1, complex), burst.symbols,
+                             np.zeros(span + 1, complex)])
+    taps = np.arange(-span, span + 1)
+    n = np.arange(length)
+    u = np.where(n < step_time, (n - burst.start) / sps - burst.timing,
+                 symbol + (n - step_time) / after)
+    wave = np.zeros(length, complex)
+    for base in range(0, length, channel.CHUNK):
+        part = slice(base, min(base + channel.CHUNK, length))
+        centre = np.floor(u[part]).astype(np.int64)
+        k = centre[:, None] + taps[None, :]
+        pulse = channel.rrc(u[part][:, None] - k)
+        valid = (k >= 0) & (k < count)
+        index = np.clip(k, -span - 1, count + span) + span + 1
+        values = np.where(valid, padded[index], 0.0)
+        rotation = np.exp(1j * (2.0 * np.pi * burst.freq * u[part] + burst.phase))
+        wave[part] = burst.amplitude * np.sum(values * pulse, axis=1) * rotation
+    return channel.pack_iq(channel.quantize(wave.real), channel.quantize(wave.imag))
+

@@ -1,0 +1,165 @@
+#!/usr/bin/env python3
+"""Recovered-symbol EVM and timing-loop BnTs measured on the hhb_tim RTL in Verilator."""
+
+import argparse
+import concurrent.futures
+import os
+import shutil
+import sys
+import time
+
+import numpy as np
+
+ROOT = os.path.abspath(os.path.join(os.path.dirname(__file__), "..", ".."))
+sys.path.insert(0, os.path.join(ROOT, "dv", "tests"))
+sys.path.insert(0, os.path.join(ROOT, "dv", "model"))
+
+import unit_front  # noqa: E402
+from hhb_model import fx_ctl, fx_tim, measure  # noqa: E402
+
+RATES = (20e6, 2.5e6, 0.3125e6)
+EVM_TARGET_DB = -35.0
+BNTS_TOLERANCE = 0.10
+CLOCK_PPM = 200
+STEP_PPM = 2000
+# pass-2 symbols from the first unique-word symbol to the rate step
+STEP_AFTER = 400
+UW_LENGTH = 32
+
+# figures that miss their target today, reported as KNOWN with the reason
+KNOWN_ISSUES = {}
+
+
+def rate_case(rate, evm_bursts, bnts_bursts, seed):
+    """EVM bursts at the clock offset, then bursts with a rate step for BnTs."""
+    rng = np.random.default_rng(seed)
+    bursts = []
+    for index in range(evm_bursts):
+        bursts.append({"rate": rate, "ppm": CLOCK_PPM, "timing": float(rng.random()),
+                       "freq": 0.01, "ncw": 2, "lead": 4 + 3 * index, "amplitude": 32.0})
+    for index in range(bnts_bursts):
+        lead = 4 + index
+        bursts.append({"rate": rate, "ppm": 0, "timing": float(rng.random()), "ncw": 4,
+                       "lead": lead, "amplitude": 32.0, "step_symbol": lead + STEP_AFTER,
+                       "step_ppm": STEP_PPM})
+    return {"name": "measure_timing_%g" % (rate / 1e6), "suite": "measure", "seed": seed,
+            "bursts": bursts, "plusargs": {"dump": 1}}
+
+
+def vectors(case, out_dir):
+    vec_dir = os.path.join(out_dir, "vec", case["name"])
+    shutil.rmtree(vec_dir, ignore_errors=True)
+    os.makedirs(vec_dir)
+    result = unit_front.model(case)
+    unit_front.write_tim(case, result, vec_dir, np.random.default_rng(case["seed"]))
+    return vec_dir, result["sent"]
+
+
+def read_stream(path):
+    beats = []
+    with open(path) as handle:
+        for line in handle:
+            kind, data = line.split()
+            beats.append((int(kind, 16), int(data, 16)))
+    return beats
+
+
+def figures(case, vec_dir, sent):
+    """EVM per burst and the measured BnTs from the matched stream that the RTL produced."""
+    replays = measure.burst_segments(read_stream(os.path.join(vec_dir, "mf.observed.txt")),
+                                     after_sor=True)
+    if len(replays) != len(case["bursts"]):
+        raise ValueError("%d bursts in the dump, %d sent" % (len(replays), len(case["bursts"])))
+    evm = []
+    errors = []
+    lead = fx_tim.REPLAY_LEAD
+    for burst, replay, (data, symbols) in zip(case["bursts"], replays, sent):
+        if "step_symbol" not in burst:
+            received = replay[lead + UW_LENGTH:lead + UW_LENGTH + len(data)]
+            evm.append(measure.evm_db(received, data, lag=0))
+            continue
+        # pass-2 symbol 8 is the first unique-word symbol
+        start = burst["lead"] - lead
+        reference = symbols[start:] if start >= 0 else \
+            np.concatenate([np.zeros(-start, complex), symbols])
+        count = min(len(replay), len(reference)) - 8
+        numerator, denominator = measure.timing_error(replay[:count], reference[:count], lag=0)
+        step = burst["step_symbol"] - start
+        errors.append((numerator[step:], denominator[step:]))
+    bnts, _, _, _ = measure.measure_bnts(errors, STEP_PPM * 1e-6,
+                                         delays=[fx_tim.LOOP_DELAY + fx_tim.STEP_LAG - 1])
+    return evm, bnts
+
+
+def report(name, passed, text):
+    if passed:
+        print("PASS %s: %s" % (name, text))
+        return True
+    if name in KNOWN_ISSUES:
+        print("KNOWN %s: %s (%s)" % (name, text, KNOWN_ISSUES[name]))
+        return None
+    print("FAIL %s: %s" % (name, text))
+    return False
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("--evm-bursts", type=int, default=3, help="EVM bursts per rate")
+    parser.add_argument("--bnts-bursts", type=int, default=2, help="rate-step bursts per rate")
+    parser.add_argument("--seed", type=int, default=71)
+    parser.add_argument("--jobs", type=int, default=len(RATES), help="rates run at once")
+    parser.add_argument("--build-dir", default=os.path.join(ROOT, "build", "measure"))
+    args = parser.parse_args()
+    out_dir = os.path.abspath(args.build_dir)
+    os.makedirs(out_dir, exist_ok=True)
+    started = time.time()
+    bnts_programmed = (fx_ctl.RESET["TIM_LOOP"] & 0xFFFF) / 65536.0
+    cases = [rate_case(rate, args.evm_bursts, args.bnts_bursts, args.seed + index)
+             for index, rate in enumerate(RATES)]
+
+    # vectors in parallel with the bench build
+    with concurrent.futures.ProcessPoolExecutor(max_workers=args.jobs) as pool:
+        pending = [pool.submit(vectors, case, out_dir) for case in cases]
+        exe = unit_front.compile_bench("verilator", "tim", os.path.join(out_dir, "tim-verilator"))
+        made = [job.result() for job in pending]
+    if exe is None:
+        print("FAIL measure_timing: no simulator build")
+        return 1
+
+    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
+        runs = [pool.submit(unit_front.run_bench, exe, case["name"], vec_dir, case["plusargs"],
+                            out_dir, 600) for case, (vec_dir, _) in zip(cases, made)]
+        simulated = [run.result() for run in runs]
+
+    outcomes = []
+    for rate, case, (vec_dir, sent), ran in zip(RATES, cases, made, simulated):
+        label = "%g Msym/s" % (rate / 1e6)
+        if not ran:
+            print("FAIL measure_timing %s: the bench run failed, no figures" % label)
+            outcomes.append(False)
+            continue
+        try:
+            evm, bnts = figures(case, vec_dir, sent)
+        except (OSError, ValueError) as error:
+            print("FAIL measure_timing %s: %s" % (label, error))
+            outcomes.append(False)
+            continue
+        worst = max(evm)
+        mean = 10.0 * np.log10(np.mean(10.0 ** (np.array(evm) / 10.0)))
+        outcomes.append(report(
+            "evm_%g" % (rate / 1e6), worst <= EVM_TARGET_DB,
+            "%s, worst of %d bursts %.1f dB, mean %.1f dB, target %.1f dB"
+            % (label, len(evm), worst, mean, EVM_TARGET_DB)))
+        deviation = bnts / bnts_programmed - 1.0
+        outcomes.append(report(
+            "bnts_%g" % (rate / 1e6), abs(deviation) <= BNTS_TOLERANCE,
+            "%s, measured %.5f, programmed %.5f (%+.1f %%), limit %.0f %%"
+            % (label, bnts, bnts_programmed, 100.0 * deviation, 100.0 * BNTS_TOLERANCE)))
+    print("measure_timing: %d passed, %d failed, %d known, %.0f s"
+          % (outcomes.count(True), outcomes.count(False), outcomes.count(None),
+             time.time() - started))
+    return 1 if False in outcomes else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
