@@ -130,6 +130,9 @@
 #define HHB_Z_128      2u
 
 /* TIM_LOOP and PLL_LOOP: BnTs LSB 2^-16, damping LSB 2^-14 */
+#define HHB_TIM_LOOP_RESET     0x2D3F028Fu
+#define HHB_PLL_LOOP_RESET     0x2D3F0148u
+#define HHB_AGC_LOOP_RESET     0x00000148u
 #define HHB_LOOP_BNTS_SHIFT    0u
 #define HHB_LOOP_BNTS_MASK     0x0000FFFFu
 #define HHB_LOOP_DAMPING_SHIFT 16u

@@ -112,7 +112,8 @@ module hhb_ctl_regs #(
   localparam [WORD_W-1:0] FULL_MASK = 32'hFFFF_FFFF;
   localparam [WORD_W-1:0] DECODER_MASK = 32'h0000_0F3F;
   localparam [WORD_W-1:0] EVENT_MASK = 32'h0000_01FF;
-  localparam [WORD_W-1:0] LOOP_RESET = 32'h2D3F_028F;
+  localparam [WORD_W-1:0] TIM_LOOP_RESET = 32'h2D3F_028F;
+  localparam [WORD_W-1:0] PLL_LOOP_RESET = 32'h2D3F_0148;
   localparam [WORD_W-1:0] AGC_LOOP_RESET = 32'h0000_0148;
   localparam [WORD_W-1:0] AGC_LEVEL_RESET = 32'h0010_4000;
   localparam [WORD_W-1:0] UW_THRESHOLD_RESET = 32'h0000_8000;
@@ -347,8 +348,8 @@ module hhb_ctl_regs #(
       irq_enable_reg   <= {WORD_W{1'b0}};
       sync_lo_reg      <= {WORD_W{1'b0}};
       sync_hi_reg      <= {WORD_W{1'b0}};
-      tim_loop_reg     <= LOOP_RESET;
-      pll_loop_reg     <= LOOP_RESET;
+      tim_loop_reg     <= TIM_LOOP_RESET;
+      pll_loop_reg     <= PLL_LOOP_RESET;
       agc_loop_reg     <= AGC_LOOP_RESET;
       agc_level_reg    <= AGC_LEVEL_RESET;
       uw_threshold_reg <= UW_THRESHOLD_RESET;
