@@ -13,8 +13,8 @@ functions of the buffered samples and the job only.
 
 The datapath is a Farrow interpolator, a 25-tap matched filter and, in pass 2,
 an AGC, a prefiltered Gardner detector and a PI loop filter that sets the
-interpolator step. Every value below is an integer, and every stage is exact integer
-arithmetic followed by the stated rounding and saturation.
+interpolator step. Every value below is an integer, and every stage is exact
+integer arithmetic followed by the stated rounding and saturation.
 
 Ports
 -----
@@ -407,18 +407,22 @@ is ever limited. With D = ``HHB_TIM_LOOP_DELAY`` (8) the step is
 
 with 24 fractional bits, which is rf (1 + v). The step w(s) leads into the
 on-time interpolant of symbol s, so the correction computed from symbol k's
-error first moves the on-time interpolant of symbol k + D + 7. The delay is the
-same at every rate. In a loop model where the error of symbol k first moves the
+error first moves the on-time interpolant of symbol k + D + 7. The prefiltered
+on-time output of symbol k + D is the first detector input that the correction
+changes, which is how the delay of D symbols is counted. The delay is the same
+at every rate. In a loop model where the error of symbol k first moves the
 estimate of symbol k + 1 + D', this loop has D' = D + 6 = 14 for the on-time
 positions. The detector sees the move through the matched filter and the
-prefilter, whose taps spread it over the outputs around that centre, so a delay
-correction table that must hold the bandwidth to within a few percent is best
-computed from the equations of this chapter.
+prefilter, whose taps spread it over the outputs of symbols k + D to
+k + D + 14 around that centre, so a delay correction table that must hold the
+bandwidth to within a few percent is best computed from the equations of this
+chapter.
 
-The delay is counted in symbols from the detector output, because e_k is
-available only after interpolant 2k + 14. A delay counted at the interpolant
-would leave too few interpolants for the whole interpolator, filter and loop
-pipeline, and pass 2 would run at a small fraction of an interpolant per clock.
+The delay is counted at the prefilter output, not at the interpolant, because
+e_k is available only after interpolant 2k + 14. Counted at the interpolant, a
+delay of 8 symbols would leave 2 interpolants for the whole interpolator,
+filter and loop pipeline, and pass 2 would run at a small fraction of an
+interpolant per clock.
 
 The rate offset of a burst is sat16(rnd(I, 18)) (signed, LSB 2^-20), taken
 after the update of symbol last - 1, where last is the last forwarded symbol.

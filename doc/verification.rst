@@ -314,8 +314,8 @@ model's.
 The unique-word answers come from the acquisition model, which the acquisition
 bench matches bit for bit. A figure that misses its target fails the test
 unless the script lists it as a known issue with its reason, and it is then
-reported as KNOWN. The three rates run in parallel and take about two minutes
-on 8 cores. ``make measure`` runs the longer sweep of the bit-accurate model.
+reported as KNOWN. The three rates run in parallel on one Verilator build of
+the bench. ``make measure`` runs the longer sweep of the bit-accurate model.
 
 Cover points
 ------------
