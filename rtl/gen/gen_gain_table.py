@@ -8,7 +8,7 @@ correction_table() to use the same constants.
 import os
 
 import numpy as np
-from scipy import optimize, signal
+from scipy import optimize
 
 # The error of symbol k first moves the estimate of symbol k + 1 + delay.
 TIM_LOOP_DELAY = 14
@@ -43,7 +43,8 @@ def noise_bandwidth(k1, k2, delay):
         return np.inf
     closed = denominator.copy()
     closed[:3] -= numerator
-    _, response = signal.freqz(closed, denominator, worN=POINTS)
+    # the response on the freqz grid of POINTS bins over half the band, by FFT
+    response = np.fft.rfft(closed, 2 * POINTS)[:POINTS] / np.fft.rfft(denominator, 2 * POINTS)[:POINTS]
     return np.trapezoid(np.abs(response) ** 2, dx=0.5 / POINTS)
 
 

@@ -30,7 +30,7 @@ I_BOUND = 1374389535
 
 
 TABLE_FILE = os.path.join(os.path.dirname(os.path.abspath(__file__)),
-                          "..", "..", "..", "rtl", "gen", "hhb_tim_tables.vh")
+                          "..", "..", "..", "rtl", "gen", "hhb_tim_farrow_coef.vh")
 
 
 def _read_farrow(path):
@@ -58,8 +58,31 @@ def farrow():
     return [[int(c) for c in row] for row in gen_tim_tables.farrow_table()]
 
 
+PREFILTER_FILE = os.path.join(os.path.dirname(os.path.abspath(__file__)),
+                              "..", "..", "..", "rtl", "gen", "hhb_tim_prefilter_coef.vh")
+
+
+def _read_prefilter(path):
+    """Taps -2..2 from the generated table, centre tap last in the file."""
+    half = []
+    inside = False
+    with open(path) as handle:
+        for line in handle:
+            if "PREFILTER_COEF = {" in line:
+                inside = True
+                continue
+            if inside:
+                if line.startswith("}"):
+                    break
+                raw = int(line.strip().rstrip(",").split("'h")[1], 16)
+                half.append(raw - (1 << 16) if raw >> 15 else raw)
+    return half + half[-2::-1]
+
+
 @functools.lru_cache(maxsize=None)
 def prefilter():
+    if os.path.exists(PREFILTER_FILE):
+        return _read_prefilter(PREFILTER_FILE)
     return [int(c) for c in gen_tim_tables.prefilter_table()]
 
 
