@@ -317,6 +317,37 @@ unless the script lists it as a known issue with its reason, and it is then
 reported as KNOWN. The three rates run in parallel on one Verilator build of
 the bench. ``make measure`` runs the longer sweep of the bit-accurate model.
 
+The figures of this revision at the reset BnTs of 0.01 follow.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Rate (Msym/s)
+     - EVM, worst and mean, RTL (``make test``)
+     - BnTs, RTL (``make test``)
+     - EVM, worst and mean of 4 bursts, model (``make measure``, 32 LSB rms)
+     - BnTs, model (``make measure``)
+   * - 20
+     - -37.3 dB, -37.9 dB
+     - 0.01054 (+5.4 %)
+     - -37.4 dB, -38.7 dB
+     - 0.00945 (-5.5 %)
+   * - 2.5
+     - -40.3 dB, -41.6 dB
+     - 0.01035 (+3.5 %)
+     - -38.6 dB, -40.6 dB
+     - 0.00941 (-5.9 %)
+   * - 0.3125
+     - -35.2 dB, -38.1 dB
+     - 0.00959 (-4.0 %)
+     - -33.7 dB, -37.9 dB
+     - 0.00956 (-4.4 %)
+
+One model burst at 0.3125 Msym/s misses the EVM target. Its unique-word
+timing preset is 0.04 symbol off, and the first data symbols are received with
+that error before the loop, which closes 25 symbols after the replay starts and
+acts 15 symbols later, has removed it.
+
 Cover points
 ------------
 
