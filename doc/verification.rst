@@ -343,10 +343,10 @@ The figures of this revision at the reset BnTs of 0.01 follow.
      - -33.7 dB, -37.9 dB
      - 0.00956 (-4.4 %)
 
-One model burst at 0.3125 Msym/s misses the EVM target. Its unique-word
-timing preset is 0.04 symbol off, and the first data symbols are received with
-that error before the loop, which closes 25 symbols after the replay starts and
-acts 15 symbols later, has removed it.
+One model burst at 0.3125 Msym/s misses the EVM target. Its replay preset,
+taken from the fractional timing of the 32-symbol unique word, is far off, and
+the first data symbols keep that error because the loop closes only when the
+AGC start gain has taken effect and acts 15 symbols after each detector output.
 
 Cover points
 ------------
