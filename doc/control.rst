@@ -119,8 +119,8 @@ Register values
      - 0x2D3F028F
      - damping 11583 / 2^14, BnTs 655 / 2^16
    * - ``PLL_LOOP``
-     - 0x2D3F028F
-     - damping 11583 / 2^14, BnTs 655 / 2^16
+     - 0x2D3F0148
+     - damping 11583 / 2^14, BnTs 328 / 2^16
    * - ``AGC_LOOP``
      - 0x00000148
      - BnTs 328 / 2^16
@@ -315,9 +315,9 @@ previous gains.
 
 Both second-order loops are taken to follow the loop model below, in which the
 error of symbol k first moves the estimate of symbol k + 1 + D. The timing loop
-has D = 13 (`Timing recovery`, section PI loop filter and NCO step, which counts
-``HHB_TIM_LOOP_DELAY`` at the matched-filter output and places the centre of the
-move five symbols later). The PLL applies a correction two symbols after its
+has D = 14 (`Timing recovery`, section PI loop filter and NCO step, which counts
+``HHB_TIM_LOOP_DELAY`` at the prefilter output and places the centre of the move
+six symbols later). The PLL applies a correction two symbols after its
 error (`Tracking`, section Loop filter and NCO), so it has D = 1. Kd is the detector
 gain, so the loop gains of the model are K1 Kd and K2 Kd.
 
@@ -329,9 +329,9 @@ gain, so the loop gains of the model are K1 Kd and K2 Kd.
 
 The noise bandwidth Bn Ts is the integral of ``|H(f)|^2`` over f from 0 to 0.5
 cycles per symbol, where H is the closed-loop transfer from theta_in to est.
-With D = 0 the usual formulas give the programmed BnTs. With D = 13 the
-bandwidth of the timing loop is 24 % to 240 % high for BnTs from 0.005 to 0.02,
-so both gains are multiplied by a correction factor c that restores the
+With D = 0 the usual formulas give the programmed BnTs. With D = 14 the
+bandwidth of the timing loop is well above the programmed value over the
+supported range, so both gains are multiplied by a correction factor c that restores the
 programmed bandwidth.
 
 Fixed-point steps

@@ -166,9 +166,8 @@ after the gain and frequency fit above, where g' is the derivative of the
 raised-cosine pulse. Numerators and denominators are summed over an ensemble
 of bursts with random data to remove the pattern jitter. The loop model of
 `Control` (section Loop gain calculator) is fitted to the averaged error by
-least squares, with the gains and an initial offset free and the delay fixed
-at the value that `Timing recovery` states for the on-time positions (13
-symbols). The measured BnTs is the noise bandwidth of the fitted loop, the
+least squares for every loop delay from 4 to 16 symbols, with the gains and an
+initial offset free, and the best fit is kept. The measured BnTs is the noise bandwidth of the fitted loop, the
 integral of |H(f)|^2 from 0 to 0.5 cycles per symbol. ``measure.measure_bnts()``
 takes the error terms of ``measure.timing_error()`` from any source.
 
@@ -236,38 +235,27 @@ stop with a message when the cycle watchdog expires.
 Results
 -------
 
-The figures below were measured on the bit-accurate model with the chapter
-gains, no noise, 200 ppm clock offset for the EVM, and four bursts per rate.
-The gains include the delay correction of the gain table, which assumes a loop
-delay of 8 symbols.
+The figures below were measured by ``make measure`` on the bit-accurate model
+with the reset gains (timing loop BnTs 0.01), no noise, 200 ppm clock offset
+for the EVM, and four bursts per rate. ``make test`` measures the same figures
+on the RTL (`Verification`, section Timing targets).
 
 .. list-table::
    :header-rows: 1
 
    * - Rate (Msym/s)
-     - EVM at BnTs 0.01, worst and mean
-     - EVM at BnTs 0.005, worst and mean
+     - EVM, worst and mean
      - BnTs measured at 0.01
-     - BnTs measured at 0.005
    * - 20
-     - -33.4 dB, -34.0 dB
-     - -33.8 dB, -35.7 dB
-     - 0.01159 (+15.9 %)
-     - 0.00524 (+4.7 %)
+     - -37.4 dB, -38.7 dB
+     - -5.5 %
    * - 2.5
-     - -33.3 dB, -34.3 dB
-     - -36.0 dB, -36.9 dB
-     - 0.01146 (+14.6 %)
-     - 0.00524 (+4.8 %)
+     - -38.6 dB, -40.6 dB
+     - -5.9 %
    * - 0.3125
-     - -33.8 dB, -34.3 dB
-     - -36.8 dB, -37.4 dB
-     - 0.01168 (+16.8 %)
-     - 0.00520 (+4.1 %)
+     - -33.7 dB, -37.9 dB
+     - -4.4 %
 
-Neither target is met at BnTs 0.01. The bandwidth is high because the loop of
-`Timing recovery` acts with a delay of 13 symbols at the on-time positions
-while the correction table is computed for 8. The floating-point front end
-gives -34.9, -35.4 and -35.3 dB on one burst at the same rates and BnTs 0.01,
-so the EVM there is set by the jitter that the pattern noise of the Gardner
-detector leaves in the loop, not by the arithmetic.
+The worst burst at 0.3125 Msym/s misses -35 dB. Its replay preset from the
+unique word is about 0.04 symbol off, and the first data symbols keep that
+error until the loop closes after the AGC start gain is in.

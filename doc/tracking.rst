@@ -386,9 +386,8 @@ with k1 = ``PLL_K1`` 2^-16 and k2 = ``PLL_K2`` 2^-22.
 Loop bandwidth
 ~~~~~~~~~~~~~~
 
-For low-SNR operation a BnTs of 0.005 in ``PLL_LOOP`` is recommended rather
-than the reset value of 0.01. With QPSK at Es/N0 = 1.5 dB the loop shows cycle
-slips at BnTs 0.01, and fewer at 0.005.
+``PLL_LOOP`` resets to a BnTs of 0.005. With QPSK at Es/N0 = 1.5 dB the loop
+shows cycle slips at BnTs 0.01, and fewer at 0.005.
 
 Tracked frequency
 ~~~~~~~~~~~~~~~~~
