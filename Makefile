@@ -1,5 +1,6 @@
 BUILD_DIR ?= build
 PYTHON ?= python3
+JOBS ?= 4
 HUB_F := rtl/hhb_hub.f
 SOFT_F := rtl/hhb_soft.f
 VERILATOR_LINT := verilator --lint-only -Wall --top-module hhb_top -Irtl
@@ -23,8 +24,9 @@ elab:
 test:
 	$(PYTHON) dv/tests/check_frontend_response.py
 	$(PYTHON) dv/tests/unit_front.py --build-dir $(BUILD_DIR)/front
-	$(PYTHON) dv/tests/run.py --build-dir $(BUILD_DIR)/test
+	$(PYTHON) dv/tests/run.py --jobs $(JOBS) --build-dir $(BUILD_DIR)/test
 	$(PYTHON) dv/tests/measure_timing.py --build-dir $(BUILD_DIR)/measure
+	$(PYTHON) dv/tests/fer.py --bursts 200 --build-dir $(BUILD_DIR)/fer_short
 
 measure:
 	$(PYTHON) dv/tests/unit_front.py --measure control --bnts 0.01 --bursts 4 --amplitude 32

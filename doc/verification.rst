@@ -428,6 +428,12 @@ required Es/N0 at FER 1e-2 is interpolated on log10 FER for both, and the run
 passes when the bench is bit exact at every point and its required Es/N0 is at
 most 0.3 dB above that of the floating-point decoder.
 
+``make test`` runs the same measurement with 200 bursts per point as a short
+check. It fails on any mismatch with the model and on a gap above 0.3 dB, but
+at that count its required Es/N0 rests on a few codeword errors per point, so
+only ``make fer`` gives the figure of the target. The short run gave 1.75 dB
+for the RTL and 1.68 dB for the floating-point decoder.
+
 Timing targets
 --------------
 
