@@ -31,6 +31,7 @@ module hhb_dil (
   localparam integer EV_W = 38;
   localparam integer EV_DEPTH = 4;
   localparam integer EV_LEVEL_W = 3;
+  localparam [EV_LEVEL_W-1:0] EV_FULL = 3'd4;
   localparam [3:0] DIV_STEPS = 4'd12;
 
   // event types
@@ -118,21 +119,30 @@ module hhb_dil (
   reg [1:0] full_reg;
   reg bubble_reg;
 
-  // event queue room covers the two pipeline stages behind the input
-  wire [EV_LEVEL_W-1:0] ev_level;
-  wire ev_room = (ev_level <= 3'd1);
+  // event entries in use, counted from the input so that the two stages
+  // ahead of the queue are covered
+  reg [EV_LEVEL_W-1:0] ev_used_reg;
+  wire ev_room = (ev_used_reg != EV_FULL);
 
   wire is_sob = (s_llr_tkind == `HHB_KIND_SOB);
   wire is_eob = (s_llr_tkind == `HHB_KIND_EOB);
   wire is_data = (s_llr_tkind == `HHB_KIND_DATA);
 
   reg ready;
+  wire sym_is_last;
 
-  // a symbol of three or four LLRs takes two write cycles
+  // a symbol of three or four LLRs takes two write cycles, and the symbol
+  // that completes a codeword waits for an event entry like the markers do
   always @(*) begin
     case (fill_reg)
       FILL_IDLE: ready = is_sob ? (job_pending_reg != 2'd0) && ev_room : 1'b1;
-      FILL_DATA: ready = is_data ? !full_reg[fill_buf_reg] && !bubble_reg : ev_room;
+      FILL_DATA: begin
+        if (is_data) begin
+          ready = !full_reg[fill_buf_reg] && !bubble_reg && (ev_room || !sym_is_last);
+        end else begin
+          ready = ev_room;
+        end
+      end
       default:   ready = 1'b0;
     endcase
   end
@@ -143,8 +153,8 @@ module hhb_dil (
   assign sob_take = take && (fill_reg == FILL_IDLE) && is_sob;
   wire sym_take = take && (fill_reg == FILL_DATA) && is_data;
   wire eob_take = take && (fill_reg == FILL_DATA) && is_eob;
-  wire sym_is_last;
   wire cw_done = sym_take && sym_is_last;
+  wire event_take = sob_take || eob_take || cw_done;
 
   // bank offset of each LLR of the symbol
   wire [LLRS*IDX_W-1:0] index_bus;
@@ -255,7 +265,7 @@ module hhb_dil (
       c_second_reg <= 2'b00;
     end else begin
       b_valid_reg <= sym_take;
-      b_event_valid_reg <= sob_take || eob_take || cw_done;
+      b_event_valid_reg <= event_take;
       b_second_reg <= {sym_take && (mod_reg == 3'd4), sym_take && (mod_reg != 3'd2)};
       c_event_valid_reg <= b_event_valid_reg;
       c_second_reg <= b_second_reg;
@@ -317,9 +327,10 @@ module hhb_dil (
   wire ev_valid;
   wire ev_pop;
   wire [EV_W-1:0] ev_head;
-  // never full because the input holds off two events early
+  // the input counts entries itself, so flag and level only feed the checker
   /* verilator lint_off UNUSEDSIGNAL */
   wire ev_room_flag;
+  wire [EV_LEVEL_W-1:0] ev_level;
   /* verilator lint_on UNUSEDSIGNAL */
 
   hhb_fifo #(
@@ -337,6 +348,15 @@ module hhb_dil (
       .m_data (ev_head),
       .level  (ev_level)
   );
+
+  always @(posedge clk) begin
+    if (rst) begin
+      ev_used_reg <= {EV_LEVEL_W{1'b0}};
+    end else begin
+      ev_used_reg <= ev_used_reg + {{(EV_LEVEL_W - 1) {1'b0}}, event_take} -
+          {{(EV_LEVEL_W - 1) {1'b0}}, ev_pop};
+    end
+  end
 
   // storage
   wire        rd_en;

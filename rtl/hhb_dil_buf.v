@@ -23,6 +23,7 @@ module hhb_dil_buf #(
   wire [WORD_W-1:0] bank_data   [0:3];
   reg               rd_buf_reg;
   reg               rd_bank_reg;
+  reg  [WORD_W-1:0] rd_data_reg;
 
   // one macro per half and bank, so every port either writes or reads
   genvar half;
@@ -65,6 +66,11 @@ module hhb_dil_buf #(
     end
   end
 
-  assign rd_data = bank_data[{rd_buf_reg, rd_bank_reg}];
+  // the macro's clock-to-output leaves room for the half and bank select only
+  always @(posedge clk) begin
+    rd_data_reg <= bank_data[{rd_buf_reg, rd_bank_reg}];
+  end
+
+  assign rd_data = rd_data_reg;
 
 endmodule

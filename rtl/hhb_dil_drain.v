@@ -163,7 +163,26 @@ module hhb_dil_drain (
     end
   end
 
-  // placement stage, one cycle behind the read
+  // read stage, while the macro is read
+  reg              fetch_reg;
+  reg              fetch_last_reg;
+  reg [       2:0] fetch_shift_reg;
+  reg [LANE_W-1:0] fetch_lane_reg;
+  reg [       7:0] fetch_end_reg;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      fetch_reg <= 1'b0;
+    end else begin
+      fetch_reg <= issue;
+    end
+    fetch_last_reg  <= beat_end;
+    fetch_shift_reg <= slot - lane_reg[2:0];
+    fetch_lane_reg  <= lane_reg;
+    fetch_end_reg   <= {1'b0, lane_reg} + {4'd0, count};
+  end
+
+  // placement stage, behind the output register of the buffer
   reg              place_reg;
   reg              place_last_reg;
   reg [       2:0] place_shift_reg;
@@ -174,12 +193,12 @@ module hhb_dil_drain (
     if (rst) begin
       place_reg <= 1'b0;
     end else begin
-      place_reg <= issue;
+      place_reg <= fetch_reg;
     end
-    place_last_reg  <= beat_end;
-    place_shift_reg <= slot - lane_reg[2:0];
-    place_lane_reg  <= lane_reg;
-    place_end_reg   <= {1'b0, lane_reg} + {4'd0, count};
+    place_last_reg  <= fetch_last_reg;
+    place_shift_reg <= fetch_shift_reg;
+    place_lane_reg  <= fetch_lane_reg;
+    place_end_reg   <= fetch_end_reg;
   end
 
   // rotate the word so that the LLR for lane l sits at position l mod 8
@@ -237,6 +256,6 @@ module hhb_dil_drain (
   assign m_cw_tvalid = out_valid_reg && !rst;
   assign m_cw_tkind = kind_reg;
   assign m_cw_tdata = beat_data_reg;
-  assign busy = (state_reg != ST_IDLE) || place_reg || out_valid_reg || hold_reg;
+  assign busy = (state_reg != ST_IDLE) || fetch_reg || place_reg || out_valid_reg || hold_reg;
 
 endmodule

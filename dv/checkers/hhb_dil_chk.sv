@@ -34,6 +34,13 @@ module hhb_dil_chk (
     input logic [1:0] event_type,
     input logic event_buf,
     input logic event_room,
+    input logic [2:0] event_used,
+    input logic [2:0] event_level,
+    input logic [1:0] event_staged,
+    input logic event_take,
+    input logic cw_done,
+    input logic [18:0] fill_params,
+    input logic [18:0] event_params,
     input logic read_en,
     input logic read_buf,
     input logic read_bank,
@@ -83,6 +90,13 @@ module hhb_dil_chk (
   assert property (@(posedge clk) disable iff (rst) sym_take |-> !full[fill_buf]);
   a_event_room :
   assert property (@(posedge clk) disable iff (rst) event_push |-> event_room);
+  a_event_count :
+  assert property (@(posedge clk) disable iff (rst)
+      event_used <= 3'd4 && event_used == event_level + 3'($countones(
+      event_staged
+  )));
+  a_event_entry :
+  assert property (@(posedge clk) disable iff (rst) event_take |-> event_used != 3'd4);
   a_free_owned :
   assert property (@(posedge clk) disable iff (rst) free_valid |-> full[free_buf]);
   a_read_full :
@@ -215,7 +229,26 @@ module hhb_dil_chk (
       (fetched[free_buf][read_bank] | read_mask) == written[free_buf][read_bank] &&
       fetched[free_buf][!read_bank] == written[free_buf][!read_bank]);
 
-  // drain time: N / 8 + C + 74 cycles from the start of a codeword's drain to
+  // every codeword event carries the ZSEL, Rs and e of its own fill, which
+  // the next burst's SOB reloads while the codeword may still be draining
+  logic [18:0] done_params [0:1];
+  logic [ 1:0] done_staged;
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      done_staged <= '0;
+    end else begin
+      done_staged <= {done_staged[0], cw_done};
+    end
+    done_params[0] <= fill_params;
+    done_params[1] <= done_params[0];
+  end
+
+  a_event_params :
+  assert property (@(posedge clk) disable iff (rst)
+      event_push && event_type == EV_CW |-> done_staged[1] && event_params == done_params[1]);
+
+  // drain time: N / 8 + C + 97 cycles from the start of a codeword's drain to
   // its last read, C taken at its largest, not counting cycles in which a
   // finished beat waits for ready
   logic [12:0] drain_cycles;
@@ -229,7 +262,7 @@ module hhb_dil_chk (
     end
   end
 
-  assign drain_limit = (13'd96 << drain_zsel) + 13'd106;
+  assign drain_limit = (13'd96 << drain_zsel) + 13'd129;
 
   a_drain_time :
   assert property (@(posedge clk) disable iff (rst) draining |-> drain_cycles < drain_limit);
@@ -238,6 +271,8 @@ module hhb_dil_chk (
   cover property (@(posedge clk) disable iff (rst) full == 2'b11);
   c_backpressure :
   cover property (@(posedge clk) disable iff (rst) m_cw_tvalid && !m_cw_tready);
+  c_event_full :
+  cover property (@(posedge clk) disable iff (rst) event_used == 3'd4);
 
 endmodule
 
@@ -275,6 +310,13 @@ bind hhb_dil hhb_dil_chk u_hhb_dil_chk (
     .event_type  (c_event_reg),
     .event_buf   (c_buf_reg),
     .event_room  (ev_room_flag),
+    .event_used  (ev_used_reg),
+    .event_level (ev_level),
+    .event_staged({b_event_valid_reg, c_event_valid_reg}),
+    .event_take  (event_take),
+    .cw_done     (cw_done),
+    .fill_params ({zsel_reg, rows_reg, long_reg}),
+    .event_params(u_event_fifo.s_data[18:0]),
     .read_en     (rd_en),
     .read_buf    (rd_buf),
     .read_bank   (rd_bank),
