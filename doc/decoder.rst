@@ -512,8 +512,8 @@ spends 2 E + 16 J cycles per iteration on a code of E edges. Two slots share
 the windows, so both advance by one iteration in at most 2 J (D + 8) cycles.
 At rate 5/6 (layer degrees 22, 22, 23 and 21) an iteration takes at most
 8 x 31 = 248 cycles, 16 iterations 3,968 cycles, and a failing codeword at the
-limit 4,216 cycles with its final check pass. Loading lasts at most 204, 300
-and 492 cycles at Z = 32, 64 and 128 (`Deinterleaver`, section Storage), and the
+limit 4,216 cycles with its final check pass. Loading lasts at most 228, 324
+and 516 cycles at Z = 32, 64 and 128 (`Deinterleaver`, section Storage), and the
 wait for the first window of the right parity (at most 62 cycles) and
 retirement add less than 100 cycles.
 
@@ -529,17 +529,17 @@ retirement add less than 100 cycles.
      - 768 cycles
      - 8
      - 6,144 cycles
-     - 4,520 cycles
+     - 4,544 cycles
    * - 64
      - 1,536 cycles
      - 4
      - 6,144 cycles
-     - 4,616 cycles
+     - 4,640 cycles
    * - 128
      - 3,072 cycles
      - 2
      - 6,144 cycles
-     - 4,808 cycles
+     - 4,832 cycles
 
 Groups decode codewords independently of burst boundaries, so the budget
 holds for one-codeword bursts as well.

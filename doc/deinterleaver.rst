@@ -200,26 +200,42 @@ move up to eight LLRs per read.
      - 102
      - flops
      - LLRs and offsets of the two write cycles
+   * - read data register
+     - 1 x 48
+     - 1
+     - 48
+     - flops
+     - the selected macro output, registered before placement
+
+The fill passes each complete codeword to the drain as an entry of the event
+queue, which also carries the SOB and EOB markers in stream order. An entry
+holds the event type, the marker tag, the half, ``ZSEL``, Rs and e. The drain
+takes these from the head of the queue and never from the fill's registers,
+because the next burst's SOB reloads those within 13 cycles while the
+codeword can still be draining for a few hundred cycles. The drain needs no
+C, because a codeword ends with its 24th beat.
 
 The drain walks the codeword in codeword order, column c from bank c mod 2,
 with one read pointer per bank. Every read delivers a run of LLRs that starts
 at the pointer and ends at the end of the word, of the column or of the beat,
-whichever comes first. The run is rotated and placed into the output beat
-register at lanes n mod Z. A complete beat is offered on ``m_cw``, and the
-reads of the next beat start in the cycle after it is taken, so that
-``m_cw_tready`` never reaches the RAM enables. Lanes Z to 127 stay zero
-because the register is cleared when a beat is taken.
+whichever comes first. The selected macro output is registered, because the
+clock-to-output of the SG13G2 macro (about 5.3 ns at the slow corner) leaves
+time for the half and bank select only. In the next cycle the run is rotated
+and placed into the output beat register at lanes n mod Z. A complete beat is
+offered on ``m_cw``, and the reads of the next beat start in the cycle after
+it is taken, so that ``m_cw_tready`` never reaches the RAM enables. Lanes Z to
+127 stay zero because the register is cleared when a beat is taken.
 
 A run ends at one of at most N / 8 + 2 word ends, C column ends or 24 beat
-ends, so a codeword takes at most N / 8 + C + 26 reads. With two idle cycles
+ends, so a codeword takes at most N / 8 + C + 26 reads. With three idle cycles
 after each beat and up to two cycles before the first read, a codeword is
-drained in at most N / 8 + C + 74 cycles from the start of the drain to its
+drained in at most N / 8 + C + 97 cycles from the start of the drain to its
 last read, not counting cycles in which a finished beat waits for
-``m_cw_tready``. Its last beat is offered two cycles later. At C = 32 the
-drain time is 204, 300 and 492 cycles at Z = 32, 64 and 128, against a
+``m_cw_tready``. Its last beat is offered three cycles later. At C = 32 the
+drain time is 228, 324 and 516 cycles at Z = 32, 64 and 128, against a
 codeword every 768, 1,536 and 3,072 cycles at 20 Msym/s 16APSK. The bound
-checker asserts the bound at C = 32 in every top-level simulation
-(``make test``).
+checker asserts the bound at C = 32 in every top-level simulation and in the
+unit testbench (``make test``).
 
 Verification
 ------------
@@ -238,7 +254,15 @@ The bound checker asserts at full size in every simulation that every LLR
 of a fill is written exactly once, that a fill holds N LLRs when its codeword
 is passed to the drain, that the drain reads every written LLR exactly once
 and nothing else, and that a half is never read and written in the same
-cycle.
+cycle. It also asserts that no event is accepted without a free entry, that
+the entry count equals the queue level plus the events in the write stages,
+and that every codeword event carries the ``ZSEL``, Rs and e that its fill
+used.
+
+The unit testbench (`Verification`, section Deinterleaver testbench) compares
+the codeword stream bit for bit with the model at every m, d and Z, with
+partial codewords, back-to-back bursts of different parameters, input gaps and
+long stalls of both outputs.
 
 Throughput
 ----------
@@ -249,6 +273,14 @@ symbol of three or four LLRs. After each SOB, ``s_llr_tready`` is low for 13
 cycles while Rs and e are computed. An SOB is accepted only while a job is
 waiting in the input slots. When both halves hold complete codewords,
 ``s_llr_tready`` stays low until one has been read out.
+
+The event queue has four entries. An SOB, an EOB and the symbol that
+completes a codeword are each accepted only while an entry is free, and
+``s_llr_tready`` is low for them otherwise. Entries are counted from the
+input, so the events in the two write stages ahead of the queue hold theirs.
+The queue can fill while the drain waits for ``m_job_ready`` or
+``m_cw_tready`` (SOB, codeword, EOB and the next SOB), and the next codeword
+then waits at its last symbol.
 
 Stream
 ------

@@ -68,7 +68,11 @@ module hhb_dil_buf #(
 
   // the macro's clock-to-output leaves room for the half and bank select only
   always @(posedge clk) begin
-    rd_data_reg <= bank_data[{rd_buf_reg, rd_bank_reg}];
+    if (rd_buf_reg) begin
+      rd_data_reg <= rd_bank_reg ? bank_data[3] : bank_data[2];
+    end else begin
+      rd_data_reg <= rd_bank_reg ? bank_data[1] : bank_data[0];
+    end
   end
 
   assign rd_data = rd_data_reg;

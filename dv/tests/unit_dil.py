@@ -1,0 +1,298 @@
+#!/usr/bin/env python3
+"""Unit vectors of hhb_dil from the model and the transmitter's interleaver, and their runs."""
+
+import argparse
+import fnmatch
+import glob
+import itertools
+import json
+import os
+import shutil
+import subprocess
+import sys
+
+import numpy as np
+
+ROOT = os.path.abspath(os.path.join(os.path.dirname(__file__), "..", ".."))
+sys.path.insert(0, os.path.join(ROOT, "dv", "model"))
+
+from hhb_model import codes, fx_dil, tx  # noqa: E402
+from hhb_model.job import empty_job, pack_job  # noqa: E402
+
+KIND_DATA, KIND_SOB, KIND_EOB = range(3)
+LLR_W = 6
+SIMS = ("icarus", "verilator")
+SUITE = "dil"
+TOP = "hhb_dil_tb"
+SHARED_RTL = ["rtl/hhb_fifo.v", "rtl/hhb_ram_1p.v"]
+READ_PATH_GATES = 2
+
+
+def index_map(n, m, depth):
+    """Codeword bit of every serial position, from the row and column formula."""
+    cols = m * depth
+    rows, long_cols = divmod(n, cols)
+    position = np.arange(n)
+    row, col = position // cols, position % cols
+    return col * rows + np.minimum(col, long_cols) + row
+
+
+def expand(bursts):
+    """Bursts with lists in mod, zsel or depth stand for every combination."""
+    out = []
+    for burst in bursts:
+        keys = [k for k in ("mod", "depth", "zsel") if isinstance(burst.get(k), list)]
+        for values in itertools.product(*[burst[k] for k in keys]):
+            one = dict(burst)
+            one.update(zip(keys, values))
+            out.append(one)
+    return out
+
+
+def make_case(case):
+    """Input beats with gaps, jobs, and the expected codeword stream and jobs."""
+    rng = np.random.default_rng(case.get("seed", 1))
+    gap_pct = case.get("gap_pct", 0)
+    max_gap = case.get("max_gap", 4)
+    jobs = []
+    beats = []
+    expected = []
+    for index, burst in enumerate(expand(case["bursts"])):
+        job = empty_job()
+        job.update(tag=(case.get("tag_base", 0x200) + index) & 0xFFFF, mod=burst.get("mod", 0),
+                   zsel=burst.get("zsel", 0), depth=burst.get("depth", 0))
+        jobs.append(job)
+        m = tx.bits_per_symbol(job["mod"])
+        z = codes.Z_OF_ZSEL[job["zsel"]]
+        n = codes.COLS * z
+        order = tx.interleave_order(n, m, job["depth"] + 1)
+        if not np.array_equal(index_map(n, m, job["depth"] + 1), order):
+            raise ValueError("index mapping and interleaver differ at m %d d %d Z %d"
+                             % (m, job["depth"] + 1, z))
+        tight = burst.get("tight", False)
+
+        def gap():
+            if tight or gap_pct == 0 or rng.integers(0, 100) >= gap_pct:
+                return 0
+            return int(rng.integers(1, max_gap + 1))
+
+        # marker bits above the tag must not reach the output
+        beats.append((0 if tight else burst.get("sob_gap", gap()), KIND_SOB,
+                      job["tag"] | int(rng.integers(0, 256)) << 16))
+        expected.append((KIND_SOB, job["tag"]))
+        for _ in range(burst.get("ncw", 1)):
+            codeword = rng.integers(0, 1 << LLR_W, n)
+            serial = codeword[order].reshape(-1, m)
+            for symbol in serial:
+                word = sum(int(v) << (LLR_W * i) for i, v in enumerate(symbol))
+                beats.append((gap(), KIND_DATA, word))
+            for col in range(codes.COLS):
+                word = sum(int(v) << (LLR_W * lane)
+                           for lane, v in enumerate(codeword[col * z:(col + 1) * z]))
+                expected.append((KIND_DATA, word))
+        partial = burst.get("partial", 0)
+        if partial < 0:
+            partial = int(rng.integers(1, n // m))
+        for _ in range(partial):
+            beats.append((gap(), KIND_DATA, int(rng.integers(0, 1 << (LLR_W * m)))))
+        beats.append((0 if tight else gap(), KIND_EOB,
+                      job["tag"] | int(rng.integers(0, 256)) << 16))
+        expected.append((KIND_EOB, job["tag"]))
+
+    # the model must agree with the reference built from the transmitter
+    _, model_stream = fx_dil.run(jobs, [(kind, data) for _, kind, data in beats])
+    if model_stream != expected:
+        raise ValueError("fx_dil and the interleaver reference differ")
+    return jobs, beats, expected
+
+
+def write_vectors(case, out_dir):
+    jobs, beats, expected = make_case(case)
+    with open(os.path.join(out_dir, "dil_in.txt"), "w") as handle:
+        handle.writelines("%x %x %x\n" % beat for beat in beats)
+    with open(os.path.join(out_dir, "dil_job_in.txt"), "w") as handle:
+        handle.writelines("%x %x\n" % (KIND_DATA, pack_job(job)) for job in jobs)
+    with open(os.path.join(out_dir, "dil_job.txt"), "w") as handle:
+        handle.writelines("%x %x\n" % (KIND_DATA, pack_job(job)) for job in jobs)
+    with open(os.path.join(out_dir, "cw.txt"), "w") as handle:
+        handle.writelines("%x %x\n" % beat for beat in expected)
+
+
+def sources():
+    units = sorted(os.path.relpath(p, ROOT) for p in glob.glob(os.path.join(ROOT, "rtl", "hhb_dil*.v")))
+    return SHARED_RTL + units + ["dv/tb/hhb_tb_mon.sv", "dv/tb/%s.sv" % TOP]
+
+
+def compile_bench(sim, out_dir):
+    os.makedirs(out_dir, exist_ok=True)
+    log = os.path.join(out_dir, "compile.log")
+    if shutil.which("iverilog" if sim == "icarus" else "verilator") is None:
+        print("compile failed: missing tool for %s" % sim)
+        return None
+    if sim == "icarus":
+        exe = os.path.join(out_dir, TOP + ".vvp")
+        cmd = ["iverilog", "-g2012", "-Irtl", "-s", TOP, "-o", exe] + sources()
+    else:
+        # the bound checker carries concurrent assertions, which only Verilator runs
+        exe = os.path.join(out_dir, "obj", TOP)
+        cmd = ["verilator", "--binary", "--timing", "--assert", "--timescale", "1ns/1ps",
+               "-Wno-fatal", "-Irtl", "-j", "0", "--top-module", TOP,
+               "-Mdir", os.path.join(out_dir, "obj"), "-o", TOP] + sources() + \
+            ["dv/checkers/hhb_dil_chk.sv"]
+    with open(log, "w") as handle:
+        status = subprocess.run(cmd, cwd=ROOT, stdout=handle, stderr=subprocess.STDOUT)
+    if status.returncode != 0 or not os.path.exists(exe):
+        print("compile failed: %s, see %s" % (sim, log))
+        return None
+    return ["vvp", "-n", exe] if sim == "icarus" else [exe]
+
+
+def run_bench(exe, name, vec_dir, plusargs, out_dir, wall):
+    args = ["+vec=%s" % vec_dir, "+test=%s" % name]
+    args += ["+%s=%s" % item for item in sorted(plusargs.items())]
+    log = os.path.join(out_dir, "%s.log" % name)
+    with open(log, "w") as handle:
+        try:
+            status = subprocess.run(exe + args, cwd=ROOT, stdout=handle,
+                                    stderr=subprocess.STDOUT, timeout=wall)
+            code = status.returncode
+        except subprocess.TimeoutExpired:
+            code = -1
+    with open(log) as handle:
+        text = handle.read()
+    passed = code == 0 and "PASS %s:" % name in text and "ERROR" not in text \
+        and "%Error" not in text
+    print("%s %s%s" % ("PASS" if passed else "FAIL", name, "" if passed else " (%s)" % log))
+    if not passed:
+        for line in [l for l in text.splitlines() if "ERROR" in l or "Error" in l][:8]:
+            print("    " + line)
+    return passed
+
+
+def read_path_depth(out_dir):
+    """Largest number of gates between a buffer macro output and a register."""
+    os.makedirs(out_dir, exist_ok=True)
+    netlist = os.path.join(out_dir, "hhb_dil.json")
+    units = [f for f in sources() if f.startswith("rtl/") and "hhb_ram_1p" not in f]
+    script = ["read_verilog -lib rtl/hhb_ram_1p.v", "read_verilog -Irtl " + " ".join(units),
+              "hierarchy -top hhb_dil", "proc", "flatten", "opt_clean", "techmap", "opt -fast",
+              "write_json " + netlist]
+    log = os.path.join(out_dir, "yosys.log")
+    with open(log, "w") as handle:
+        status = subprocess.run(["yosys", "-q", "-p", "; ".join(script)], cwd=ROOT,
+                                stdout=handle, stderr=subprocess.STDOUT)
+    if status.returncode != 0 or not os.path.exists(netlist):
+        raise RuntimeError("yosys failed, see %s" % log)
+    with open(netlist) as handle:
+        cells = json.load(handle)["modules"]["hhb_dil"]["cells"]
+    loads = {}
+    level = {}
+    for name, cell in cells.items():
+        for port, bits in cell["connections"].items():
+            for bit in bits:
+                if isinstance(bit, str):
+                    continue
+                if cell["port_directions"].get(port) != "output":
+                    loads.setdefault(bit, []).append(name)
+                elif cell["type"] == "hhb_ram_1p" and port == "rdata":
+                    level[bit] = 0
+    if not level:
+        raise RuntimeError("no macro output in the netlist")
+
+    # longest path forward through the gates, stopping at registers and macros
+    deepest = 0
+    work = list(level)
+    while work:
+        bit = work.pop()
+        for name in loads.get(bit, []):
+            cell = cells[name]
+            if "DFF" in cell["type"] or cell["type"] == "hhb_ram_1p":
+                deepest = max(deepest, level[bit])
+                continue
+            for port, bits in cell["connections"].items():
+                if cell["port_directions"].get(port) != "output":
+                    continue
+                for out in bits:
+                    if not isinstance(out, str) and level.get(out, -1) < level[bit] + 1:
+                        level[out] = level[bit] + 1
+                        work.append(out)
+    return deepest
+
+
+def check_read_path(out_dir):
+    """The macro output may pass the half and bank select only, two 2:1 muxes."""
+    try:
+        depth = read_path_depth(out_dir)
+    except Exception as error:
+        print("FAIL dil_read_path: %s" % error)
+        return False
+    passed = depth <= READ_PATH_GATES
+    print("%s dil_read_path: %d gates from a macro output to a register, at most %d" %
+          ("PASS" if passed else "FAIL", depth, READ_PATH_GATES))
+    return passed
+
+
+def load_cases(pattern):
+    cases = []
+    for path in sorted(glob.glob(os.path.join(ROOT, "dv", "tests", "cases", "*.json"))):
+        with open(path) as handle:
+            case = json.load(handle)
+        if case.get("suite") == SUITE and fnmatch.fnmatch(case["name"], pattern):
+            cases.append(case)
+    return cases
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("--case", default="*", help="case name pattern")
+    parser.add_argument("--sim", choices=SIMS, help="one simulator only")
+    parser.add_argument("--vectors-only", action="store_true")
+    parser.add_argument("--build-dir", default=os.path.join(ROOT, "build", "dil"))
+    args = parser.parse_args()
+    out_dir = os.path.abspath(args.build_dir)
+    cases = load_cases(args.case)
+    read_path = fnmatch.fnmatch("dil_read_path", args.case) and args.sim is None \
+        and not args.vectors_only
+    if not cases and not read_path:
+        print("no case matches %s" % args.case)
+        return 1
+
+    passed = failed = 0
+    if read_path:
+        if check_read_path(os.path.join(out_dir, "read_path")):
+            passed += 1
+        else:
+            failed += 1
+    executables = {}
+    for case in cases:
+        vec_dir = os.path.join(out_dir, "vec", case["name"])
+        shutil.rmtree(vec_dir, ignore_errors=True)
+        os.makedirs(vec_dir)
+        try:
+            write_vectors(case, vec_dir)
+        except Exception as error:
+            print("FAIL %s: vectors: %s: %s" % (case["name"], type(error).__name__, error))
+            failed += 1
+            continue
+        if args.vectors_only:
+            continue
+        for sim in case.get("sims", list(SIMS)):
+            if args.sim not in (None, sim):
+                continue
+            if sim not in executables:
+                executables[sim] = compile_bench(sim, os.path.join(out_dir, "dil-%s" % sim))
+            name = "%s-%s" % (case["name"], sim)
+            if executables[sim] is None:
+                print("FAIL %s: no simulator build" % name)
+                failed += 1
+            elif run_bench(executables[sim], name, vec_dir, case.get("plusargs", {}),
+                           out_dir, case.get("wall_seconds", 120)):
+                passed += 1
+            else:
+                failed += 1
+    print("%d passed, %d failed" % (passed, failed))
+    return 1 if failed else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
