@@ -23,6 +23,7 @@ elab:
 test:
 	$(PYTHON) dv/tests/check_frontend_response.py
 	$(PYTHON) dv/tests/unit_front.py --build-dir $(BUILD_DIR)/front
+	$(PYTHON) dv/tests/unit_dil.py --build-dir $(BUILD_DIR)/dil
 	$(PYTHON) dv/tests/run.py --build-dir $(BUILD_DIR)/test
 
 measure:

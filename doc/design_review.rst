@@ -80,3 +80,31 @@ and passes today.
      - The column-overlap stall applies whether one or both slots decode, and the budget counts a drain per layer in both cases.
      - decoder unit case ``ldpc_short`` (codewords of every Z, both slots busy, compared bit for bit with the sequential model)
      - passes
+
+Review of the storage rework
+----------------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 8 30 20 12
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Covering test or run
+     - Status
+   * - ``m_job_ready`` low with a burst's SOB at the head of the deinterleaver's event queue. The unit took SOB A, A's codeword, EOB A and SOB B, whose job waited in the second slot, and B's codeword in the other half made a fifth event for a queue of four.
+     - medium
+     - An SOB, an EOB and the symbol that completes a codeword are accepted only while the event queue has a free entry. Entries are counted from the input, so the events in the write stages hold theirs.
+     - deinterleaver unit case ``dil_stall`` (bursts without gaps, 3,000-cycle stalls of both outputs), which lost a codeword and hung before the fix, and the entry assertions of the deinterleaver checker
+     - passes
+   * - The deinterleaver's drain selected the macro word and placed it over 128 lanes, 11 gate levels, in the cycle after the read, while the clock-to-output of the SG13G2 macro takes about 5.3 ns of the 12.5 ns cycle at the slow corner.
+     - low
+     - The selected macro output is registered and placed one cycle later. A codeword's last beat now leaves at most 228, 324 and 516 cycles after the start of its drain at Z = 32, 64 and 128 and C = 32, and the decoder's budget counts these figures.
+     - ``dil_read_path`` of the deinterleaver unit tests (at most two gates from a macro output to a register, 11 before the fix) and the drain-time assertion of the checker
+     - passes
+   * - Back-to-back bursts A (C = 32, Rs = 24) and B (C = 9, Rs = 85). Had the drain taken Rs and e from the fill, B's SOB would have reloaded them while A's codeword was still draining.
+     - low
+     - Every codeword event carries its half, ``ZSEL``, Rs and e, and the drain reads them from the event only. The design already did so, so only the chapter and the checker changed. The checker asserts that each codeword event carries the parameters of its own fill.
+     - deinterleaver unit case ``dil_params`` (these bursts and four more, one codeword draining at 25 % ready while the next burst fills)
+     - passes, no design change

@@ -185,6 +185,43 @@ The channel LLRs are QPSK over AWGN, quantized to 1.0 at 2^12 and passed
 through the demapper arithmetic with ``SNR`` = round(256 Es/N0). Codeword bits
 2k and 2k + 1 form symbol k, because the decoder bench has no interleaver.
 
+Deinterleaver testbench
+-----------------------
+
+``dv/tb/hhb_dil_tb.sv`` drives the ports of ``hhb_dil`` directly. LLR beats
+come from ``dil_in.txt``, one line of idle cycles, kind and data per beat, and
+jobs from ``dil_job_in.txt``, offered as early as the unit takes them. The
+bench compares ``m_cw`` with ``cw.txt`` and ``m_job`` with ``dil_job.txt``.
+``m_cw_tready`` and ``m_job_ready`` are random (``ready_pct``) and low
+throughout periodic stalls (``stall_every``, ``stall_len``). After the last
+expected beat the bench waits ``drain`` cycles, and an extra beat or a ``busy``
+still set fails the test.
+
+``dv/tests/unit_dil.py``, run by ``make test``, writes the vectors of the
+cases of suite ``dil``. Every codeword is random 6-bit LLRs sent through the
+interleaver of ``tx.py``, so the expected stream holds the codeword itself.
+The script fails a case when ``fx_dil`` or the index mapping of
+`Deinterleaver` disagrees with this reference. The marker beats carry random
+bits above the tag. The script also synthesizes ``hhb_dil`` with yosys, the
+macro wrapper left as a black box, and fails ``dil_read_path`` when a macro
+output passes more than two gates before a register.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Simulators
+     - Covers
+   * - ``dil_sweep``
+     - Verilator
+     - every m, d and Z, each burst ending in a partial codeword, an empty burst and a burst of a partial codeword only, input gaps on 10 % of the beats, 80 % ready and 4,000-cycle stalls of both outputs every 20,000 cycles
+   * - ``dil_stall``
+     - Icarus, Verilator
+     - seven bursts at Z = 32 with no idle cycle between the last symbol, the EOB and the next SOB, 3,000-cycle stalls of both outputs every 5,000 cycles, which fill the event queue
+   * - ``dil_params``
+     - Verilator
+     - back-to-back bursts of different Z, C and Rs (C = 32 and Rs = 24, then C = 9 and Rs = 85) at 25 % ready, so one burst's codeword drains while the next burst fills
+
 Runner
 ------
 
