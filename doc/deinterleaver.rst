@@ -262,7 +262,9 @@ used.
 The unit testbench (`Verification`, section Deinterleaver testbench) compares
 the codeword stream bit for bit with the model at every m, d and Z, with
 partial codewords, back-to-back bursts of different parameters, input gaps and
-long stalls of both outputs.
+long stalls of both outputs. A synthesis check in the same tests fails when a
+macro output passes more gates than the two of the half and bank select before
+a register (``make test``).
 
 Throughput
 ----------
