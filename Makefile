@@ -24,6 +24,7 @@ elab:
 test:
 	$(PYTHON) dv/tests/check_frontend_response.py
 	$(PYTHON) dv/tests/unit_front.py --build-dir $(BUILD_DIR)/front
+	$(PYTHON) dv/tests/unit_dil.py --build-dir $(BUILD_DIR)/dil
 	$(PYTHON) dv/tests/run.py --jobs $(JOBS) --build-dir $(BUILD_DIR)/test
 	$(PYTHON) dv/tests/measure_timing.py --build-dir $(BUILD_DIR)/measure
 	$(PYTHON) dv/tests/fer.py --bursts 200 --build-dir $(BUILD_DIR)/fer_short
