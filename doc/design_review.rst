@@ -101,8 +101,8 @@ Review of the storage rework
    * - The deinterleaver's drain selected the macro word and placed it over 128 lanes, 11 gate levels, in the cycle after the read, while the clock-to-output of the SG13G2 macro takes about 5.3 ns of the 12.5 ns cycle at the slow corner.
      - low
      - The selected macro output is registered and placed one cycle later. A codeword's last beat now leaves at most 228, 324 and 516 cycles after the start of its drain at Z = 32, 64 and 128 and C = 32, and the decoder's budget counts these figures.
-     - ``dil_read_path`` of the deinterleaver unit tests (at most two gates from a macro output to a register, 11 before the fix) and the drain-time assertion of the checker
-     - passes
+     - static timing of ``make synth`` at the slow corner (macro outputs of ``hhb_dil``) and the drain-time assertion of the checker
+     - assertion passes; timing see `Synthesis`
    * - Back-to-back bursts A (C = 32, Rs = 24) and B (C = 9, Rs = 85). Had the drain taken Rs and e from the fill, B's SOB would have reloaded them while A's codeword was still draining.
      - low
      - Every codeword event carries its half, ``ZSEL``, Rs and e, and the drain reads them from the event only. The design already did so, so only the chapter and the checker changed. The checker asserts that each codeword event carries the parameters of its own fill.

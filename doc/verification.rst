@@ -202,9 +202,7 @@ cases of suite ``dil``. Every codeword is random 6-bit LLRs sent through the
 interleaver of ``tx.py``, so the expected stream holds the codeword itself.
 The script fails a case when ``fx_dil`` or the index mapping of
 `Deinterleaver` disagrees with this reference. The marker beats carry random
-bits above the tag. The script also synthesizes ``hhb_dil`` with yosys, the
-macro wrapper left as a black box, and fails ``dil_read_path`` when a macro
-output passes more than two gates before a register.
+bits above the tag.
 
 .. list-table::
    :header-rows: 1

@@ -25,7 +25,6 @@ SIMS = ("icarus", "verilator")
 SUITE = "dil"
 TOP = "hhb_dil_tb"
 SHARED_RTL = ["rtl/hhb_fifo.v", "rtl/hhb_ram_1p.v"]
-READ_PATH_GATES = 2
 
 
 def index_map(n, m, depth):
@@ -169,69 +168,6 @@ def run_bench(exe, name, vec_dir, plusargs, out_dir, wall):
     return passed
 
 
-def read_path_depth(out_dir):
-    """Largest number of gates between a buffer macro output and a register."""
-    os.makedirs(out_dir, exist_ok=True)
-    netlist = os.path.join(out_dir, "hhb_dil.json")
-    units = [f for f in sources() if f.startswith("rtl/") and "hhb_ram_1p" not in f]
-    script = ["read_verilog -lib rtl/hhb_ram_1p.v", "read_verilog -Irtl " + " ".join(units),
-              "hierarchy -top hhb_dil", "proc", "flatten", "opt_clean", "techmap", "opt -fast",
-              "write_json " + netlist]
-    log = os.path.join(out_dir, "yosys.log")
-    with open(log, "w") as handle:
-        status = subprocess.run(["yosys", "-q", "-p", "; ".join(script)], cwd=ROOT,
-                                stdout=handle, stderr=subprocess.STDOUT)
-    if status.returncode != 0 or not os.path.exists(netlist):
-        raise RuntimeError("yosys failed, see %s" % log)
-    with open(netlist) as handle:
-        cells = json.load(handle)["modules"]["hhb_dil"]["cells"]
-    loads = {}
-    level = {}
-    for name, cell in cells.items():
-        for port, bits in cell["connections"].items():
-            for bit in bits:
-                if isinstance(bit, str):
-                    continue
-                if cell["port_directions"].get(port) != "output":
-                    loads.setdefault(bit, []).append(name)
-                elif cell["type"] == "hhb_ram_1p" and port == "rdata":
-                    level[bit] = 0
-    if not level:
-        raise RuntimeError("no macro output in the netlist")
-
-    # longest path forward through the gates, stopping at registers and macros
-    deepest = 0
-    work = list(level)
-    while work:
-        bit = work.pop()
-        for name in loads.get(bit, []):
-            cell = cells[name]
-            if "DFF" in cell["type"] or cell["type"] == "hhb_ram_1p":
-                deepest = max(deepest, level[bit])
-                continue
-            for port, bits in cell["connections"].items():
-                if cell["port_directions"].get(port) != "output":
-                    continue
-                for out in bits:
-                    if not isinstance(out, str) and level.get(out, -1) < level[bit] + 1:
-                        level[out] = level[bit] + 1
-                        work.append(out)
-    return deepest
-
-
-def check_read_path(out_dir):
-    """The macro output may pass the half and bank select only, two 2:1 muxes."""
-    try:
-        depth = read_path_depth(out_dir)
-    except Exception as error:
-        print("FAIL dil_read_path: %s" % error)
-        return False
-    passed = depth <= READ_PATH_GATES
-    print("%s dil_read_path: %d gates from a macro output to a register, at most %d" %
-          ("PASS" if passed else "FAIL", depth, READ_PATH_GATES))
-    return passed
-
-
 def load_cases(pattern):
     cases = []
     for path in sorted(glob.glob(os.path.join(ROOT, "dv", "tests", "cases", "*.json"))):
@@ -251,18 +187,11 @@ def main():
     args = parser.parse_args()
     out_dir = os.path.abspath(args.build_dir)
     cases = load_cases(args.case)
-    read_path = fnmatch.fnmatch("dil_read_path", args.case) and args.sim is None \
-        and not args.vectors_only
-    if not cases and not read_path:
+    if not cases:
         print("no case matches %s" % args.case)
         return 1
 
     passed = failed = 0
-    if read_path:
-        if check_read_path(os.path.join(out_dir, "read_path")):
-            passed += 1
-        else:
-            failed += 1
     executables = {}
     for case in cases:
         vec_dir = os.path.join(out_dir, "vec", case["name"])
