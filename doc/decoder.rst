@@ -336,18 +336,36 @@ Queues
 ~~~~~~
 
 Jobs from ``hhb_dil`` enter a two-entry queue. An accepted SOB moves the head
-job into a job store of 16 entries, where it stays until the burst's EOB has
-left. The store keeps bits [505:0] of the job, the fields below ``CW_FAIL``,
-because the four result fields are rewritten on the way out. A job is written
-as 16 words of 32 bits in 16 cycles, during which the next SOB waits, and the
-head job is read back into a register in the same way while the burst
-retires. A retirement queue of 32 entries records every SOB, codeword and EOB
-in input order. Retirement takes the head entry, waits for the head codeword's
-slot to finish in its base group, reads the hard decisions of one column per
-cycle, sends the CWE and frees the slot. An SOB waits for room in the job store
-and the retirement queue. With eight slots, 16 jobs and 32 entries, these
-queues never limit the decoding of one-codeword bursts, which occupy at least
-26 input beats each.
+job into a job store of 16 entries. The store keeps bits [505:0] of the job,
+the fields below ``CW_FAIL``, because the four result fields are rewritten on
+the way out. A job is written as 16 words of 32 bits in 16 cycles, during which
+the next SOB waits. The oldest job is read back in the same way into the job
+register once all its words are written and the register is empty. The burst's
+SOB leaves only when its job is in the register, and the job is passed on from
+the register after the burst's EOB has left. Retirement takes no further entry
+until the job has been passed on. An entry counts as used from the SOB that
+writes it until its job has left the register, and an SOB waits while all 16
+are used. A job is therefore read only after all its words are written, its
+entry is written again only after the job has left, and a read and a write of
+one entry never overlap.
+
+A retirement queue of 32 entries records every SOB, codeword and EOB in input
+order. Every push waits for room. The SOB also waits for a free job entry, and
+the EOB and the first DATA beat of a codeword wait for a free queue entry
+alone. Only retirement drains the queue, and it never waits for the input, so
+a full queue holds back the input and loses nothing. With eight slots, 16 jobs
+and 32 entries, these queues never limit the decoding of one-codeword bursts,
+which occupy at least 26 input beats each.
+
+Retirement takes the head entry, waits for the head codeword's slot to finish
+in its base group, reads the hard decisions of one column per issued beat,
+issues the CWE and frees the slot. Every beat passes through a beat register
+into a two-entry output queue, which drives ``m_dec_tvalid``, ``m_dec_tdata``
+and ``m_dec_tkind``. A beat is issued only while the beat register and the
+output queue together hold at most one beat, so the beat finds room one cycle
+later whatever ``m_dec_tready`` does. ``m_dec_tready`` only pops the output
+queue and reaches no memory enable or address. While the output is ready,
+retirement issues two beats in every three cycles.
 
 Windows
 ~~~~~~~
@@ -411,9 +429,9 @@ one access: a load write, a search read, an update write or a retirement read,
 because its search and its update fall in different windows and a slot being
 loaded or retired does not decode. Two single-port arrays per group therefore
 carry the same traffic as one dual-port array of 48 words, with the same
-number of macros. The retirement
-read is repeated every cycle until the output takes the column, so it does not
-depend on the macro holding its output.
+number of macros. Retirement reads each column once and takes the word from
+the macro output in the next cycle, so it does not depend on the macro holding
+its output.
 
 The check-message record of a layer and lane is split by its access pattern.
 The message sign of every edge, S XOR t_e, is one bit per lane and edge. It is
@@ -432,8 +450,20 @@ the same counts into a prefetch register. The slot searches that layer in the
 following window, which copies the prefetch register into the search register
 in count 1, or zero in the first iteration. An update window lasts at least 15
 cycles, so the ten words always arrive in time, and the two records differ
-because every code has at least four layers. S is kept only in the update
-register.
+because every code has at least four layers.
+
+The search collects min1, min2, idx, S and the lane's parity in an accumulator
+of its own (21 bits per lane), which its first edge restarts. At the end of the
+window the accumulator, with the offset applied to min1 and min2, is copied
+into the update register for the update of the next window. The accumulator is
+needed because the other slot's update still reads the update register during
+the search. At rate 5/6 (D = 23), for example, slot 1 reads the update
+register at counts 0 to 23 and writes it to the minima store in counts 1
+to 10, its prefetch lands in counts 2 to 11, and slot 0 searches with its old
+record at counts 4 to 26 and accumulates its new minima at counts 6 to 28. S
+is held in the accumulator and then in the update register. It is not written
+to the minima store, because the message sign store already holds S XOR t_e
+for every edge.
 
 The q buffer holds q and the hard decision read (9 bits per lane) for every
 edge of the layer being searched, one half per slot. The search writes one
@@ -498,10 +528,17 @@ slot's half while the update reads the other's.
      - 800
      - flops
      - under 4,096 bits
+   * - output queue
+     - ``u_out``
+     - 2 x 131
+     - 1
+     - 262
+     - flops
+     - under 4,096 bits
 
 The decoder thus uses 32 macros 1P 64x64, 36 macros 2P 64x32 and 13 macros
-2P 256x32. The record registers of a group (prefetch 640, search 608 and
-update 640 bits) are pipeline registers, not arrays.
+2P 256x32. The record registers of a group (prefetch 640, search 608,
+accumulator 672 and update 640 bits) are pipeline registers, not arrays.
 
 Cycle budget
 ~~~~~~~~~~~~
@@ -513,9 +550,11 @@ the windows, so both advance by one iteration in at most 2 J (D + 8) cycles.
 At rate 5/6 (layer degrees 22, 22, 23 and 21) an iteration takes at most
 8 x 31 = 248 cycles, 16 iterations 3,968 cycles, and a failing codeword at the
 limit 4,216 cycles with its final check pass. Loading lasts at most 204, 300
-and 492 cycles at Z = 32, 64 and 128 (`Deinterleaver`, section Storage), and the
+and 492 cycles at Z = 32, 64 and 128 (`Deinterleaver`, section Storage). The
 wait for the first window of the right parity (at most 62 cycles) and
-retirement add less than 100 cycles.
+retirement add less than 100 cycles. Retirement issues the 21 beats of a rate
+5/6 codeword at two beats in three cycles and frees the slot with the CWE,
+at most 33 cycles after the codeword has finished.
 
 .. list-table::
    :header-rows: 1
@@ -564,9 +603,12 @@ the minima record read in a window is never the one written in it.
 Resets
 ------
 
-``rst_n`` and ``soft_rst`` have the same effect. Every slot becomes free, the
-job queues and the retirement queue are emptied and the output beat is
-dropped. The contents of the memories are not cleared, because a slot is
+``rst_n`` and ``soft_rst`` have the same effect. Every slot becomes free, and
+the job queues, the retirement queue, the beat register and the output queue
+are emptied. ``s_cw_tready``, ``s_job_ready``, ``m_dec_tvalid`` and
+``m_job_valid`` are low in every cycle in which ``rst_n`` is low or
+``soft_rst`` is high, so no transfer takes place at any port while the unit is
+in reset. The bound checker asserts this. The contents of the memories are not cleared, because a slot is
 always loaded in full before it is read, the first iteration replaces the check
 messages it reads by zero, and a job is read only after all its words are
 written.

@@ -44,6 +44,9 @@ module hhb_ldpc (
   localparam integer RQ_DEPTH = 32;
   localparam integer RQ_LEVEL_W = 6;
   localparam integer JOBQ_ADDR_W = 4;
+  localparam integer OUT_W = `HHB_KIND_W + `HHB_DEC_BEAT_W;
+  localparam integer OUT_DEPTH = 2;
+  localparam integer OUT_LEVEL_W = 2;
   // the job store keeps the fields below CW_FAIL, the results are written on the way out
   localparam integer JOB_KEEP_W = 506;
 
@@ -56,6 +59,7 @@ module hhb_ldpc (
   wire rst = !rst_n || soft_rst;
 
   // job queues
+  wire job_in_room;
   wire job_in_valid;
   wire job_in_ready;
   // verilator lint_off UNUSEDSIGNAL
@@ -92,8 +96,8 @@ module hhb_ldpc (
   ) u_job_in (
       .clk    (clk),
       .rst    (rst),
-      .s_valid(s_job_valid),
-      .s_ready(s_job_ready),
+      .s_valid(s_job_valid && !rst),
+      .s_ready(job_in_room),
       .s_data (s_job_data),
       .m_valid(job_in_valid),
       .m_ready(job_in_ready),
@@ -181,9 +185,11 @@ module hhb_ldpc (
     end
   end
 
-  assign s_cw_tready = in_ready;
+  // no port takes or offers a transfer while its logic is held in reset
+  assign s_cw_tready = in_ready && !rst;
+  assign s_job_ready = job_in_room && !rst;
 
-  wire in_accept = s_cw_tvalid && in_ready;
+  wire in_accept = s_cw_tvalid && s_cw_tready;
   wire accept_sob = in_accept && !loading_reg && in_sob;
   wire accept_eob = in_accept && !loading_reg && in_eob;
   wire accept_first = in_accept && in_first;
@@ -292,7 +298,6 @@ module hhb_ldpc (
   // decoding core
   reg [1:0] ret_state_reg;
   reg [COL_W-1:0] ret_col_reg;
-  reg hd_ready_reg;
   wire hd_en;
   wire [COL_W-1:0] hd_col;
 
@@ -378,15 +383,31 @@ module hhb_ldpc (
       .not_empty(job_held_busy)
   );
   // retirement in load order
-  reg out_valid_reg;
-  reg [DEC_W-1:0] out_data_reg;
-  reg [KIND_W-1:0] out_kind_reg;
+  reg beat_valid_reg;
+  reg [DEC_W-1:0] beat_data_reg;
+  reg [KIND_W-1:0] beat_kind_reg;
   reg [7:0] fail_reg;
   reg [ITER_W-1:0] iter_max_reg;
   reg [15:0] iter_total_reg;
   reg [7:0] done_reg;
 
-  wire out_free = !out_valid_reg || m_dec_tready;
+  // output queue
+  wire out_push;
+  // verilator lint_off UNUSEDSIGNAL
+  // the issue rule keeps room for every push, the checker asserts it
+  wire out_ready;
+  // verilator lint_on UNUSEDSIGNAL
+  wire [OUT_W-1:0] out_push_data;
+  wire out_valid;
+  wire [OUT_W-1:0] out_data;
+  wire [OUT_LEVEL_W-1:0] out_level;
+
+  // a beat is issued only when the queue keeps a place for it and the one ahead, so the
+  // macro read enable never depends on m_dec_tready
+  wire out_room = (out_level == {OUT_LEVEL_W{1'b0}}) ||
+      ((out_level == {{(OUT_LEVEL_W - 1) {1'b0}}, 1'b1}) && !beat_valid_reg);
+  wire out_empty = (out_level == {OUT_LEVEL_W{1'b0}}) && !beat_valid_reg;
+
   wire [2:0] head_entry = {rq_base, rq_slot};
   wire head_done = slot_done[head_entry];
   wire [COL_W-1:0] head_last_col = (rq_rate == `HHB_RATE_1_2) ? 5'd11 :
@@ -413,18 +434,18 @@ module hhb_ldpc (
     end
   endgenerate
 
-  wire ret_sob = (ret_state_reg == RS_HEAD) && rq_valid && (rq_kind == RQ_SOB) && out_free &&
+  wire ret_sob = (ret_state_reg == RS_HEAD) && rq_valid && (rq_kind == RQ_SOB) && out_room &&
       job_held_valid;
-  wire ret_eob = (ret_state_reg == RS_HEAD) && rq_valid && (rq_kind == RQ_EOB) && out_free;
+  wire ret_eob = (ret_state_reg == RS_HEAD) && rq_valid && (rq_kind == RQ_EOB) && out_room;
   wire ret_start = (ret_state_reg == RS_HEAD) && rq_valid && (rq_kind == RQ_CW) && head_done;
-  wire ret_data = (ret_state_reg == RS_DATA) && hd_ready_reg && out_free;
+  wire ret_data = (ret_state_reg == RS_DATA) && out_room;
   wire ret_last = (ret_col_reg == ret_last_col_reg);
 
-  // the column on offer is read again every cycle until it is taken
-  assign hd_en  = (ret_state_reg == RS_DATA);
-  assign hd_col = ret_data ? ret_col_reg + 1'b1 : ret_col_reg;
-  wire ret_cwe = (ret_state_reg == RS_CWE) && out_free;
-  wire job_out = (ret_state_reg == RS_JOB) && !out_valid_reg;
+  // one read per issued column, the data enter the output queue in the next cycle
+  assign hd_en  = ret_data;
+  assign hd_col = ret_col_reg;
+  wire ret_cwe = (ret_state_reg == RS_CWE) && out_room;
+  wire job_out = (ret_state_reg == RS_JOB) && out_empty && !rst;
   assign job_held_pop = job_out && m_job_ready;
 
   assign ret_free = ret_cwe;
@@ -443,33 +464,27 @@ module hhb_ldpc (
     if (rst) begin
       ret_state_reg  <= RS_HEAD;
       ret_col_reg    <= {COL_W{1'b0}};
-      hd_ready_reg   <= 1'b0;
-      out_valid_reg  <= 1'b0;
-      out_data_reg   <= {DEC_W{1'b0}};
-      out_kind_reg   <= `HHB_KIND_DATA;
+      beat_valid_reg <= 1'b0;
+      beat_data_reg  <= {DEC_W{1'b0}};
+      beat_kind_reg  <= `HHB_KIND_DATA;
       fail_reg       <= 8'd0;
       iter_max_reg   <= {ITER_W{1'b0}};
       iter_total_reg <= 16'd0;
       done_reg       <= 8'd0;
     end else begin
-      hd_ready_reg <= hd_en && !(ret_data && ret_last);
-      if (out_valid_reg && m_dec_tready) begin
-        out_valid_reg <= 1'b0;
-      end
+      beat_valid_reg <= ret_sob || ret_eob || ret_data || ret_cwe;
       case (ret_state_reg)
         RS_HEAD: begin
           if (ret_sob) begin
-            out_valid_reg  <= 1'b1;
-            out_kind_reg   <= `HHB_KIND_SOB;
-            out_data_reg   <= {{(DEC_W - TAG_W - 2) {1'b0}}, rq_zsel, rq_tag};
+            beat_kind_reg  <= `HHB_KIND_SOB;
+            beat_data_reg  <= {{(DEC_W - TAG_W - 2) {1'b0}}, rq_zsel, rq_tag};
             fail_reg       <= 8'd0;
             iter_max_reg   <= {ITER_W{1'b0}};
             iter_total_reg <= 16'd0;
             done_reg       <= 8'd0;
           end else if (ret_eob) begin
-            out_valid_reg <= 1'b1;
-            out_kind_reg  <= `HHB_KIND_EOB;
-            out_data_reg  <= {{(DEC_W - TAG_W) {1'b0}}, rq_tag};
+            beat_kind_reg <= `HHB_KIND_EOB;
+            beat_data_reg <= {{(DEC_W - TAG_W) {1'b0}}, rq_tag};
             ret_state_reg <= RS_JOB;
           end else if (ret_start) begin
             ret_col_reg   <= {COL_W{1'b0}};
@@ -478,9 +493,7 @@ module hhb_ldpc (
         end
         RS_DATA: begin
           if (ret_data) begin
-            out_valid_reg <= 1'b1;
-            out_kind_reg  <= `HHB_KIND_DATA;
-            out_data_reg  <= head_bits;
+            beat_kind_reg <= `HHB_KIND_DATA;
             ret_col_reg   <= ret_col_reg + 1'b1;
             if (ret_last) begin
               ret_state_reg <= RS_CWE;
@@ -489,9 +502,8 @@ module hhb_ldpc (
         end
         RS_CWE: begin
           if (ret_cwe) begin
-            out_valid_reg <= 1'b1;
-            out_kind_reg  <= `HHB_KIND_CWE;
-            out_data_reg  <= {{(DEC_W - 9) {1'b0}}, head_pass, 2'b00, head_iter};
+            beat_kind_reg <= `HHB_KIND_CWE;
+            beat_data_reg <= {{(DEC_W - 9) {1'b0}}, head_pass, 2'b00, head_iter};
             if (!head_pass && (fail_reg != 8'hff)) begin
               fail_reg <= fail_reg + 1'b1;
             end
@@ -515,9 +527,31 @@ module hhb_ldpc (
     end
   end
 
-  assign m_dec_tvalid = out_valid_reg;
-  assign m_dec_tdata  = out_data_reg;
-  assign m_dec_tkind  = out_kind_reg;
+  // a column read lands here one cycle after its issue
+  assign out_push = beat_valid_reg;
+  assign out_push_data = {
+    beat_kind_reg, (beat_kind_reg == `HHB_KIND_DATA) ? head_bits : beat_data_reg
+  };
+
+  hhb_fifo #(
+      .WIDTH  (OUT_W),
+      .DEPTH  (OUT_DEPTH),
+      .LEVEL_W(OUT_LEVEL_W)
+  ) u_out (
+      .clk    (clk),
+      .rst    (rst),
+      .s_valid(out_push),
+      .s_ready(out_ready),
+      .s_data (out_push_data),
+      .m_valid(out_valid),
+      .m_ready(m_dec_tready),
+      .m_data (out_data),
+      .level  (out_level)
+  );
+
+  assign m_dec_tvalid = out_valid && !rst;
+  assign m_dec_tdata  = out_data[DEC_W-1:0];
+  assign m_dec_tkind  = out_data[OUT_W-1:DEC_W];
 
   // job with the decoding results
   reg [JOB_W-1:0] job_result;
@@ -533,7 +567,7 @@ module hhb_ldpc (
   assign m_job_data = job_result;
 
   assign busy = (job_in_level != 2'd0) || job_held_busy ||
-      (rq_level != {RQ_LEVEL_W{1'b0}}) || loading_reg || wr_valid_reg || out_valid_reg ||
+      (rq_level != {RQ_LEVEL_W{1'b0}}) || loading_reg || wr_valid_reg || !out_empty ||
       !(&slot_idle);
 
 endmodule

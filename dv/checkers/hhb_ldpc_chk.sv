@@ -95,6 +95,11 @@ module hhb_ldpc_chk #(
       s_job_data
   ));
 
+  // no port takes or offers a transfer while either reset is active
+  a_reset_closed :
+  assert property (@(posedge clk)
+      rst |-> !s_cw_tready && !s_job_ready && !m_dec_tvalid && !m_job_valid);
+
   // whole codewords on the input
   a_whole_codewords :
   assert property (@(posedge clk) disable iff (rst)
@@ -189,8 +194,7 @@ module hhb_ldpc_chk #(
   for (genvar g = 0; g < GROUPS; g++) begin : g_memory
     for (genvar k = 0; k < SLOTS; k++) begin : g_post
       a_post_one_access :
-      assert property (@(posedge clk) disable iff (rst)
-          $onehot0(
+      assert property (@(posedge clk) disable iff (rst) $onehot0(
           {
             u_core.g_group[g].g_post[k].load_write,
             u_core.g_group[g].g_post[k].upd_write,
@@ -214,6 +218,27 @@ module hhb_ldpc_chk #(
         u_core.g_group[g].u_cnu.u_qbuf.wr_addr != u_core.g_group[g].u_cnu.u_qbuf.rd_addr);
   end
 
+  // a job entry is rewritten only after its job has left, and read only after it is written
+  a_job_entry_apart :
+  assert property (@(posedge clk) disable iff (rst)
+      u_job_held.writing_reg && u_job_held.reading_reg |->
+      u_job_held.wr_ptr_reg != u_job_held.rd_ptr_reg);
+  a_job_before_sob :
+  assert property (@(posedge clk) disable iff (rst)
+      u_retire_queue.m_ready && u_retire_queue.m_data[1:0] == 2'd0 |-> u_job_held.m_valid);
+
+  // the output queue always has room, as a beat is issued only with a place kept for it
+  a_out_room :
+  assert property (@(posedge clk) disable iff (rst) u_out.s_valid |-> u_out.s_ready);
+
+  // the search accumulates into its own registers, the update record changes at window ends only
+  for (genvar g = 0; g < GROUPS; g++) begin : g_record
+    a_update_record_hold :
+    assert property (@(posedge clk) disable iff (rst) !u_core.win_end |=> $stable(
+        u_core.g_group[g].u_cnu.upd_rec_reg
+    ));
+  end
+
   a_job_store_conflict :
   assert property (@(posedge clk) disable iff (rst)
       u_job_held.u_ram.wr_en && u_job_held.u_ram.rd_en |->
@@ -225,6 +250,10 @@ module hhb_ldpc_chk #(
   int load_head;
   int load_tail;
   int data_beats;
+  int column_reads;
+  logic [15:0] eob_tag;
+  int eobs_out;
+  int jobs_out;
 
   logic [15:0] marker_tag[QUEUE];
   logic [`HHB_KIND_W-1:0] marker_kind[QUEUE];
@@ -244,6 +273,9 @@ module hhb_ldpc_chk #(
       marker_head <= 0;
       marker_tail <= 0;
       data_beats  <= 0;
+      column_reads <= 0;
+      eobs_out    <= 0;
+      jobs_out    <= 0;
     end else begin
       if (accept_first) begin
         load_order[load_tail%QUEUE] <= {alloc_base, alloc_slot};
@@ -254,6 +286,23 @@ module hhb_ldpc_chk #(
         a_retire_order :
         assert (load_head < load_tail && load_order[load_head%QUEUE] == {rq_base, rq_slot});
         load_head <= load_head + 1;
+
+        // one macro read per information column, none repeated while the output stalls
+        a_column_read_once : assert (column_reads == 24 - load_rows[load_head%QUEUE]);
+        column_reads <= 0;
+      end else if (u_core.hd_en) begin
+        column_reads <= column_reads + 1;
+      end
+
+      // every job leaves after its burst's EOB, with the tag of that EOB
+      if (beat_out && m_dec_tkind == `HHB_KIND_EOB) begin
+        eob_tag  <= m_dec_tdata[15:0];
+        eobs_out <= eobs_out + 1;
+      end
+      if (m_job_valid && m_job_ready) begin
+        a_job_after_eob : assert (jobs_out + 1 == eobs_out);
+        a_job_tag : assert (m_job_data[15:0] == eob_tag);
+        jobs_out <= jobs_out + 1;
       end
       if (marker_in) begin
         marker_tag[marker_tail%QUEUE] <= s_cw_tdata[15:0];

@@ -20,12 +20,19 @@ module hhb_ldpc_tb;
 
   reg                  clk;
   reg                  rst_n;
+  reg                  soft_rst;
   integer              cycle;
   integer              timeout;
   integer              drain;
   integer              valid_pct;
   integer              ready_pct;
   integer              seed;
+  integer              dec_hold;
+  integer              job_hold;
+  integer              soft_rst_at;
+  integer              soft_rst_len;
+  integer              run_cycle;
+  integer              reset_transfers;
   integer              draw;
   string               dir;
   string               test_name;
@@ -86,7 +93,7 @@ module hhb_ldpc_tb;
   hhb_ldpc u_dut (
       .clk         (clk),
       .rst_n       (rst_n),
-      .soft_rst    (1'b0),
+      .soft_rst    (soft_rst),
       .s_cw_tvalid (s_cw_tvalid),
       .s_cw_tready (s_cw_tready),
       .s_cw_tdata  (s_cw_tdata),
@@ -143,6 +150,10 @@ module hhb_ldpc_tb;
     if (!$value$plusargs("valid_pct=%d", valid_pct)) valid_pct = 100;
     if (!$value$plusargs("ready_pct=%d", ready_pct)) ready_pct = 100;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    if (!$value$plusargs("dec_hold=%d", dec_hold)) dec_hold = 0;
+    if (!$value$plusargs("job_hold=%d", job_hold)) job_hold = 0;
+    if (!$value$plusargs("soft_rst_at=%d", soft_rst_at)) soft_rst_at = 0;
+    if (!$value$plusargs("soft_rst_len=%d", soft_rst_len)) soft_rst_len = 0;
     draw    = $urandom(seed);
     cw_fd   = $fopen({dir, "/cw.txt"}, "r");
     job_fd  = $fopen({dir, "/dil_job.txt"}, "r");
@@ -187,27 +198,57 @@ module hhb_ldpc_tb;
     end
   end
 
-  // random backpressure on both outputs
+  // cycles since the end of rst_n, for the held outputs and the soft reset
+  always @(posedge clk) begin
+    if (rst_n !== 1'b1) begin
+      run_cycle <= 0;
+    end else begin
+      run_cycle <= run_cycle + 1;
+    end
+  end
+
+  // soft reset while the sources offer their first job and beat, so nothing has been taken
+  // and the expected streams stay those of the model
+  always @(posedge clk) begin
+    if (rst_n !== 1'b1) begin
+      soft_rst <= 1'b0;
+    end else begin
+      soft_rst <= (soft_rst_len > 0) && (run_cycle + 1 >= soft_rst_at) &&
+          (run_cycle + 1 < soft_rst_at + soft_rst_len);
+    end
+  end
+
+  // no transfer while either reset is active
+  always @(posedge clk) begin
+    if ((rst_n !== 1'b1 || soft_rst === 1'b1) &&
+        ((s_cw_tvalid && s_cw_tready) || (s_job_valid && s_job_ready) ||
+         m_dec_tvalid === 1'b1 || m_job_valid === 1'b1)) begin
+      reset_transfers = reset_transfers + 1;
+    end
+  end
+
+  // random backpressure on both outputs, each held low for a set time first
   always @(posedge clk) begin
     if (rst_n !== 1'b1) begin
       m_dec_tready <= 1'b0;
       m_job_ready  <= 1'b0;
     end else begin
       draw = $urandom % 100;
-      m_dec_tready <= (draw < ready_pct);
+      m_dec_tready <= (draw < ready_pct) && (run_cycle + 1 >= dec_hold);
       draw = $urandom % 100;
-      m_job_ready <= (draw < ready_pct);
+      m_job_ready <= (draw < ready_pct) && (run_cycle + 1 >= job_hold);
     end
   end
 
   // frame errors against the transmitted information bits
   initial begin
-    frames         = 0;
-    frame_errors   = 0;
-    syndrome_fails = 0;
-    undetected     = 0;
-    iterations     = 0;
-    frame_bad      = 1'b0;
+    frames          = 0;
+    frame_errors    = 0;
+    syndrome_fails  = 0;
+    undetected      = 0;
+    iterations      = 0;
+    frame_bad       = 1'b0;
+    reset_transfers = 0;
   end
 
   always @(posedge clk) begin
@@ -244,6 +285,10 @@ module hhb_ldpc_tb;
     @(negedge clk);
     if (busy !== 1'b0) begin
       $display("ERROR busy: the decoder is still busy after the last beat");
+      total_errors = total_errors + 1;
+    end
+    if (reset_transfers != 0) begin
+      $display("ERROR reset: %0d cycles with a port open during reset", reset_transfers);
       total_errors = total_errors + 1;
     end
     if (cw_fd == 0 || job_fd == 0 || info_fd == 0) begin
