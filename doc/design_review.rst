@@ -80,3 +80,43 @@ and passes today.
      - The column-overlap stall applies whether one or both slots decode, and the budget counts a drain per layer in both cases.
      - decoder unit case ``ldpc_short`` (codewords of every Z, both slots busy, compared bit for bit with the sequential model)
      - passes
+
+Storage rework of the decoder
+-----------------------------
+
+The move of the decoder's stores into SRAM macros was reviewed in the same way.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 8 30 20 12
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Covering test or run
+     - Status
+   * - ``m_dec_tready`` low while 16 empty bursts fill the job store, then ready rises with ``m_job_ready`` low. An entry freed when its EOB left could be rewritten by the next SOB before its job was read back, so a burst left with a later burst's tag and fields, and a read lagging a write by one word hit the same word in one cycle.
+     - high
+     - An entry counts as used until its job has left the job register, the SOB leaves only with its job in the register, and retirement waits for the job to be passed on after the EOB. A read and a write of one entry never overlap.
+     - decoder unit case ``ldpc_job_store`` (20 bursts, decoded output held for 1,500 cycles and jobs for 2,500); assertions on job tag and order and on job entries
+     - passes
+   * - ``m_dec_tready`` low, seven one-codeword bursts at Z = 32, five empty bursts, then a burst whose SOB takes the 32nd retirement entry. Only the SOB checked for room, so its first DATA beat or EOB made a 33rd push.
+     - medium
+     - Every push waits for room in the retirement queue, the EOB and the first DATA beat of a codeword as well as the SOB.
+     - decoder unit case ``ldpc_retire_queue`` (the failing case, decoded output held for 30,000 cycles); assertion that no push meets a full queue
+     - passes
+   * - A retirement read repeated until the output took the column needed ``m_dec_tready`` to drive the address of up to 16 macros. Without that path retirement took 2 cycles per column and alignment plus retirement 103 cycles.
+     - low
+     - Beats pass through a beat register into a two-entry output queue. A beat is issued only while one place is kept for it, so ``m_dec_tready`` only pops the queue. Each column is read once, at two beats in three cycles, and the budget counts 33 cycles of retirement.
+     - decoder unit case ``ldpc_out_queue`` (40 % ready); assertions of one read per column and of room for every beat
+     - passes
+   * - Rate 5/6, D = 23. The search of one slot accumulates new minima while the other slot's update still reads the update register, and the chapter listed no register for them.
+     - low
+     - The search's own accumulator of min1, min2, idx, S and parity (672 bits per group) is described, and S is stated to live in the accumulator and the update register only.
+     - decoder unit case ``ldpc_two_slots`` (rate 5/6 codewords in both slots of every group, compared bit for bit); assertion that the update record changes at window ends only
+     - passes
+   * - Ports during reset. ``s_job_ready`` followed the job queue's room and ``s_cw_tready`` was high for beats of other kinds, so transfers were taken while ``rst_n`` was low or ``soft_rst`` high.
+     - low
+     - ``s_cw_tready``, ``s_job_ready``, ``m_dec_tvalid`` and ``m_job_valid`` are forced low while either reset is active, as the reset section states.
+     - decoder unit case ``ldpc_soft_reset`` (soft reset for 40 cycles while a job and a beat are offered); assertion of closed ports in reset
+     - passes
