@@ -553,8 +553,8 @@ limit 4,216 cycles with its final check pass. Loading lasts at most 204, 300
 and 492 cycles at Z = 32, 64 and 128 (`Deinterleaver`, section Storage). The
 wait for the first window of the right parity (at most 62 cycles) and
 retirement add less than 100 cycles. Retirement issues the 21 beats of a rate
-5/6 codeword at two beats in three cycles and frees the slot with the CWE,
-at most 33 cycles after the codeword has finished.
+5/6 codeword at two beats in three cycles while the output is ready, and it
+frees the slot with the CWE within 31 cycles of the codeword's finish.
 
 .. list-table::
    :header-rows: 1

@@ -107,7 +107,7 @@ The move of the decoder's stores into SRAM macros was reviewed in the same way.
      - passes
    * - A retirement read repeated until the output took the column needed ``m_dec_tready`` to drive the address of up to 16 macros. Without that path retirement took 2 cycles per column and alignment plus retirement 103 cycles.
      - low
-     - Beats pass through a beat register into a two-entry output queue. A beat is issued only while one place is kept for it, so ``m_dec_tready`` only pops the queue. Each column is read once, at two beats in three cycles, and the budget counts 33 cycles of retirement.
+     - Beats pass through a beat register into a two-entry output queue. A beat is issued only while one place is kept for it, so ``m_dec_tready`` only pops the queue. Each column is read once, at two beats in three cycles, and the budget counts 31 cycles of retirement.
      - decoder unit case ``ldpc_out_queue`` (40 % ready); assertions of one read per column and of room for every beat
      - passes
    * - Rate 5/6, D = 23. The search of one slot accumulates new minima while the other slot's update still reads the update register, and the chapter listed no register for them.
