@@ -400,6 +400,15 @@ and the other top-level cases leave one idle cycle between transfers
    * - ``ldpc_short``
      - hub
      - decoder bench, every rate and Z, iteration exhaustion, limits 4 and 40, offsets 0 to 2, an empty burst, gaps and backpressure
+   * - ``ldpc_job_store``, ``ldpc_retire_queue``
+     - hub
+     - decoder bench, the job store and the retirement queue filled to their limits while the outputs are held
+   * - ``ldpc_out_queue``, ``ldpc_two_slots``
+     - hub
+     - decoder bench, 40 % ready on the decoded stream, rate 5/6 codewords in both slots of every group
+   * - ``ldpc_soft_reset``
+     - hub
+     - decoder bench, a soft reset while the sources offer their first job and beat, no transfer during the reset
    * - ``sweep_qpsk``, ``sweep_8psk``, ``sweep_16apsk``
      - hub
      - every rate and Z of one modulation, one codeword per burst, back to back at 20 and 10 Msym/s, depths 1 to 8 in turn, 32-symbol UW, no noise or 25 dB, every codeword decoded below the limit and equal to the sent bits
