@@ -27,7 +27,8 @@ module hhb_tb;
   localparam integer MON_TRK_RES = 17;
 
   reg                      clk;
-  reg                      rst_n;
+  reg                      boot_rst_n;
+  wire                     rst_n;
   integer                  cycle;
   integer                  timeout;
   integer                  drain;
@@ -60,6 +61,10 @@ module hhb_tb;
   integer                  apb_errors;
   wire                     src_done;
   integer                  src_errors;
+  wire                     src_reset;
+  integer                  lines_sent;
+  integer                  reset_errors;
+  reg                      held_in_reset;
   wire    [          47:0] samples_sent;
   wire    [   STREAMS-1:0] mon_done;
   wire    [32*STREAMS-1:0] mon_errors;
@@ -75,9 +80,29 @@ module hhb_tb;
   end
 
   initial begin
-    rst_n = 1'b0;
+    boot_rst_n = 1'b0;
     repeat (RESET_CYCLES) @(posedge clk);
-    rst_n <= 1'b1;
+    boot_rst_n <= 1'b1;
+  end
+
+  // the sample file can hold rst_n low in mid-traffic
+  assign rst_n = boot_rst_n && !src_reset;
+
+  // outputs held low from the first edge of rst_n low
+  initial reset_errors = 0;
+
+  always @(posedge clk) held_in_reset <= (rst_n === 1'b0);
+
+  always @(negedge clk) begin
+    if (held_in_reset && rst_n === 1'b0) begin
+      if (s_apb_pready !== 1'b0 || m_axis_tvalid !== 1'b0) begin
+        if (reset_errors == 0) begin
+          $display("ERROR reset: pready %b m_axis_tvalid %b while rst_n is low at %0t",
+                   s_apb_pready, m_axis_tvalid, $time);
+        end
+        reset_errors = reset_errors + 1;
+      end
+    end
   end
 
   hhb_top #(
@@ -110,6 +135,8 @@ module hhb_tb;
       .clk         (clk),
       .rst_n       (rst_n),
       .samples_sent(samples_sent),
+      .lines_sent  (lines_sent),
+      .irq         (irq),
       .psel        (s_apb_psel),
       .penable     (s_apb_penable),
       .pwrite      (s_apb_pwrite),
@@ -131,7 +158,9 @@ module hhb_tb;
       .tdata       (s_axis_tdata),
       .tvalid      (s_axis_tvalid),
       .sync        (sync),
+      .reset       (src_reset),
       .samples_sent(samples_sent),
+      .lines_sent  (lines_sent),
       .done        (src_done),
       .errors      (src_errors)
   );
@@ -145,7 +174,8 @@ module hhb_tb;
   // boundary monitors
   hhb_tb_mon #(
       .W   (35),
-      .NAME("in")
+      .NAME("in"),
+      .OPTIONAL(1)
   ) u_mon_in (
       .clk(clk),
       .valid(u_dut.in_tvalid | u_dut.in_sob | u_dut.in_eob),
@@ -162,7 +192,8 @@ module hhb_tb;
 
   hhb_tb_mon #(
       .W   (640),
-      .NAME("ctl_job")
+      .NAME("ctl_job"),
+      .OPTIONAL(1)
   ) u_mon_ctl_job (
       .clk   (clk),
       .valid (u_dut.ctl_job_valid),
@@ -177,7 +208,8 @@ module hhb_tb;
 
   hhb_tb_mon #(
       .W   (32),
-      .NAME("rsmp")
+      .NAME("rsmp"),
+      .OPTIONAL(1)
   ) u_mon_rsmp (
       .clk   (clk),
       .valid (u_dut.rsmp_tvalid),
@@ -192,7 +224,8 @@ module hhb_tb;
 
   hhb_tb_mon #(
       .W   (640),
-      .NAME("rsmp_job")
+      .NAME("rsmp_job"),
+      .OPTIONAL(1)
   ) u_mon_rsmp_job (
       .clk   (clk),
       .valid (u_dut.rsmp_job_valid),
@@ -206,8 +239,8 @@ module hhb_tb;
   );
 
   hhb_tb_mon #(
-      .W       (32),
-      .NAME    ("mf"),
+      .W   (32),
+      .NAME("mf"),
       .OPTIONAL(1)
   ) u_mon_mf (
       .clk   (clk),
@@ -223,7 +256,8 @@ module hhb_tb;
 
   hhb_tb_mon #(
       .W   (640),
-      .NAME("tim_job")
+      .NAME("tim_job"),
+      .OPTIONAL(1)
   ) u_mon_tim_job (
       .clk   (clk),
       .valid (u_dut.tim_job_valid),
@@ -238,7 +272,8 @@ module hhb_tb;
 
   hhb_tb_mon #(
       .W   (17),
-      .NAME("tim_res")
+      .NAME("tim_res"),
+      .OPTIONAL(1)
   ) u_mon_tim_res (
       .clk   (clk),
       .valid (u_dut.tim_res_valid),
@@ -253,7 +288,8 @@ module hhb_tb;
 
   hhb_tb_mon #(
       .W   (33),
-      .NAME("uw")
+      .NAME("uw"),
+      .OPTIONAL(1)
   ) u_mon_uw (
       .clk   (clk),
       .valid (u_dut.uw_valid),
@@ -268,7 +304,8 @@ module hhb_tb;
 
   hhb_tb_mon #(
       .W   (32),
-      .NAME("sym")
+      .NAME("sym"),
+      .OPTIONAL(1)
   ) u_mon_sym (
       .clk   (clk),
       .valid (u_dut.sym_tvalid),
@@ -283,7 +320,8 @@ module hhb_tb;
 
   hhb_tb_mon #(
       .W   (640),
-      .NAME("acq_job")
+      .NAME("acq_job"),
+      .OPTIONAL(1)
   ) u_mon_acq_job (
       .clk   (clk),
       .valid (u_dut.acq_job_valid),
@@ -298,7 +336,8 @@ module hhb_tb;
 
   hhb_tb_mon #(
       .W   (24),
-      .NAME("llr")
+      .NAME("llr"),
+      .OPTIONAL(1)
   ) u_mon_llr (
       .clk   (clk),
       .valid (u_dut.llr_tvalid),
@@ -313,7 +352,8 @@ module hhb_tb;
 
   hhb_tb_mon #(
       .W   (640),
-      .NAME("trk_job")
+      .NAME("trk_job"),
+      .OPTIONAL(1)
   ) u_mon_trk_job (
       .clk   (clk),
       .valid (u_dut.trk_job_valid),
@@ -328,7 +368,8 @@ module hhb_tb;
 
   hhb_tb_mon #(
       .W   (17),
-      .NAME("trk_res")
+      .NAME("trk_res"),
+      .OPTIONAL(1)
   ) u_mon_trk_res (
       .clk   (clk),
       .valid (u_dut.trk_res_valid),
@@ -343,7 +384,8 @@ module hhb_tb;
 
   hhb_tb_mon #(
       .W   (768),
-      .NAME("cw")
+      .NAME("cw"),
+      .OPTIONAL(1)
   ) u_mon_cw (
       .clk   (clk),
       .valid (u_dut.cw_tvalid),
@@ -358,7 +400,8 @@ module hhb_tb;
 
   hhb_tb_mon #(
       .W   (640),
-      .NAME("dil_job")
+      .NAME("dil_job"),
+      .OPTIONAL(1)
   ) u_mon_dil_job (
       .clk   (clk),
       .valid (u_dut.dil_job_valid),
@@ -373,7 +416,9 @@ module hhb_tb;
 
   hhb_tb_mon #(
       .W   (50),
-      .NAME("out")
+      .NAME("out"),
+      .OPTIONAL(1),
+      .ABORT(1)
   ) u_mon_out (
       .clk   (clk),
       .valid (m_axis_tvalid),
@@ -390,7 +435,8 @@ module hhb_tb;
     if (BUILD == 1) begin : g_hub
       hhb_tb_mon #(
           .W   (128),
-          .NAME("dec")
+          .NAME("dec"),
+          .OPTIONAL(1)
       ) u_mon_dec (
           .clk   (clk),
           .valid (u_dut.dec_tvalid),
@@ -405,7 +451,8 @@ module hhb_tb;
 
       hhb_tb_mon #(
           .W   (640),
-          .NAME("dec_job")
+          .NAME("dec_job"),
+          .OPTIONAL(1)
       ) u_mon_dec_job (
           .clk   (clk),
           .valid (u_dut.dec_job_valid),
@@ -435,7 +482,7 @@ module hhb_tb;
   end
 
   always @(posedge clk) begin
-    if (irq === 1'b1) irq_seen <= 1'b1;
+    if (irq === 1'b1 && rst_n === 1'b1 && !held_in_reset) irq_seen <= 1'b1;
   end
 
   // finish on completion or time-out
@@ -467,7 +514,7 @@ module hhb_tb;
       $display("ERROR irq: asserted although no interrupt is enabled");
       total_errors = total_errors + 1;
     end
-    total_errors = total_errors + apb_errors + src_errors;
+    total_errors = total_errors + apb_errors + src_errors + reset_errors;
     if (total_errors == 0) begin
       $display("PASS %s", test_name);
     end else begin

@@ -4,6 +4,8 @@ module hhb_tb_apb (
     input  wire           clk,
     input  wire           rst_n,
     input  wire    [47:0] samples_sent,
+    input  integer        lines_sent,
+    input  wire           irq,
     output reg            psel,
     output reg            penable,
     output reg            pwrite,
@@ -25,6 +27,9 @@ module hhb_tb_apb (
   localparam integer OP_POLL = 3;
   localparam integer OP_AT_SAMPLE = 4;
   localparam integer OP_GO = 5;
+  localparam integer OP_AT_LINE = 6;
+  localparam integer OP_WRITE_STROBE = 7;
+  localparam integer OP_IRQ = 8;
   localparam integer POLL_LIMIT = 100000;
   localparam integer POLL_GAP = 8;
 
@@ -45,7 +50,8 @@ module hhb_tb_apb (
 
   // every APB signal changes at a falling edge, half a cycle away from the design's sampling
   // edge, and a transfer that follows another at once starts at the falling edge that ends it
-  task automatic access (input reg write, input reg [11:0] address, input reg [31:0] wdata);
+  task automatic access (input reg write, input reg [11:0] address, input reg [31:0] wdata,
+                         input reg [3:0] strobe);
     begin
       if (clk !== 1'b0) @(negedge clk);
       psel    = 1'b1;
@@ -53,7 +59,7 @@ module hhb_tb_apb (
       pwrite  = write;
       paddr   = address;
       pwdata  = write ? wdata : 32'd0;
-      pstrb   = write ? 4'hf : 4'h0;
+      pstrb   = write ? strobe : 4'h0;
       @(negedge clk);
       penable = 1'b1;
       @(negedge clk);
@@ -110,11 +116,11 @@ module hhb_tb_apb (
         end
         case (op)
           OP_WRITE: begin
-            access (1'b1, addr[11:0], value);
+            access (1'b1, addr[11:0], value, 4'hf);
             check_err();
           end
           OP_READ: begin
-            access (1'b0, addr[11:0], 32'd0);
+            access (1'b0, addr[11:0], 32'd0, 4'h0);
             check_err();
             if ((read_data & mask) !== (value & mask)) begin
               $display("ERROR apb: command %0d read 0x%h, expected %h observed %h mask %h", line,
@@ -125,10 +131,10 @@ module hhb_tb_apb (
           OP_IDLE: repeat (addr) @(posedge clk);
           OP_POLL: begin
             polls = 0;
-            access (1'b0, addr[11:0], 32'd0);
+            access (1'b0, addr[11:0], 32'd0, 4'h0);
             while ((read_data & mask) !== (value & mask) && polls < POLL_LIMIT) begin
               repeat (POLL_GAP) @(posedge clk);
-              access (1'b0, addr[11:0], 32'd0);
+              access (1'b0, addr[11:0], 32'd0, 4'h0);
               polls = polls + 1;
               if (verbose != 0 && polls % 1000 == 0) begin
                 $display("apb: poll of 0x%h reads %h", addr[11:0], read_data);
@@ -144,6 +150,27 @@ module hhb_tb_apb (
             while (samples_sent < {16'd0, addr}) @(posedge clk);
           end
           OP_GO:   go <= 1'b1;
+          // the setup phase of the next access falls in the cycle of sample line addr
+          OP_AT_LINE: begin
+            if (clk !== 1'b0) @(negedge clk);
+            if (lines_sent > addr + 1) begin
+              $display("ERROR apb: command %0d reached line %0d after line %0d had passed", line,
+                       lines_sent - 1, addr);
+              errors = errors + 1;
+            end
+            while (lines_sent < addr + 1) @(negedge clk);
+          end
+          OP_WRITE_STROBE: begin
+            access (1'b1, addr[11:0], value, mask[3:0]);
+            check_err();
+          end
+          OP_IRQ: begin
+            if (clk !== 1'b0) @(negedge clk);
+            if (irq !== value[0]) begin
+              $display("ERROR apb: command %0d irq %b, expected %b", line, irq, value[0]);
+              errors = errors + 1;
+            end
+          end
           default: begin
             $display("ERROR apb: command %0d has unknown op %0d", line, op);
             errors = errors + 1;

@@ -6,7 +6,8 @@
 module hhb_tb_mon #(
     parameter integer W = 32,
     parameter string NAME = "stream",
-    parameter integer OPTIONAL = 0
+    parameter integer OPTIONAL = 0,
+    parameter integer ABORT = 0
 ) (
     input  wire         clk,
     input  wire         valid,
@@ -19,6 +20,9 @@ module hhb_tb_mon #(
     output wire [ 31:0] beats
 );
 
+  localparam [2:0] KIND_GROUP = 3'd7;
+  localparam integer STATUS_WORDS = 6;
+
   integer         error_count;
   integer         beat_count;
   string          path;
@@ -27,33 +31,120 @@ module hhb_tb_mon #(
   integer         count;
   reg     [  2:0] exp_kind;
   reg     [W-1:0] exp_data;
-  reg             have_exp;
+  reg     [  1:0] exp_flags;
   reg             exp_optional;
+  reg             exp_cut;
+  reg             exp_first;
+  reg             have_exp;
   reg             reported;
+  reg             matched;
   integer         dump;
   integer         dump_fd;
+  reg     [ 15:0] group_tag;
+  reg     [ 15:0] group_words_per_cw;
+  integer         group_words;
+  integer         abort_left;
+  reg     [ 15:0] abort_tag;
+  integer         abort_codewords;
 
-  // with OPTIONAL set, a third column marks the beats the design may leave out
+  // with OPTIONAL set, a third column holds flags: bit 0 for a beat the design may leave out,
+  // bit 1 for a beat of a burst cut by a reset, of which any prefix is accepted; a line of
+  // kind 7 opens the next cut burst and carries its tag and its words per codeword
   task automatic fetch;
     begin
-      exp_optional = 1'b0;
+      exp_flags = 2'd0;
+      exp_first = 1'b0;
       if (OPTIONAL != 0) begin
-        count = $fscanf(fd, "%h %h %h\n", exp_kind, exp_data, exp_optional);
+        count = $fscanf(fd, "%h %h %h\n", exp_kind, exp_data, exp_flags);
+        while (count == 3 && exp_kind == KIND_GROUP) begin
+          exp_first = 1'b1;
+          group_tag = exp_data[15:0];
+          group_words_per_cw = exp_data[31:16];
+          group_words = 0;
+          count = $fscanf(fd, "%h %h %h\n", exp_kind, exp_data, exp_flags);
+        end
         have_exp = (count == 3);
       end else begin
         count = $fscanf(fd, "%h %h\n", exp_kind, exp_data);
         have_exp = (count == 2);
       end
+      exp_optional = exp_flags[0];
+      exp_cut = exp_flags[1];
       done = !have_exp;
     end
   endtask
 
+  // drop what is left of the current cut burst
+  task automatic skip_group;
+    begin
+      fetch();
+      while (have_exp && exp_cut && !exp_first) fetch();
+    end
+  endtask
+
+  task automatic report(input string what);
+    begin
+      if (!reported) begin
+        $display("ERROR %s: %s at beat %0d", NAME, what, beat_count);
+        $display("  expected kind %0d data %h", exp_kind, exp_data);
+        $display("  observed kind %0d data %h", kind, data);
+      end
+      reported = 1'b1;
+      error_count = error_count + 1;
+    end
+  endtask
+
+  // a status word with ABORT set on m_axis, data being {tuser, tlast, tdata}
+  function automatic is_abort(input reg [W-1:0] beat);
+    begin
+      is_abort = (ABORT != 0) && beat[W-1] && beat[20];
+    end
+  endfunction
+
+  // the record of a burst closed by the soft reset: tag, ABORT and the codewords sent so far
+  task automatic check_abort_word;
+    reg     [W-1:0] expected;
+    integer         words_per_cw;
+    begin
+      if (abort_left == STATUS_WORDS) begin
+        expected = {1'b1, abort_tag, 1'b0, data[31:24], 8'h10, abort_tag};
+        words_per_cw = group_words_per_cw == 0 ? 1 : group_words_per_cw;
+        abort_codewords = data[31:24];
+        if (abort_codewords * words_per_cw > group_words + words_per_cw ||
+            (abort_codewords + 1) * words_per_cw <= group_words - words_per_cw) begin
+          $display("ERROR %s: ABORT record of tag %h counts %0d codewords after %0d words", NAME,
+                   abort_tag, abort_codewords, group_words);
+          error_count = error_count + 1;
+        end
+        $display("%s: ABORT record of tag %h after %0d words", NAME, abort_tag, group_words);
+      end else begin
+        expected = {1'b1, abort_tag, abort_left == 1, 32'd0};
+      end
+      if (data !== expected) begin
+        if (!reported) begin
+          $display("ERROR %s: ABORT record word %0d of tag %h at beat %0d", NAME,
+                   STATUS_WORDS - abort_left, abort_tag, beat_count);
+          $display("  expected data %h", expected);
+          $display("  observed data %h", data);
+        end
+        reported = 1'b1;
+        error_count = error_count + 1;
+      end
+      abort_left = abort_left - 1;
+    end
+  endtask
+
   initial begin
-    error_count = 0;
-    beat_count  = 0;
-    reported    = 1'b0;
-    have_exp    = 1'b0;
-    done        = 1'b0;
+    error_count        = 0;
+    beat_count         = 0;
+    reported           = 1'b0;
+    have_exp           = 1'b0;
+    done               = 1'b0;
+    group_tag          = 16'd0;
+    group_words        = 0;
+    group_words_per_cw = 16'd0;
+    abort_left         = 0;
+    abort_tag          = 16'd0;
     if (!$value$plusargs("vec=%s", dir)) dir = ".";
     path = {dir, "/", NAME, ".txt"};
     fd   = $fopen(path, "r");
@@ -74,26 +165,40 @@ module hhb_tb_mon #(
       $fdisplay(dump_fd, "%h %h", kind, data);
     end
     if (valid === 1'b1 && ready === 1'b1 && fd != 0) begin
-      // skip the optional beats that the design left out
-      while (have_exp && exp_optional && kind !== exp_kind) fetch();
-      if (!have_exp) begin
-        if (!reported) begin
-          $display("ERROR %s: extra beat %0d, observed kind %0d data %h", NAME, beat_count, kind,
-                   data);
-        end
-        reported = 1'b1;
-        error_count = error_count + 1;
-      end else begin
-        if (kind !== exp_kind || data !== exp_data) begin
+      matched = 1'b0;
+      if (abort_left > 0) begin
+        check_abort_word();
+        matched = 1'b1;
+      end
+      while (!matched) begin
+        if (!have_exp) begin
           if (!reported) begin
-            $display("ERROR %s: mismatch at beat %0d", NAME, beat_count);
-            $display("  expected kind %0d data %h", exp_kind, exp_data);
-            $display("  observed kind %0d data %h", kind, data);
+            $display("ERROR %s: extra beat %0d, observed kind %0d data %h", NAME, beat_count, kind,
+                     data);
           end
           reported = 1'b1;
           error_count = error_count + 1;
+          matched = 1'b1;
+        end else if (exp_optional && kind !== exp_kind) begin
+          // skip the optional beats that the design left out
+          fetch();
+        end else if (kind === exp_kind && data === exp_data) begin
+          if (exp_cut && !data[W-1]) group_words = group_words + 1;
+          fetch();
+          matched = 1'b1;
+        end else if (exp_cut && is_abort(data) && data[15:0] === group_tag) begin
+          abort_tag  = group_tag;
+          abort_left = STATUS_WORDS;
+          check_abort_word();
+          skip_group();
+          matched = 1'b1;
+        end else if (exp_cut) begin
+          skip_group();
+        end else begin
+          report("mismatch");
+          fetch();
+          matched = 1'b1;
         end
-        fetch();
       end
       beat_count = beat_count + 1;
     end
@@ -102,10 +207,15 @@ module hhb_tb_mon #(
   assign errors = error_count;
   assign beats  = beat_count;
 
-  // missing beats at the end of the test
+  // missing beats at the end of the test, where the rest of a cut burst is not missing
   always @(posedge check_end) begin
+    while (have_exp && (exp_cut || exp_optional)) fetch();
     if (have_exp) begin
       $display("ERROR %s: missing beats from beat %0d on", NAME, beat_count);
+      error_count = error_count + 1;
+    end
+    if (abort_left > 0) begin
+      $display("ERROR %s: ABORT record of tag %h ends early", NAME, abort_tag);
       error_count = error_count + 1;
     end
   end

@@ -15,6 +15,7 @@ COUNTER_MASK = (1 << 48) - 1
 HALF_RANGE = 1 << 47
 ISSUE_DELAY = 3
 QUEUE_DEPTH = 16
+SOFT_RESET_CYCLES = 64
 U16_MAX = 65535
 
 # register offsets
@@ -27,6 +28,7 @@ ADDR = {
     "CNT_BURSTS": 0x0C0, "CNT_LATE": 0x0C4, "CNT_NO_UW": 0x0C8, "CNT_CW_FAIL": 0x0CC,
     "CNT_OVF": 0x0D0,
 }
+ADDR.update({"DESC%d" % index: 0x040 + 4 * index for index in range(1, 10)})
 
 RESET = {
     "TIM_LOOP": 0x2D3F028F, "PLL_LOOP": 0x2D3F028F, "AGC_LOOP": 0x00000148,
@@ -38,6 +40,11 @@ TIM_KD_FACTOR = 2496
 PLL_KD = 4096
 
 STATUS_IDLE = 1 << 0
+STATUS_QUEUE_EMPTY = 1 << 1
+STATUS_QUEUE_FULL = 1 << 2
+STATUS_LEVEL_SHIFT = 8
+STATUS_LEVEL = 0x1F << STATUS_LEVEL_SHIFT
+STATUS_BURST_ACTIVE = 1 << 16
 STATUS_GAIN_BUSY = 1 << 17
 EVENT_BITS = {"PUSH_FULL": 0, "DESC_ILLEGAL": 1, "OVF": 2, "LATE": 3, "NO_UW": 4,
               "TRUNC": 5, "CW_FAIL": 6, "STATUS_SENT": 7, "APB_ERR": 8}
@@ -136,22 +143,91 @@ def make_job(desc, regs, late):
     return job
 
 
-def run(cycles, pushes, regs, sync_value=0):
+def sync_value(regs):
+    return (regs.get("SYNC_HI", 0) & 0xFFFF) << 32 | regs.get("SYNC_LO", 0) & 0xFFFFFFFF
+
+
+def _line(line):
+    valid, sync, data = line[:3]
+    held = bool(line[3] & 1) if len(line) > 3 else False
+    return valid, sync, data, held
+
+
+def counts(cycles, regs):
+    """The sample counter after every cycle.
+
+    rst_n clears the counter and a pending sync. A sync pulse loads SYNC_VALUE
+    at the next valid sample, never at a sample in its own cycle. Samples that
+    the soft reset drops still count.
+    """
+    value = 0
+    sync_seen = False
+    load = sync_value(regs)
+    result = []
+    for line in cycles:
+        valid, sync, _data, held = _line(line)
+        if held:
+            value = 0
+            sync_seen = False
+        else:
+            if valid:
+                value = load if sync_seen else (value + 1) & COUNTER_MASK
+                sync_seen = False
+            if sync:
+                sync_seen = True
+        result.append(value)
+    return result
+
+
+def reset_windows(cycles, soft_resets):
+    """Lines whose samples never leave, and the first marker cycle each reset removes.
+
+    soft_rst is high for SOFT_RESET_CYCLES from cycle s, and the three samples
+    in the issue registers when it rises are dropped with it. rst_n low in
+    cycle c clears the registers at the end of that cycle, so the samples of
+    the two lines before it never leave either.
+    """
+    windows = []
+    for first in soft_resets:
+        windows.append((first - ISSUE_DELAY, first + SOFT_RESET_CYCLES, first))
+    held_from = None
+    for cycle, line in enumerate(list(cycles) + [(0, 0, 0, 0)]):
+        held = _line(line)[3]
+        if held and held_from is None:
+            held_from = cycle
+        elif not held and held_from is not None:
+            windows.append((held_from - ISSUE_DELAY + 1, cycle, held_from + 1))
+            held_from = None
+    return sorted(windows)
+
+
+def run(cycles, pushes, regs, soft_resets=()):
     """Issue bursts over the input cycles.
 
-    cycles is a list of (valid, sync, data) per clock from the first driven
-    cycle. pushes is a list of (first sample index that sees it, descriptor)
-    in push order. Returns the jobs in issue order, the stream of every burst
-    in issue order as SOB, DATA samples and EOB beats, the input-stream monitor
-    beats as (kind, {eob, sob, valid, data}) and the descriptors left queued.
+    cycles is a list of (valid, sync, data, control) per clock from the first
+    driven cycle, control bit 0 holding rst_n low. pushes is a list of (first
+    sample index that sees it, descriptor) in push order. soft_resets holds the
+    first cycle of every soft reset. Returns a dictionary: the jobs in issue
+    order, the epoch of each (the number of resets before it), the cycle of
+    each offer, the indices of the bursts a reset cut at the input, the stream
+    of every burst as SOB, DATA samples and EOB beats (a cut burst with all the
+    samples it would have had), the input-stream monitor beats as (kind, {eob,
+    sob, valid, data}), the counter after every cycle and the descriptors left
+    queued.
     """
     queue = []
     pending = sorted(enumerate(pushes), key=lambda item: (item[1][0], item[0]))
     jobs = []
+    epochs = []
+    offer_cycles = []
     samples = []
+    cut = set()
+    eob_bursts = {}
+    ghosts = []
     events = {}
-    counter = 0
-    sync_seen = False
+    counter_after = counts(cycles, regs)
+    windows = reset_windows(cycles, soft_resets)
+    epoch = 0
     active = False
     left = 0
     prev_offered = False
@@ -161,47 +237,81 @@ def run(cycles, pushes, regs, sync_value=0):
     def event(cycle):
         return events.setdefault(cycle, {"valid": 0, "sob": 0, "eob": 0, "data": 0})
 
-    for cycle, (valid, sync, data) in enumerate(cycles):
-        if valid:
-            counter = sync_value if sync_seen else (counter + 1) & COUNTER_MASK
-            sync_seen = False
-            while pending and pending[0][1][0] <= sample:
-                queue.append(pending.pop(0)[1][1])
-            out = cycle + ISSUE_DELAY
-            beat = event(out)
-            beat["valid"] = 1
-            beat["data"] = data
-            head = queue[0] if queue else None
-            delta = (counter - head["start"]) & COUNTER_MASK if head else None
-            offered = False
-            if not prev_offered and head is not None:
-                if delta == 0:
-                    queue.pop(0)
-                    jobs.append(make_job(head, regs, False))
-                    samples.append([])
-                    offered = True
-                    if active:
-                        beat["eob"] = 1
-                    beat["sob"] = 1
-                    active = True
-                    left = head["len"]
-                elif 0 < delta < HALF_RANGE and not active and not prev_in_burst:
-                    queue.pop(0)
-                    jobs.append(make_job(head, regs, True))
-                    samples.append([])
-                    offered = True
-            in_burst = active
-            if active:
-                samples[-1].append(data)
-                left -= 1
-                if left == 0:
-                    event(out + 1)["eob"] = 1
-                    active = False
-            prev_offered = offered
-            prev_in_burst = in_burst
+    def flush(threshold):
+        nonlocal active, prev_offered, prev_in_burst, epoch
+        for cycle in [c for c in events if c >= threshold]:
+            if events[cycle]["eob"] and cycle in eob_bursts:
+                cut.add(eob_bursts[cycle])
+            del events[cycle]
+        if active:
+            cut.add(len(jobs) - 1)
+            ghosts.append([len(jobs) - 1, left])
+        active = False
+        prev_offered = False
+        prev_in_burst = False
+        del queue[:]
+        while pending and pending[0][1][0] <= sample:
+            pending.pop(0)
+        epoch += 1
+
+    for cycle, line in enumerate(cycles):
+        valid, _sync, data, _held = _line(line)
+        dropped = False
+        for first, end, threshold in windows:
+            if cycle == first:
+                flush(threshold)
+            dropped = dropped or first <= cycle < end
+        if not valid:
+            continue
+        for ghost in ghosts:
+            if ghost[1] > 0:
+                samples[ghost[0]].append(data)
+                ghost[1] -= 1
+        if dropped:
             sample += 1
-        if sync:
-            sync_seen = True
+            continue
+        counter = counter_after[cycle]
+        while pending and pending[0][1][0] <= sample:
+            queue.append(pending.pop(0)[1][1])
+        out = cycle + ISSUE_DELAY
+        beat = event(out)
+        beat["valid"] = 1
+        beat["data"] = data
+        head = queue[0] if queue else None
+        delta = (counter - head["start"]) & COUNTER_MASK if head else None
+        offered = False
+        if not prev_offered and head is not None:
+            if delta == 0:
+                queue.pop(0)
+                if active:
+                    beat["eob"] = 1
+                    eob_bursts[out] = len(jobs) - 1
+                jobs.append(make_job(head, regs, False))
+                epochs.append(epoch)
+                offer_cycles.append(cycle)
+                samples.append([])
+                offered = True
+                beat["sob"] = 1
+                active = True
+                left = head["len"]
+            elif 0 < delta < HALF_RANGE and not active and not prev_in_burst:
+                queue.pop(0)
+                jobs.append(make_job(head, regs, True))
+                epochs.append(epoch)
+                offer_cycles.append(cycle)
+                samples.append([])
+                offered = True
+        in_burst = active
+        if active:
+            samples[-1].append(data)
+            left -= 1
+            if left == 0:
+                event(out + 1)["eob"] = 1
+                eob_bursts[out + 1] = len(jobs) - 1
+                active = False
+        prev_offered = offered
+        prev_in_burst = in_burst
+        sample += 1
     if active:
         raise ValueError("the sample file ends inside a burst")
     stream = []
@@ -213,4 +323,5 @@ def run(cycles, pushes, regs, sync_value=0):
     for cycle in sorted(events):
         e = events[cycle]
         beats.append((KIND_DATA, e["eob"] << 34 | e["sob"] << 33 | e["valid"] << 32 | e["data"]))
-    return jobs, stream, beats, queue
+    return {"jobs": jobs, "epochs": epochs, "offer_cycles": offer_cycles, "cut": cut,
+            "stream": stream, "beats": beats, "counts": counter_after, "left": queue}

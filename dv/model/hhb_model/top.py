@@ -5,9 +5,10 @@ import os
 import numpy as np
 
 from . import channel, codes, fx_ctl, fx_dil, fx_ldpc, fx_out, tx
-from .vectors import write_jobs, write_stream
+from .job import pack_job
 
-OP_WRITE, OP_READ, OP_IDLE, OP_POLL, OP_AT_SAMPLE, OP_GO = range(6)
+(OP_WRITE, OP_READ, OP_IDLE, OP_POLL, OP_AT_SAMPLE, OP_GO, OP_AT_LINE, OP_WRITE_STROBE,
+ OP_IRQ) = range(9)
 FULL_MASK = 0xFFFFFFFF
 ID_VALUE = 0x48420100
 PUSH_LATENCY = 24
@@ -51,6 +52,16 @@ class Apb:
     def go(self):
         self.lines.append((OP_GO, 0, 0, 0, 0))
 
+    def at_line(self, line):
+        self.lines.append((OP_AT_LINE, line, 0, 0, 0))
+
+    def write_strobe(self, name_or_addr, value, strobe, error=0):
+        addr = fx_ctl.ADDR.get(name_or_addr, name_or_addr)
+        self.lines.append((OP_WRITE_STROBE, addr, value, strobe, error))
+
+    def irq(self, level):
+        self.lines.append((OP_IRQ, 0, level, 0, 0))
+
     def save(self, path):
         with open(path, "w") as handle:
             for line in self.lines:
@@ -91,9 +102,12 @@ def on_air(burst, regs, rng):
 
 
 def build(case, build_id):
-    """Every boundary stream of the case, keyed by monitor name, and the APB commands."""
-    from . import fx_front
+    """Every boundary stream of the case, keyed by monitor name, and the APB commands.
 
+    Each stream is a list of (kind, data, flags) lines for the monitors, flags
+    bit 0 marking a beat that may be left out and bit 1 a beat of a burst cut
+    by a reset, with a KIND_GROUP line ahead of each such burst.
+    """
     rng = np.random.default_rng(case.get("seed", 1))
     regs = fx_ctl.registers({k: int(v) for k, v in case.get("registers", {}).items()})
     bursts = descriptors(case, rng)
@@ -104,11 +118,20 @@ def build(case, build_id):
             burst["start"] = bursts[index - 1]["start"] + bursts[index - 1]["len"]
         signal, _infos = on_air(burst, regs, rng)
         air.append(signal)
-        # the descriptor START counts samples from 1
-        burst["start_count"] = burst["start"] + 1
     length = case.get("samples") or max(b["start"] + b["len"] for b in bursts) + 2000
     words = channel.stream(air, length, case.get("noise_rms", 0.0), case.get("seed", 1))
-    cycles = [(1, 0, word) for word in words]
+    cycles, marks = lay_out(words, case.get("events", []))
+    counts = fx_ctl.counts(cycles, regs)
+    line_of_sample = [line for line, cycle in enumerate(cycles) if cycle[0]]
+    samples_before = np.cumsum([0] + [cycle[0] for cycle in cycles])
+    for burst in bursts:
+        # START is the count of the burst's first sample unless the case gives it
+        if "start_value" in burst:
+            burst["start_count"] = int(burst["start_value"]) & fx_ctl.COUNTER_MASK
+        else:
+            burst["start_count"] = counts[line_of_sample[burst["start"]]]
+    soft_resets = [mark["line"] + SOFT_RESET_DELAY for mark in marks
+                   if mark["type"] == "soft_reset"]
 
     pushes = []
     apb = Apb()
@@ -118,49 +141,62 @@ def build(case, build_id):
     # the gain calculation ends within 200 cycles of its start
     apb.idle(GAIN_CYCLES)
     apb.read("STATUS", 0, fx_ctl.STATUS_GAIN_BUSY)
-    gains = fx_ctl.gains(regs)
-    for name in ("TIM_K1", "TIM_K2", "AGC_K", "PLL_K1", "PLL_K2"):
-        apb.read(name, gains[name.lower()])
-    early = [b for b in bursts if b["push_at"] is None]
-    late = sorted((b for b in bursts if b["push_at"] is not None), key=lambda b: b["push_at"])
-    for burst in early + late:
-        if burst is (late[0] if late else None):
-            apb.go()
-        desc = dict(burst)
-        desc["start"] = burst["start_count"]
-        first = 0
-        if burst["push_at"] is not None:
-            apb.at_sample(burst["push_at"])
-            first = burst["push_at"] + PUSH_LATENCY
-        for word_index, word in enumerate(fx_ctl.descriptor_words(desc)):
-            apb.write(fx_ctl.ADDR["DESC0"] + 4 * word_index, word)
-        apb.write("PUSH", 0)
-        pushes.append((first, desc))
-    if not late:
-        apb.go()
+    read_gains(apb, regs)
+    if case.get("register_checks"):
+        register_checks(apb, regs)
 
-    ctl_jobs, in_stream, in_beats, left = fx_ctl.run(cycles, pushes, regs)
-    if left:
-        raise ValueError("descriptors left in the queue: %s" % [d["tag"] for d in left])
-    front = fx_front.run(ctl_jobs, in_stream)
-    dil_jobs, cw = fx_dil.run(front["trk_job"], front["llr"])
-    streams = {"in": in_beats, "rsmp": front["rsmp"], "uw": front["uw"],
-               "sym": front["sym"], "llr": front["llr"], "cw": cw,
-               "tim_res": front["tim_res"], "trk_res": front["trk_res"]}
-    tim_records = [data for _kind, data in front["tim_res"]]
-    trk_records = [data for _kind, data in front["trk_res"]]
-    jobs = {"ctl_job": ctl_jobs, "rsmp_job": front["rsmp_job"], "tim_job": front["tim_job"],
-            "acq_job": front["acq_job"], "trk_job": front["trk_job"], "dil_job": dil_jobs}
-    if build_id == fx_out.BUILD_HUB:
-        dec_jobs, dec = fx_ldpc.run(dil_jobs, cw)
-        streams["dec"] = dec
-        jobs["dec_job"] = dec_jobs
-        final = dec_jobs
-        out = fx_out.run(dec_jobs, dec, build_id, tim_records, trk_records)
+    timed = []
+    early = [b for b in bursts if b["push_at"] is None and b.get("push_in") is None]
+    if case.get("queue_full"):
+        fill_queue(apb, early, pushes, regs)
     else:
-        final = dil_jobs
-        out = fx_out.run(dil_jobs, cw, build_id, tim_records, trk_records)
-    streams["out"] = fx_out.monitor_beats(out)
+        for burst in early:
+            push(apb, burst)
+            pushes.append((0, descriptor(burst)))
+    for burst in bursts:
+        if burst["push_at"] is not None:
+            timed.append((burst["push_at"], 0, len(timed), ("push", burst)))
+    for index, mark in enumerate(marks):
+        timed.append((mark["sample"], 1, len(timed), ("event", mark)))
+    timed.sort(key=lambda item: item[:3])
+    apb.go()
+    for _sample, _order, _index, (what, item) in timed:
+        if what == "push":
+            apb.at_sample(item["push_at"])
+            push(apb, item)
+            pushes.append((item["push_at"] + PUSH_LATENCY, descriptor(item)))
+        else:
+            event_commands(apb, item, regs, case, bursts, pushes, samples_before, counts)
+
+    ctl = fx_ctl.run(cycles, pushes, regs, soft_resets)
+    if ctl["left"]:
+        raise ValueError("descriptors left in the queue: %s" % [d["tag"] for d in ctl["left"]])
+    reset_lines = [mark["line"] for mark in marks if mark["type"] in ("soft_reset", "rst_n")]
+    horizon = case.get("cut_horizon", CUT_HORIZON)
+    cut = set(ctl["cut"])
+    for index, cycle in enumerate(ctl["offer_cycles"]):
+        if any(line - horizon <= cycle < line for line in reset_lines):
+            cut.add(index)
+    cut_tags = {ctl["jobs"][index]["tag"] for index in cut}
+    if len({job["tag"] for job in ctl["jobs"]}) != len(ctl["jobs"]) and cut_tags:
+        raise ValueError("a case with resets needs a tag of its own for every burst")
+
+    streams = {name: [] for name in STREAM_NAMES}
+    streams["in"] = [(kind, data, 0) for kind, data in ctl["beats"]]
+    streams["ctl_job"] = job_lines(ctl["jobs"], set())
+    finals = []
+    for epoch in sorted(set(ctl["epochs"])):
+        members = [i for i, e in enumerate(ctl["epochs"]) if e == epoch]
+        jobs = [ctl["jobs"][i] for i in members]
+        tags = {job["tag"] for job in jobs}
+        stream = epoch_stream(ctl["stream"], tags)
+        final = downstream(jobs, stream, build_id, streams, cut_tags)
+        finals.append(final)
+    last_epoch = max(ctl["epochs"]) if ctl["epochs"] else 0
+    final = [job for job, e in zip(sum(finals, []), sorted(ctl["epochs"])) if e == last_epoch]
+    if build_id != fx_out.BUILD_HUB:
+        streams.pop("dec")
+        streams.pop("dec_job")
 
     # counters once every burst has left, STATUS being stale until the last burst has started
     apb.at_sample(max(b["start"] + b["len"] for b in bursts))
@@ -170,7 +206,456 @@ def build(case, build_id):
     apb.read("CNT_NO_UW", sum(j["no_uw"] for j in final))
     apb.read("CNT_CW_FAIL", sum(j["cw_fail"] for j in final))
     apb.read("CNT_OVF", 0)
-    return streams, matched_beats(front["mf"]), jobs, apb, cycles
+    apb.read("EVENTS", 0, event_mask("OVF"))
+    if case.get("register_checks"):
+        counter_checks(apb, final)
+    return streams, apb, cycles
+
+
+STREAM_NAMES = ("in", "ctl_job", "rsmp", "rsmp_job", "mf", "tim_job", "uw", "tim_res", "sym",
+                "acq_job", "llr", "trk_job", "trk_res", "cw", "dil_job", "dec", "dec_job", "out")
+KIND_GROUP = 7
+FLAG_OPTIONAL = 1
+FLAG_CUT = 2
+CUT_HORIZON = 20000
+GUARD = 4
+SOFT_RESET_DELAY = 2
+SOFT_RESET_DROPPED = 56
+RESET_CYCLES = 40
+RESET_DROPPED = 28
+
+
+def event_mask(*names):
+    return sum(1 << fx_ctl.EVENT_BITS[name] for name in names)
+
+
+def descriptor(burst):
+    desc = dict(burst)
+    desc["start"] = burst["start_count"]
+    return desc
+
+
+def push(apb, burst, staged_only=False):
+    for word_index, word in enumerate(fx_ctl.descriptor_words(descriptor(burst))):
+        apb.write(fx_ctl.ADDR["DESC0"] + 4 * word_index, word)
+    if not staged_only:
+        apb.write("PUSH", 0)
+
+
+def read_gains(apb, regs):
+    gains = fx_ctl.gains(regs)
+    for name in ("TIM_K1", "TIM_K2", "AGC_K", "PLL_K1", "PLL_K2"):
+        apb.read(name, gains[name.lower()])
+
+
+def lay_out(words, events):
+    """Cycles of the sample file with the lines of every event, and where each event sits.
+
+    Guard lines without a sample surround every event, so that the samples on
+    either side of it do not depend on the exact cycle in which the event acts.
+    """
+    cycles = []
+    marks = []
+    position = [0]
+
+    def idle(count, control=0):
+        cycles.extend([(0, 0, 0, control)] * count)
+
+    def feed(upto, control=0):
+        while position[0] < min(upto, len(words)):
+            cycles.append((1, 0, words[position[0]], control))
+            position[0] += 1
+
+    for spec in sorted(events, key=lambda e: e["at"]):
+        feed(spec["at"])
+        mark = dict(spec)
+        idle(GUARD)
+        mark["line"] = len(cycles)
+        if spec["type"] == "sync":
+            cycles.append((0, 1, 0, 0))
+            idle(GUARD)
+        elif spec["type"] == "count":
+            idle(GUARD)
+        elif spec["type"] == "soft_reset":
+            # soft_rst is high from two cycles after the setup of the CTRL write, for 64 cycles
+            idle(6)
+            feed(spec["at"] + SOFT_RESET_DROPPED)
+            idle(mark["line"] + SOFT_RESET_DELAY + fx_ctl.SOFT_RESET_CYCLES + GUARD + 1
+                 - len(cycles))
+            mark["after"] = mark["line"] + SOFT_RESET_DELAY + fx_ctl.SOFT_RESET_CYCLES
+        elif spec["type"] == "rst_n":
+            idle(6, 1)
+            feed(spec["at"] + RESET_DROPPED, 1)
+            idle(mark["line"] + RESET_CYCLES - len(cycles), 1)
+            mark["after"] = len(cycles)
+            idle(2 * GUARD)
+        else:
+            raise ValueError("unknown event %s" % spec["type"])
+        mark["sample"] = spec["at"]
+        marks.append(mark)
+    feed(len(words))
+    return cycles, marks
+
+
+def event_commands(apb, mark, regs, case, bursts, pushes, samples_before, counts):
+    """APB commands of one event, timed by the lines of the sample file."""
+    kind = mark["type"]
+    line = mark["line"]
+    staged = [b for b in bursts if b.get("push_in") == mark.get("name")] if "name" in mark else []
+    if kind == "count":
+        count_reads(apb, line, counts)
+    elif kind == "sync":
+        count_reads(apb, line + 2 * GUARD + 1, counts)
+    elif kind == "soft_reset":
+        apb.at_line(line)
+        apb.write("CTRL", 1)
+        apb.read("CTRL", 1, 1)
+        apb.read("STATUS", fx_ctl.STATUS_QUEUE_EMPTY,
+                 fx_ctl.STATUS_QUEUE_EMPTY | fx_ctl.STATUS_QUEUE_FULL | fx_ctl.STATUS_LEVEL)
+        apb.write("PUSH", 0, error=1)
+        apb.read("EVENTS", event_mask("PUSH_FULL"), event_mask("PUSH_FULL", "OVF"))
+        apb.write("EVENTS", event_mask("PUSH_FULL"))
+        for burst in staged[:1]:
+            push(apb, burst, staged_only=True)
+        # an access in the first cycle after the soft reset
+        apb.at_line(mark["after"])
+        if staged:
+            apb.write("PUSH", 0)
+            pushes.append((int(samples_before[mark["after"] + 1]), descriptor(staged[0])))
+        apb.read("CTRL", 0, 1)
+        apb.read("CNT_OVF", 0)
+        apb.read("EVENTS", 0, event_mask("OVF", "PUSH_FULL"))
+        for name in ("CNT_BURSTS", "CNT_LATE", "CNT_NO_UW", "CNT_CW_FAIL"):
+            apb.write(name, 0)
+        # registers keep their values
+        for name, value in sorted(case.get("registers", {}).items()):
+            apb.read(name, int(value))
+        read_gains(apb, regs)
+        apb.read("STATUS", len(staged[:1]) << fx_ctl.STATUS_LEVEL_SHIFT, fx_ctl.STATUS_LEVEL)
+        for burst in staged[1:]:
+            push(apb, burst)
+            pushes.append((int(samples_before[mark["after"]]) + 2 * PUSH_LATENCY,
+                           descriptor(burst)))
+    elif kind == "rst_n":
+        # an access in the first cycle after rst_n, then every register back at reset
+        apb.at_line(mark["after"])
+        apb.read("ID", ID_VALUE | case["_build"])
+        reset_regs = fx_ctl.registers()
+        for name in ("CTRL", "EVENTS", "IRQ_ENABLE", "SYNC_LO", "SYNC_HI", "DESC0", "DESC5",
+                     "CNT_BURSTS", "CNT_LATE", "CNT_NO_UW", "CNT_CW_FAIL", "CNT_OVF"):
+            apb.read(name, 0)
+        for name in sorted(fx_ctl.RESET):
+            apb.read(name, reset_regs[name])
+        apb.read("STATUS", fx_ctl.STATUS_QUEUE_EMPTY,
+                 fx_ctl.STATUS_QUEUE_EMPTY | fx_ctl.STATUS_QUEUE_FULL | fx_ctl.STATUS_LEVEL)
+        apb.idle(GAIN_CYCLES)
+        apb.read("STATUS", 0, fx_ctl.STATUS_GAIN_BUSY)
+        read_gains(apb, reset_regs)
+        for name, value in sorted(case.get("registers", {}).items()):
+            apb.write(name, int(value))
+        apb.idle(GAIN_CYCLES)
+        apb.read("STATUS", 0, fx_ctl.STATUS_GAIN_BUSY)
+        read_gains(apb, regs)
+
+
+def count_reads(apb, line, counts):
+    """COUNT_LO returns the counter of its setup cycle and latches the upper bits."""
+    apb.at_line(line)
+    value = counts[line - 1]
+    apb.read("COUNT_LO", value & 0xFFFFFFFF)
+    apb.read("COUNT_HI", value >> 32)
+
+
+def fill_queue(apb, early, pushes, regs):
+    """Sixteen pushes, each level read back, a refused seventeenth and refused illegal ones."""
+    if len(early) != fx_ctl.QUEUE_DEPTH:
+        raise ValueError("queue_full needs exactly 16 descriptors pushed before the samples")
+    mask = (fx_ctl.STATUS_QUEUE_EMPTY | fx_ctl.STATUS_QUEUE_FULL | fx_ctl.STATUS_LEVEL)
+    for level, burst in enumerate(early):
+        apb.read("STATUS", status_level(level), mask)
+        if level == 1:
+            illegal_pushes(apb, burst)
+        push(apb, burst)
+        pushes.append((0, descriptor(burst)))
+    apb.read("STATUS", status_level(fx_ctl.QUEUE_DEPTH), mask)
+    apb.write("PUSH", 0, error=1)
+    apb.read("STATUS", status_level(fx_ctl.QUEUE_DEPTH), mask)
+    apb.read("EVENTS", event_mask("PUSH_FULL"), event_mask("PUSH_FULL", "DESC_ILLEGAL"))
+
+    # irq follows EVENTS and IRQ_ENABLE one cycle later
+    apb.irq(0)
+    apb.write("IRQ_ENABLE", event_mask("PUSH_FULL"))
+    apb.idle(2)
+    apb.irq(1)
+    apb.write("IRQ_ENABLE", event_mask("LATE", "APB_ERR"))
+    apb.idle(2)
+    apb.irq(0)
+    apb.write("IRQ_ENABLE", event_mask("PUSH_FULL"))
+    apb.idle(2)
+    apb.irq(1)
+    apb.write("EVENTS", event_mask("PUSH_FULL"))
+    apb.idle(2)
+    apb.irq(0)
+
+    # a push that is illegal and finds the queue full sets both events
+    words = fx_ctl.descriptor_words(descriptor(early[-1]))
+    apb.write(fx_ctl.ADDR["DESC0"] + 20, 0)
+    apb.write("PUSH", 0, error=1)
+    apb.read("EVENTS", event_mask("PUSH_FULL", "DESC_ILLEGAL"),
+             event_mask("PUSH_FULL", "DESC_ILLEGAL"))
+    apb.idle(2)
+    apb.irq(1)
+    apb.write(fx_ctl.ADDR["DESC0"] + 20, words[5])
+    apb.write("EVENTS", event_mask("PUSH_FULL", "DESC_ILLEGAL"))
+    apb.read("EVENTS", 0, event_mask("PUSH_FULL", "DESC_ILLEGAL"))
+    apb.write("IRQ_ENABLE", event_mask("LATE"))
+    apb.idle(2)
+    apb.irq(0)
+
+
+def status_level(level):
+    value = level << fx_ctl.STATUS_LEVEL_SHIFT
+    if level == 0:
+        value |= fx_ctl.STATUS_QUEUE_EMPTY
+    if level == fx_ctl.QUEUE_DEPTH:
+        value |= fx_ctl.STATUS_QUEUE_FULL
+    return value
+
+
+ILLEGAL = (
+    ("cic_r", 0), ("cic_r", 17), ("cic_r", 31), ("hb", 3), ("mod", 3), ("zsel", 3),
+    ("step", (1 << 22) - 1), ("step", (1 << 23) + 1), ("step", 0), ("ncw", 0), ("len", 0),
+)
+
+
+def illegal_pushes(apb, burst):
+    """Every illegal field of a descriptor, refused and not queued."""
+    base = descriptor(burst)
+    mask = fx_ctl.STATUS_QUEUE_EMPTY | fx_ctl.STATUS_LEVEL
+    variants = [dict(base, **{field: value}) for field, value in ILLEGAL]
+    variants.append(dict(base, cic_r=1, hb=0))
+    variants.append(dict(base, pilot_lp=3, pilot_np=0))
+    for variant in variants:
+        if fx_ctl.legal(variant):
+            raise ValueError("descriptor meant to be illegal is legal: %s" % variant)
+        for word_index, word in enumerate(fx_ctl.descriptor_words(variant)):
+            apb.write(fx_ctl.ADDR["DESC0"] + 4 * word_index, word)
+        apb.write("PUSH", 0, error=1)
+        apb.read("EVENTS", event_mask("DESC_ILLEGAL"), event_mask("DESC_ILLEGAL", "PUSH_FULL"))
+        apb.write("EVENTS", event_mask("DESC_ILLEGAL"))
+        apb.read("EVENTS", 0, event_mask("DESC_ILLEGAL"))
+        apb.read("STATUS", status_level(1), mask)
+
+
+UNMAPPED = (0x024, 0x03C, 0x068, 0x078, 0x09C, 0x0B4, 0x0BC, 0x0D4, 0x100, 0x7FC, 0xFFC)
+
+
+def register_checks(apb, regs):
+    """Unmapped addresses, strobes, read-only and write-one-to-clear registers, the gains."""
+    for addr in UNMAPPED:
+        apb.read(addr, 0, 0, error=1)
+        apb.write(addr, 0xFFFFFFFF, error=1)
+    apb.read("EVENTS", event_mask("APB_ERR"))
+    apb.read("SYNC_LO", 0)
+    apb.read("IRQ_ENABLE", 0)
+
+    # a byte whose strobe is low is neither written nor cleared
+    apb.write_strobe("EVENTS", event_mask("APB_ERR"), 0x1)
+    apb.read("EVENTS", event_mask("APB_ERR"))
+    apb.write("EVENTS", 0)
+    apb.read("EVENTS", event_mask("APB_ERR"))
+    apb.write_strobe("EVENTS", event_mask("APB_ERR"), 0x2)
+    apb.read("EVENTS", 0)
+    for name in ("SYNC_LO", "DESC0", "DESC9"):
+        apb.write(name, 0xFFFFFFFF)
+        apb.write_strobe(name, 0x12345678, 0x5)
+        apb.read(name, 0xFF34FF78)
+        apb.write_strobe(name, 0x00000000, 0x8)
+        apb.read(name, 0x0034FF78)
+        apb.write_strobe(name, 0xABCDEF01, 0x0)
+        apb.read(name, 0x0034FF78)
+        apb.write(name, 0)
+    apb.write_strobe("SYNC_HI", 0xFFFFFFFF, 0x2)
+    apb.read("SYNC_HI", 0x0000FF00)
+    apb.write("SYNC_HI", 0)
+    apb.write_strobe("IRQ_ENABLE", 0xFFFFFFFF, 0xE)
+    apb.read("IRQ_ENABLE", 0x00000100)
+    apb.write("IRQ_ENABLE", 0)
+    apb.write_strobe("CTRL", 1, 0x0)
+    apb.read("CTRL", 0)
+    apb.write_strobe("DECODER", 0x00000305, 0x1)
+    apb.read("DECODER", (regs["DECODER"] & 0xFFFFFF00) | 0x05)
+    apb.write("DECODER", regs["DECODER"])
+
+    # writes to read-only registers are ignored without error
+    apb.write("ID", 0)
+    apb.read("ID", ID_VALUE, 0xFFFFFF00)
+    apb.write("COUNT_LO", 0xFFFFFFFF)
+    apb.read("COUNT_LO", 0)
+    apb.write("TIM_K1", 0)
+    read_gains(apb, regs)
+    apb.write("STATUS", 0xFFFFFFFF)
+    apb.read("STATUS", fx_ctl.STATUS_IDLE | fx_ctl.STATUS_QUEUE_EMPTY,
+             fx_ctl.STATUS_IDLE | fx_ctl.STATUS_QUEUE_EMPTY | fx_ctl.STATUS_QUEUE_FULL
+             | fx_ctl.STATUS_LEVEL | fx_ctl.STATUS_BURST_ACTIVE | fx_ctl.STATUS_GAIN_BUSY)
+
+    # a loop write with no strobe starts no calculation
+    apb.write_strobe("TIM_LOOP", 0, 0x0)
+    apb.idle(2)
+    apb.read("STATUS", 0, fx_ctl.STATUS_GAIN_BUSY)
+    apb.read("TIM_LOOP", regs["TIM_LOOP"])
+
+    # the calculator runs after a loop write, a second write starts it again
+    other = dict(regs)
+    other["TIM_LOOP"] = 0x33330148
+    other["PLL_LOOP"] = 0x2D3F0A3D
+    other["AGC_LOOP"] = 0x0000028F
+    other["AGC_LEVEL"] = 0x00206000
+    apb.write("TIM_LOOP", other["TIM_LOOP"])
+    apb.idle(2)
+    apb.read("STATUS", fx_ctl.STATUS_GAIN_BUSY, fx_ctl.STATUS_GAIN_BUSY)
+    apb.idle(40)
+    apb.read("STATUS", fx_ctl.STATUS_GAIN_BUSY, fx_ctl.STATUS_GAIN_BUSY)
+    for name in ("PLL_LOOP", "AGC_LOOP", "AGC_LEVEL"):
+        apb.write(name, other[name])
+    apb.idle(2)
+    apb.read("STATUS", fx_ctl.STATUS_GAIN_BUSY, fx_ctl.STATUS_GAIN_BUSY)
+    apb.idle(GAIN_CYCLES)
+    apb.read("STATUS", 0, fx_ctl.STATUS_GAIN_BUSY)
+    read_gains(apb, other)
+    for name in ("TIM_LOOP", "PLL_LOOP", "AGC_LOOP", "AGC_LEVEL"):
+        apb.read(name, other[name])
+        apb.write(name, regs[name])
+    apb.idle(GAIN_CYCLES)
+    apb.read("STATUS", 0, fx_ctl.STATUS_GAIN_BUSY)
+    read_gains(apb, regs)
+
+
+def counter_checks(apb, final):
+    """Events of the bursts, the irq they raise, and counters cleared by a write."""
+    apb.read("EVENTS", event_mask("LATE", "STATUS_SENT"),
+             event_mask("LATE", "STATUS_SENT", "PUSH_FULL", "DESC_ILLEGAL", "APB_ERR"))
+    apb.irq(1)
+    apb.write("IRQ_ENABLE", event_mask("APB_ERR"))
+    apb.idle(2)
+    apb.irq(0)
+    apb.write("IRQ_ENABLE", event_mask("STATUS_SENT"))
+    apb.idle(2)
+    apb.irq(1)
+    apb.write("EVENTS", 0x1FF)
+    apb.idle(2)
+    apb.irq(0)
+    apb.read("EVENTS", 0)
+    apb.write("IRQ_ENABLE", 0)
+    late = sum(j["late"] for j in final)
+    apb.read("CNT_LATE", late)
+    apb.write("CNT_LATE", 0xFFFFFFFF)
+    apb.read("CNT_LATE", 0)
+    apb.read("CNT_BURSTS", len(final))
+    apb.write_strobe("CNT_BURSTS", 0, 0x0)
+    apb.read("CNT_BURSTS", 0)
+
+
+def epoch_stream(stream, tags):
+    """The beats of the bursts with the given tags."""
+    result = []
+    keep = False
+    for kind, data in stream:
+        if kind == KIND_SOB:
+            keep = (data & 0xFFFF) in tags
+        if keep:
+            result.append((kind, data))
+    return result
+
+
+def marker_lines(beats, cut_tags, optional=None):
+    """Lines of a stream with SOB and EOB markers, the bursts in cut_tags flagged."""
+    lines = []
+    cut = False
+    for index, (kind, data) in enumerate(beats):
+        flags = optional[index] if optional is not None else 0
+        if kind == KIND_SOB:
+            cut = (data & 0xFFFF) in cut_tags
+            if cut:
+                lines.append((KIND_GROUP, data & 0xFFFF, 0))
+        lines.append((kind, data, flags | (FLAG_CUT if cut else 0)))
+        if kind == KIND_EOB:
+            cut = False
+    return lines
+
+
+def job_lines(jobs, cut_tags):
+    return tagged_lines([(KIND_DATA, pack_job(job)) for job in jobs],
+                        [job["tag"] for job in jobs], cut_tags)
+
+
+def tagged_lines(beats, tags, cut_tags):
+    """Lines of a stream with one beat per burst."""
+    lines = []
+    for (kind, data), tag in zip(beats, tags):
+        if tag in cut_tags:
+            lines.append((KIND_GROUP, tag, 0))
+            lines.append((kind, data, FLAG_CUT))
+        else:
+            lines.append((kind, data, 0))
+    return lines
+
+
+def out_lines(beats, cut_tags):
+    """m_axis lines, each cut burst opened by its tag and its words per codeword."""
+    lines = []
+    index = 0
+    while index < len(beats):
+        tag = beats[index][2] & 0xFFFF
+        last = index
+        while not beats[last][1]:
+            last += 1
+        burst = beats[index:last + 1]
+        if tag in cut_tags:
+            data_words = sum(1 for _d, _l, user in burst if not user & fx_out.STATUS_USER)
+            sent = burst[-6][0] >> 24
+            per_codeword = data_words // sent if sent else 0
+            lines.append((KIND_GROUP, per_codeword << 16 | tag, 0))
+        for data, last_flag, user in burst:
+            lines.append((KIND_DATA, user << 33 | last_flag << 32 | data,
+                          FLAG_CUT if tag in cut_tags else 0))
+        index = last + 1
+    return lines
+
+
+def downstream(jobs, stream, build_id, streams, cut_tags):
+    """Model every unit after hhb_ctl for the bursts of one epoch, adding to the streams."""
+    from . import fx_front, fx_tim
+
+    front = fx_front.run(jobs, stream)
+    dil_jobs, cw = fx_dil.run(front["trk_job"], front["llr"])
+    tags = [job["tag"] for job in jobs]
+    for name in ("rsmp", "sym", "llr"):
+        streams[name] += marker_lines(front[name], cut_tags)
+    streams["cw"] += marker_lines(cw, cut_tags)
+    matched = matched_beats(front["mf"])
+    streams["mf"] += marker_lines([(k, d) for k, d, _o in matched], cut_tags,
+                                  [o for _k, _d, o in matched])
+    searched = [tag for tag, words in fx_tim.split_bursts(front["rsmp"]) if words]
+    streams["uw"] += tagged_lines(front["uw"], searched, cut_tags)
+    streams["tim_res"] += tagged_lines(front["tim_res"], tags, cut_tags)
+    streams["trk_res"] += tagged_lines(front["trk_res"], tags, cut_tags)
+    for name in ("rsmp_job", "tim_job", "acq_job", "trk_job"):
+        streams[name] += job_lines(front[name], cut_tags)
+    streams["dil_job"] += job_lines(dil_jobs, cut_tags)
+    tim_records = [data for _kind, data in front["tim_res"]]
+    trk_records = [data for _kind, data in front["trk_res"]]
+    if build_id == fx_out.BUILD_HUB:
+        dec_jobs, dec = fx_ldpc.run(dil_jobs, cw)
+        streams["dec"] += marker_lines(dec, cut_tags)
+        streams["dec_job"] += job_lines(dec_jobs, cut_tags)
+        final = dec_jobs
+        out = fx_out.run(dec_jobs, dec, build_id, tim_records, trk_records)
+    else:
+        final = dil_jobs
+        out = fx_out.run(dil_jobs, cw, build_id, tim_records, trk_records)
+    streams["out"] += out_lines(out, cut_tags)
+    return final
 
 
 def matched_beats(stream):
@@ -198,17 +683,15 @@ def matched_beats(stream):
 
 
 def write(case, out_dir, build_id=1):
-    streams, matched, jobs, apb, cycles = build(case, build_id)
+    case = dict(case, _build=build_id)
+    streams, apb, cycles = build(case, build_id)
     os.makedirs(out_dir, exist_ok=True)
-    for name, beats in streams.items():
-        write_stream(os.path.join(out_dir, name + ".txt"), beats)
-    with open(os.path.join(out_dir, "mf.txt"), "w") as handle:
-        for beat in matched:
-            handle.write("%x %x %x\n" % beat)
-    for name, values in jobs.items():
-        write_jobs(os.path.join(out_dir, name + ".txt"), values)
+    for name, lines in streams.items():
+        with open(os.path.join(out_dir, name + ".txt"), "w") as handle:
+            for line in lines:
+                handle.write("%x %x %x\n" % line)
     apb.save(os.path.join(out_dir, "apb.txt"))
     with open(os.path.join(out_dir, "samples.txt"), "w") as handle:
-        for valid, sync, word in cycles:
-            handle.write("%x %x %x\n" % (valid, sync, word))
-    return streams, jobs
+        for valid, sync, word, control in cycles:
+            handle.write("%x %x %x %x\n" % (valid, sync, word, control))
+    return streams
