@@ -65,9 +65,9 @@ below.
    * - ``hhb_tb_apb``
      - APB4 master that runs ``apb.txt``
    * - ``hhb_tb_src``
-     - drives ``s_axis_tdata``, ``s_axis_tvalid`` and ``sync`` from ``samples.txt``, one line per cycle, the 12-bit components sign-extended
+     - drives ``s_axis_tdata``, ``s_axis_tvalid``, ``sync`` and the mid-traffic ``rst_n`` from ``samples.txt``, one line per cycle, the 12-bit components sign-extended
    * - ``hhb_tb_sink``
-     - ``m_axis_tready`` from a seeded ``$urandom``, with optional periodic long stalls
+     - ``m_axis_tready`` from a seeded ``$urandom``, with optional periodic stalls and one long hold
    * - ``hhb_tb_mon``
      - compares every transfer of one stream, in order, with its expected file
 
@@ -106,14 +106,16 @@ checker. It ends with one line, ``PASS <test>`` or ``FAIL <test>``.
      - ``m_axis``
      - {tuser, tlast, tdata}
 
-Every line of a stream file is ``kind data`` in hexadecimal. The decoded stream
-and ``dec_job`` are compared in the hub build only, because in the soft build
-``dec_job`` is ``dil_job``.
+Every line of a stream file is ``kind data flags`` in hexadecimal. Flag bit 0
+marks a beat that the design may leave out and bit 1 a beat of a burst cut by a
+reset (see `Resets in the testbench`_). The decoded stream and ``dec_job`` are
+compared in the hub build only, because in the soft build ``dec_job`` is
+``dil_job``.
 
 How many pass-1 samples ``hhb_tim`` forwards before the SOR, and whether an EOP
 follows them, depends on the cycle in which the answer of ``hhb_acq`` arrives.
 The model therefore lists every pass-1 output of the burst, and ``mf.txt``
-carries a third column that is 1 on beats the design may leave out: the pass-1
+sets flag bit 0 on the beats the design may leave out: the pass-1
 DATA beats, and an EOP that the model does not require. When the monitor sees a
 beat of another kind than an optional expected beat, it skips the optional
 beats up to the first one of that kind or the first required beat, so any prefix
@@ -123,6 +125,41 @@ from all pass-1 samples, because the answer can then only follow the EOP.
 
 The status words take ``TRUNC``, ``OVF``, the tracked frequency and the timing
 rate offset from the result records of the model, as the output unit does.
+
+Resets in the testbench
+~~~~~~~~~~~~~~~~~~~~~~~
+
+A line of ``samples.txt`` holds ``valid sync data control`` in hexadecimal, and
+bit 0 of ``control`` holds ``rst_n`` low in that cycle. A case lists events at
+sample indices: ``sync``, ``count`` (a ``COUNT_LO`` and ``COUNT_HI`` read),
+``soft_reset`` and ``rst_n``. Four lines without a sample precede every event,
+and lines without a sample also open and close each reset, so that the samples
+next to an event do not depend on the exact cycle in which it acts. Samples
+that fall inside a reset are still driven, so they must be dropped without
+``OVF``. The APB master writes ``CTRL.SOFT_RESET`` with its setup phase in a
+given line (op 6), which places ``soft_rst`` two cycles later for 64 cycles, and
+it makes an access in the first cycle after each reset ends.
+
+What leaves a unit before a reset depends on cycle timing that the model does
+not reproduce. These bursts are therefore cut bursts:
+
+- a burst that the reset ends at the input of ``hhb_ctl``,
+- a burst whose job ``hhb_ctl`` offered within ``cut_horizon`` cycles (20,000
+  unless the case gives it) before the cycle of the reset.
+
+The model runs a cut burst through every unit as if it had not been cut. On
+every stream behind ``hhb_ctl`` the monitor accepts any prefix of the beats of
+a cut burst, including none, and compares every other beat exactly. On
+``m_axis`` the prefix can be followed by a status record with ``ABORT``, whose
+word 0 must carry the tag, ``ABORT`` and no other flag, a codeword count within
+one of the codewords whose words were sent, and whose other words must be zero.
+Every burst needs a tag of its own in such a case. The input stream and the
+control unit's job port are compared exactly throughout, with the cut burst
+ending without an EOB. The model resets its state at every reset, so the units
+behind ``hhb_ctl`` start each epoch between resets from idle, and it clears
+the queue and the counter as the specification states. Every case with a reset
+ends with bursts after it, and the command file clears the event counters
+after a soft reset, so the final counter reads cover the last epoch only.
 
 A line of ``apb.txt`` holds five hexadecimal fields, ``op addr value mask
 error``.
@@ -144,6 +181,16 @@ error``.
      - wait until ``addr`` samples have been driven
    * - 5
      - start driving ``samples.txt``
+   * - 6
+     - place the setup cycle of the next access in the cycle of line ``addr`` of ``samples.txt``, an error if that line has passed
+   * - 7
+     - write ``value`` to ``addr`` with PSTRB = ``mask`` [3:0], expect PSLVERR = ``error``
+   * - 8
+     - expect ``irq`` = ``value`` [0]
+
+The master takes PRDATA, PSLVERR and PREADY 1 ns into the access phase, ahead
+of the edge that completes the transfer, because the PSLVERR of a push depends
+on the queue level that this edge changes.
 
 The command files read ``ID``, wait 200 cycles and expect ``STATUS.GAIN_BUSY``
 low, read the five gain registers, push every descriptor of the case, start the
@@ -158,7 +205,9 @@ Plusargs are ``vec`` (vector folder), ``test`` (name on the result line),
 which an extra beat still fails the test, default 2,000), ``ready_pct``
 (probability of ``m_axis_tready`` in percent, default 100), ``stall_every`` and
 ``stall_len`` (a stall of ``stall_len`` cycles every ``stall_every`` cycles),
-``seed``, ``dump`` (1 writes every observed transfer to
+``hold_at`` and ``hold_for`` (ready held low for ``hold_for`` cycles from
+cycle ``hold_at``), ``seed``, ``random_init`` (1 fails the test unless
+Verilator was started with ``+verilator+rand+reset+2``), ``dump`` (1 writes every observed transfer to
 ``<stream>.observed.txt`` in the vector folder), ``irq_low`` (1 by default, which fails the test if ``irq`` rises while no
 interrupt is enabled), ``apb_gap`` (idle cycles between APB transfers, 0 by
 default, so transfers are back to back) and ``apb_verbose`` (prints every APB
@@ -259,6 +308,21 @@ and the other top-level cases leave one idle cycle between transfers
    * - ``cut_burst``
      - hub, soft
      - a burst of 150 samples at 20 Msym/s, which ends before the search has an outcome, then a normal burst
+   * - ``ctl_registers``
+     - hub, soft
+     - unmapped addresses, PSTRB on read-write registers and on ``EVENTS``, writes to read-only registers, the gain calculator after loop writes (restarted while it runs, not started by a write without strobes), every illegal descriptor field, 16 pushes with the level read after each and a refused 17th, events, masks and ``irq``, counters cleared by a write, 16 late bursts and one normal burst
+   * - ``ctl_sync_late``
+     - hub, soft
+     - a descriptor behind a later one (late after it), ``sync`` moving the counter past two queued descriptors (both late, in order) while the next one waits for its start on the new count, two descriptors with one start time, ``COUNT_LO`` and ``COUNT_HI`` before and after the sync
+   * - ``ctl_resets``
+     - hub, soft
+     - ``rst_n`` with a descriptor queued, a soft reset with a descriptor queued, a soft reset in the middle of a three-codeword burst with 70 % ready, ``rst_n`` in the middle of another, an access in the first cycle after each, samples dropped without ``OVF``, register values after each reset, a push refused during the soft reset
+   * - ``backpressure_hold``
+     - hub, soft
+     - ``m_axis`` held low for 9,000 cycles while three bursts arrive, then 40 % ready, four bursts with QPSK and 8PSK
+   * - ``random_init``
+     - hub
+     - ``short_qpsk`` with every flop random before ``rst_n`` (``+verilator+rand+reset+2``, seed 11)
    * - ``ldpc_short``
      - hub
      - decoder bench, every rate and Z, iteration exhaustion, limits 4 and 40, offsets 0 to 2, an empty burst, gaps and backpressure
@@ -315,6 +379,12 @@ Cover points
      - every top-level case
    * - decimation 2 and 128, Farrow ratio 2.0
      - ``modcods``
+   * - queue full, a push refused for room, an illegal push
+     - ``ctl_registers``
+   * - late pop after a sync past queued descriptors
+     - ``ctl_sync_late``
+   * - soft reset and ``rst_n`` with a burst active, ABORT record
+     - ``ctl_resets``
 
 Mutants
 -------

@@ -72,6 +72,7 @@ module hhb_tb;
   reg                      check_end;
   reg                      irq_seen;
   integer                  irq_low;
+  integer                  random_init;
 
   // clock and reset
   initial begin
@@ -509,6 +510,12 @@ module hhb_tb;
     for (i = 0; i < STREAMS; i = i + 1) begin
       total_errors = total_errors + mon_errors[32*i+:32];
       $display("stream %0d: %0d beats", i, mon_beats[32*i+:32]);
+    end
+    // a case that asks for random flops fails when the simulator was not told to make them
+    if (!$value$plusargs("random_init=%d", random_init)) random_init = 0;
+    if (random_init != 0 && !$test$plusargs("verilator+rand+reset+2")) begin
+      $display("ERROR random_init: the simulator was not started with +verilator+rand+reset+2");
+      total_errors = total_errors + 1;
     end
     if (irq_seen && irq_low != 0) begin
       $display("ERROR irq: asserted although no interrupt is enabled");

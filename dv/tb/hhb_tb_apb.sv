@@ -32,6 +32,7 @@ module hhb_tb_apb (
   localparam integer OP_IRQ = 8;
   localparam integer POLL_LIMIT = 100000;
   localparam integer POLL_GAP = 8;
+  localparam real SAMPLE_DELAY = 1.0;
 
   string         dir;
   integer        fd;
@@ -49,7 +50,9 @@ module hhb_tb_apb (
   reg            read_err;
 
   // every APB signal changes at a falling edge, half a cycle away from the design's sampling
-  // edge, and a transfer that follows another at once starts at the falling edge that ends it
+  // edge, and a transfer that follows another at once starts at the falling edge that ends it;
+  // the response is taken 1 ns into the access phase, ahead of the edge that completes the
+  // transfer, because PSLVERR of a push depends on the queue level that this edge changes
   task automatic access (input reg write, input reg [11:0] address, input reg [31:0] wdata,
                          input reg [3:0] strobe);
     begin
@@ -62,13 +65,17 @@ module hhb_tb_apb (
       pstrb   = write ? strobe : 4'h0;
       @(negedge clk);
       penable = 1'b1;
-      @(negedge clk);
-      while (pready !== 1'b1) @(negedge clk);
+      #(SAMPLE_DELAY);
+      while (pready !== 1'b1) begin
+        @(negedge clk);
+        #(SAMPLE_DELAY);
+      end
       read_data = prdata;
       read_err  = pslverr;
-      psel      = 1'b0;
-      penable   = 1'b0;
-      pwrite    = 1'b0;
+      @(negedge clk);
+      psel    = 1'b0;
+      penable = 1'b0;
+      pwrite  = 1'b0;
       repeat (gap) @(negedge clk);
     end
   endtask

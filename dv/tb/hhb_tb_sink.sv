@@ -12,6 +12,8 @@ module hhb_tb_sink (
   integer ready_pct;
   integer stall_every;
   integer stall_len;
+  integer hold_at;
+  integer hold_for;
   integer seed;
   integer cycle;
   integer stall_left;
@@ -22,18 +24,22 @@ module hhb_tb_sink (
     if (!$value$plusargs("stall_every=%d", stall_every)) stall_every = 0;
     if (!$value$plusargs("stall_len=%d", stall_len)) stall_len = 0;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    if (!$value$plusargs("hold_at=%d", hold_at)) hold_at = 0;
+    if (!$value$plusargs("hold_for=%d", hold_for)) hold_for = 0;
     draw       = $urandom(seed);
     cycle      = 0;
     stall_left = 0;
     tready     = 1'b0;
   end
 
-  // random ready with occasional long stalls
+  // random ready with periodic stalls and one long hold
   always @(posedge clk) begin
     cycle = cycle + 1;
     if (stall_every > 0 && cycle % stall_every == 0) stall_left = stall_len;
     draw = $urandom % 100;
     if (rst_n !== 1'b1) begin
+      tready <= 1'b0;
+    end else if (cycle >= hold_at && cycle < hold_at + hold_for) begin
       tready <= 1'b0;
     end else if (stall_left > 0) begin
       stall_left = stall_left - 1;

@@ -275,7 +275,7 @@ def lay_out(words, events):
             cycles.append((0, 1, 0, 0))
             idle(GUARD)
         elif spec["type"] == "count":
-            idle(GUARD)
+            idle(2 * GUARD)
         elif spec["type"] == "soft_reset":
             # soft_rst is high from two cycles after the setup of the CTRL write, for 64 cycles
             idle(6)
@@ -303,9 +303,7 @@ def event_commands(apb, mark, regs, case, bursts, pushes, samples_before, counts
     line = mark["line"]
     staged = [b for b in bursts if b.get("push_in") == mark.get("name")] if "name" in mark else []
     if kind == "count":
-        count_reads(apb, line, counts)
-    elif kind == "sync":
-        count_reads(apb, line + 2 * GUARD + 1, counts)
+        count_reads(apb, line + GUARD // 2, counts)
     elif kind == "soft_reset":
         apb.at_line(line)
         apb.write("CTRL", 1)
