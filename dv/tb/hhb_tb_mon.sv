@@ -22,6 +22,7 @@ module hhb_tb_mon #(
 
   localparam [2:0] KIND_GROUP = 3'd7;
   localparam integer STATUS_WORDS = 6;
+  localparam integer BEAT_W = 50;
 
   integer         error_count;
   integer         beat_count;
@@ -95,21 +96,29 @@ module hhb_tb_mon #(
   endtask
 
   // a status word with ABORT set on m_axis, data being {tuser, tlast, tdata}
-  function automatic is_abort(input reg [W-1:0] beat);
+  function automatic is_abort(input reg [BEAT_W-1:0] beat);
     begin
-      is_abort = (ABORT != 0) && beat[W-1] && beat[20];
+      is_abort = (ABORT != 0) && beat[BEAT_W-1] && beat[20];
+    end
+  endfunction
+
+  function automatic beat_is_status(input reg [BEAT_W-1:0] beat);
+    begin
+      beat_is_status = beat[BEAT_W-1];
     end
   endfunction
 
   // the record of a burst closed by the soft reset: tag, ABORT and the codewords sent so far
   task automatic check_abort_word;
-    reg     [W-1:0] expected;
-    integer         words_per_cw;
+    reg     [BEAT_W-1:0] beat;
+    reg     [BEAT_W-1:0] expected;
+    integer              words_per_cw;
     begin
+      beat = data;
       if (abort_left == STATUS_WORDS) begin
-        expected = {1'b1, abort_tag, 1'b0, data[31:24], 8'h10, abort_tag};
+        expected = {1'b1, abort_tag, 1'b0, beat[31:24], 8'h10, abort_tag};
         words_per_cw = group_words_per_cw == 0 ? 1 : group_words_per_cw;
-        abort_codewords = data[31:24];
+        abort_codewords = beat[31:24];
         if (abort_codewords * words_per_cw > group_words + words_per_cw ||
             (abort_codewords + 1) * words_per_cw <= group_words - words_per_cw) begin
           $display("ERROR %s: ABORT record of tag %h counts %0d codewords after %0d words", NAME,
@@ -120,12 +129,12 @@ module hhb_tb_mon #(
       end else begin
         expected = {1'b1, abort_tag, abort_left == 1, 32'd0};
       end
-      if (data !== expected) begin
+      if (beat !== expected) begin
         if (!reported) begin
           $display("ERROR %s: ABORT record word %0d of tag %h at beat %0d", NAME,
                    STATUS_WORDS - abort_left, abort_tag, beat_count);
           $display("  expected data %h", expected);
-          $display("  observed data %h", data);
+          $display("  observed data %h", beat);
         end
         reported = 1'b1;
         error_count = error_count + 1;
@@ -183,7 +192,7 @@ module hhb_tb_mon #(
           // skip the optional beats that the design left out
           fetch();
         end else if (kind === exp_kind && data === exp_data) begin
-          if (exp_cut && !data[W-1]) group_words = group_words + 1;
+          if (exp_cut && !beat_is_status(data)) group_words = group_words + 1;
           fetch();
           matched = 1'b1;
         end else if (exp_cut && is_abort(data) && data[15:0] === group_tag) begin

@@ -308,6 +308,8 @@ def event_commands(apb, mark, regs, case, bursts, pushes, samples_before, counts
         apb.at_line(line)
         apb.write("CTRL", 1)
         apb.read("CTRL", 1, 1)
+        # the gain calculator keeps running through the soft reset
+        apb.write("TIM_LOOP", regs["TIM_LOOP"])
         apb.read("STATUS", fx_ctl.STATUS_QUEUE_EMPTY,
                  fx_ctl.STATUS_QUEUE_EMPTY | fx_ctl.STATUS_QUEUE_FULL | fx_ctl.STATUS_LEVEL)
         apb.write("PUSH", 0, error=1)
@@ -328,6 +330,8 @@ def event_commands(apb, mark, regs, case, bursts, pushes, samples_before, counts
         # registers keep their values
         for name, value in sorted(case.get("registers", {}).items()):
             apb.read(name, int(value))
+        apb.idle(GAIN_CYCLES)
+        apb.read("STATUS", 0, fx_ctl.STATUS_GAIN_BUSY)
         read_gains(apb, regs)
         apb.read("STATUS", len(staged[:1]) << fx_ctl.STATUS_LEVEL_SHIFT, fx_ctl.STATUS_LEVEL)
         for burst in staged[1:]:
@@ -513,7 +517,6 @@ def register_checks(apb, regs):
     apb.idle(2)
     apb.read("STATUS", fx_ctl.STATUS_GAIN_BUSY, fx_ctl.STATUS_GAIN_BUSY)
     apb.idle(40)
-    apb.read("STATUS", fx_ctl.STATUS_GAIN_BUSY, fx_ctl.STATUS_GAIN_BUSY)
     for name in ("PLL_LOOP", "AGC_LOOP", "AGC_LEVEL"):
         apb.write(name, other[name])
     apb.idle(2)
