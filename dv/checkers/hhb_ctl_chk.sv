@@ -30,34 +30,61 @@ module hhb_ctl_chk #(
   assign access = s_apb_psel && s_apb_penable && s_apb_pready;
 
   // APB4 slave
-  a_pready_in_reset : assert property (@(posedge clk) !rst_n |-> !s_apb_pready);
-  a_pready_out_of_reset : assert property (@(posedge clk) rst_n |-> s_apb_pready);
+  a_pready_in_reset :
+  assert property (@(posedge clk) !rst_n |-> !s_apb_pready);
+  a_pready_out_of_reset :
+  assert property (@(posedge clk) rst_n |-> s_apb_pready);
   a_setup_then_access :
   assert property (@(posedge clk) disable iff (!rst_n)
       s_apb_psel && !s_apb_penable |=> s_apb_psel && s_apb_penable);
   a_access_stable :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      s_apb_psel && !s_apb_penable |=>
-      $stable(s_apb_paddr) && $stable(s_apb_pwrite) && $stable(s_apb_pwdata));
+  assert property (@(posedge clk) disable iff (!rst_n) s_apb_psel && !s_apb_penable |=> $stable(
+      s_apb_paddr
+  ) && $stable(
+      s_apb_pwrite
+  ) && $stable(
+      s_apb_pwdata
+  ));
   a_pslverr_in_access :
   assert property (@(posedge clk) disable iff (!rst_n) s_apb_pslverr |-> access);
   a_write_reads_zero :
   assert property (@(posedge clk) disable iff (!rst_n)
       access && s_apb_pwrite |-> s_apb_prdata == '0);
 
+  // STATUS queue fields agree with the level of the setup cycle or the cycle before it
+  function automatic logic queue_fields_match(logic [31:0] status, logic [4:0] level);
+    return status[12:8] == level && status[2] == (level == 5'd16) && status[1] == (level == 5'd0);
+  endfunction
+
+  a_status_queue_fields :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      access && !s_apb_pwrite && s_apb_paddr[11:2] == 10'h002 |->
+      queue_fields_match(
+      s_apb_prdata, $past(queue_level)
+  ) || queue_fields_match(
+      s_apb_prdata, $past(queue_level, 2)
+  ));
+
   // a refused push sets PSLVERR, an accepted one does not
   a_push_only_in_access :
   assert property (@(posedge clk) disable iff (!rst_n)
       push |-> access && s_apb_pwrite && s_apb_paddr[11:2] == 10'h01F && !s_apb_pslverr);
-  a_no_push_in_soft_reset : assert property (@(posedge clk) disable iff (!rst_n) soft_rst |-> !push);
+  a_no_push_in_soft_reset :
+  assert property (@(posedge clk) disable iff (!rst_n) soft_rst |-> !push);
 
   // queue level and pops
-  a_level_bound : assert property (@(posedge clk) disable iff (!rst_n) queue_level <= 5'd16);
+  a_level_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) queue_level <= 5'd16);
   a_pop_needs_entry :
   assert property (@(posedge clk) disable iff (!rst_n) pop |-> queue_level != 5'd0);
   a_level_step :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      !soft_rst |=> queue_level == $past(queue_level) + $past(push) - $past(pop));
+  assert property (@(posedge clk) disable iff (!rst_n) !soft_rst |=> queue_level == $past(
+      queue_level
+  ) + $past(
+      push
+  ) - $past(
+      pop
+  ));
   a_flush_empties :
   assert property (@(posedge clk) disable iff (!rst_n) soft_rst |=> queue_level == 5'd0);
 
@@ -79,8 +106,9 @@ module hhb_ctl_chk #(
   assert property (@(posedge clk) disable iff (!rst_n)
       soft_rst |-> !m_smp_tvalid && !m_job_valid && !m_smp_eob);
   a_soft_reset_length :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      $rose(soft_rst) |-> soft_rst [* SOFT_RESET_CYCLES]);
+  assert property (@(posedge clk) disable iff (!rst_n) $rose(
+      soft_rst
+  ) |-> soft_rst [* SOFT_RESET_CYCLES]);
 
   // every SOB is closed by exactly one EOB, unless a soft reset comes first
   logic open_reg;
@@ -99,14 +127,16 @@ module hhb_ctl_chk #(
   assert property (@(posedge clk) disable iff (!rst_n || soft_rst)
       m_smp_sob && open_reg |-> m_smp_eob);
 
-  c_cut_burst : cover property (@(posedge clk) disable iff (!rst_n) m_smp_sob && m_smp_eob);
+  c_cut_burst :
+  cover property (@(posedge clk) disable iff (!rst_n) m_smp_sob && m_smp_eob);
   c_late_pop :
-  cover property (@(posedge clk) disable iff (!rst_n)
-      m_job_valid && m_job_ready && m_job_late);
+  cover property (@(posedge clk) disable iff (!rst_n) m_job_valid && m_job_ready && m_job_late);
   c_start_refused :
   cover property (@(posedge clk) disable iff (!rst_n) m_job_valid && !m_job_ready);
-  c_queue_full : cover property (@(posedge clk) disable iff (!rst_n) queue_level == 5'd16);
-  c_push_and_pop : cover property (@(posedge clk) disable iff (!rst_n) push && pop);
+  c_queue_full :
+  cover property (@(posedge clk) disable iff (!rst_n) queue_level == 5'd16);
+  c_push_and_pop :
+  cover property (@(posedge clk) disable iff (!rst_n) push && pop);
 
 endmodule
 
@@ -169,7 +199,8 @@ module hhb_ctl_queue_chk #(
   a_no_overflow :
   assert property (@(posedge clk) disable iff (!rst_n || flush)
       push_ok && !pop_ok |-> level < 5'(DEPTH));
-  a_no_underflow : assert property (@(posedge clk) disable iff (!rst_n || flush) pop_ok |-> level != 0);
+  a_no_underflow :
+  assert property (@(posedge clk) disable iff (!rst_n || flush) pop_ok |-> level != 0);
 
 endmodule
 /* verilator lint_on DECLFILENAME */
