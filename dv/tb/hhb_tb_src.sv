@@ -46,6 +46,8 @@ module hhb_tb_src (
       errors = 1;
       done   = 1'b1;
     end else begin
+      // with random initial values, go is only valid once the master has set it at time 0
+      @(posedge clk);
       while (go !== 1'b1) @(posedge clk);
       count = $fscanf(fd, "%h %h %h %h\n", valid_in, sync_in, data_in, control_in);
       while (count == 4) begin
