@@ -251,6 +251,12 @@ with a one-line reason. It is still run. When it fails the runner prints
 when it passes it prints ``PASS`` and counts it as passed. Model and testbench
 faults are fixed instead.
 
+Icarus starts every register at X, so each Icarus run also checks that
+``rst_n`` alone brings the design out of an unknown state. Verilator starts
+them at zero unless ``+verilator+rand+reset+2`` makes them random, which the
+case ``random_init`` asks for in its ``sim_args`` and checks with the plusarg
+``random_init``.
+
 Icarus is run with ``-g2012``. Verilator is run with ``--binary --timing
 --assert`` and compiles every ``dv/checkers/*.sv``. Icarus cannot parse the
 concurrent assertions or the ``bind`` statements of the checkers, so they are
@@ -322,7 +328,7 @@ and the other top-level cases leave one idle cycle between transfers
      - ``m_axis`` held low for 9,000 cycles while three bursts arrive, then 40 % ready, four bursts with QPSK and 8PSK
    * - ``random_init``
      - hub
-     - ``short_qpsk`` with every flop random before ``rst_n`` (``+verilator+rand+reset+2``, seed 11)
+     - ``short_qpsk`` with every flop random before ``rst_n`` (``+verilator+rand+reset+2``, seed 11, given in the case's ``sim_args``)
    * - ``ldpc_short``
      - hub
      - decoder bench, every rate and Z, iteration exhaustion, limits 4 and 40, offsets 0 to 2, an empty burst, gaps and backpressure

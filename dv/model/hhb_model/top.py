@@ -148,7 +148,7 @@ def build(case, build_id):
     timed = []
     early = [b for b in bursts if b["push_at"] is None and b.get("push_in") is None]
     if case.get("queue_full"):
-        fill_queue(apb, early, pushes, regs)
+        fill_queue(apb, early, pushes)
     else:
         for burst in early:
             push(apb, burst)
@@ -156,7 +156,7 @@ def build(case, build_id):
     for burst in bursts:
         if burst["push_at"] is not None:
             timed.append((burst["push_at"], 0, len(timed), ("push", burst)))
-    for index, mark in enumerate(marks):
+    for mark in marks:
         timed.append((mark["sample"], 1, len(timed), ("event", mark)))
     timed.sort(key=lambda item: item[:3])
     apb.go()
@@ -192,8 +192,8 @@ def build(case, build_id):
         stream = epoch_stream(ctl["stream"], tags)
         final = downstream(jobs, stream, build_id, streams, cut_tags)
         finals.append(final)
-    last_epoch = max(ctl["epochs"]) if ctl["epochs"] else 0
-    final = [job for job, e in zip(sum(finals, []), sorted(ctl["epochs"])) if e == last_epoch]
+    # the counters are cleared by every reset, so they count the last epoch only
+    final = finals[-1] if finals else []
     if build_id != fx_out.BUILD_HUB:
         streams.pop("dec")
         streams.pop("dec_job")
@@ -215,7 +215,6 @@ def build(case, build_id):
 STREAM_NAMES = ("in", "ctl_job", "rsmp", "rsmp_job", "mf", "tim_job", "uw", "tim_res", "sym",
                 "acq_job", "llr", "trk_job", "trk_res", "cw", "dil_job", "dec", "dec_job", "out")
 KIND_GROUP = 7
-FLAG_OPTIONAL = 1
 FLAG_CUT = 2
 CUT_HORIZON = 20000
 GUARD = 4
@@ -368,7 +367,7 @@ def count_reads(apb, line, counts):
     apb.read("COUNT_HI", value >> 32)
 
 
-def fill_queue(apb, early, pushes, regs):
+def fill_queue(apb, early, pushes):
     """Sixteen pushes, each level read back, a refused seventeenth and refused illegal ones."""
     if len(early) != fx_ctl.QUEUE_DEPTH:
         raise ValueError("queue_full needs exactly 16 descriptors pushed before the samples")
