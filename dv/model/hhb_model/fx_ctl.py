@@ -324,4 +324,5 @@ def run(cycles, pushes, regs, soft_resets=()):
         e = events[cycle]
         beats.append((KIND_DATA, e["eob"] << 34 | e["sob"] << 33 | e["valid"] << 32 | e["data"]))
     return {"jobs": jobs, "epochs": epochs, "offer_cycles": offer_cycles, "cut": cut,
-            "stream": stream, "beats": beats, "counts": counter_after, "left": queue}
+            "stream": stream, "beats": beats, "counts": counter_after, "left": queue,
+            "resets": epoch}

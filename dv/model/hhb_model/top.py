@@ -192,8 +192,8 @@ def build(case, build_id):
         stream = epoch_stream(ctl["stream"], tags)
         final = downstream(jobs, stream, build_id, streams, cut_tags)
         finals.append(final)
-    # the counters are cleared by every reset, so they count the last epoch only
-    final = finals[-1] if finals else []
+    # rst_n and the commands after a soft reset clear the counters, so they count the last epoch
+    final = finals[-1] if ctl["epochs"] and ctl["epochs"][-1] == ctl["resets"] else []
     if build_id != fx_out.BUILD_HUB:
         streams.pop("dec")
         streams.pop("dec_job")
