@@ -195,7 +195,7 @@ on the queue level that this edge changes.
 The command files read ``ID``, wait 200 cycles and expect ``STATUS.GAIN_BUSY``
 low, read the five gain registers, push every descriptor of the case, start the
 samples, and once the last burst has ended and ``STATUS.IDLE`` is set read the
-event counters. A descriptor pushed at a given
+event counters and expect ``EVENTS.OVF`` clear. A descriptor pushed at a given
 sample reaches the model 24 samples later, which is the length of its ten
 staging writes and the push. Cases place such pushes where a few samples more
 or less change nothing.
@@ -325,7 +325,7 @@ and the other top-level cases leave one idle cycle between transfers
      - ``rst_n`` with a descriptor queued, a soft reset with a descriptor queued, a soft reset in the middle of a three-codeword burst with 70 % ready, ``rst_n`` in the middle of another, an access in the first cycle after each, samples dropped without ``OVF``, register values after each reset, a push refused during the soft reset
    * - ``backpressure_hold``
      - hub, soft
-     - ``m_axis`` held low for 9,000 cycles while three bursts arrive, then 40 % ready, four bursts with QPSK and 8PSK
+     - ``m_axis`` held low for 9,000 cycles, longer than a burst's output, while the output of one burst waits and two more bursts arrive, then 40 % ready, four bursts with QPSK and 8PSK
    * - ``random_init``
      - hub
      - ``short_qpsk`` with every flop random before ``rst_n`` (``+verilator+rand+reset+2``, seed 11, given in the case's ``sim_args``)
