@@ -86,7 +86,7 @@ module hhb_tb_mon #(
   task automatic report(input string what);
     begin
       if (!reported) begin
-        $display("ERROR %s: %s at beat %0d", NAME, what, beat_count);
+        $display("ERROR %s: %s at beat %0d, %0t", NAME, what, beat_count, $time);
         $display("  expected kind %0d data %h", exp_kind, exp_data);
         $display("  observed kind %0d data %h", kind, data);
       end
@@ -182,8 +182,8 @@ module hhb_tb_mon #(
       while (!matched) begin
         if (!have_exp) begin
           if (!reported) begin
-            $display("ERROR %s: extra beat %0d, observed kind %0d data %h", NAME, beat_count, kind,
-                     data);
+            $display("ERROR %s: extra beat %0d at %0t, observed kind %0d data %h", NAME,
+                     beat_count, $time, kind, data);
           end
           reported = 1'b1;
           error_count = error_count + 1;
