@@ -329,6 +329,9 @@ and the other top-level cases leave one idle cycle between transfers
    * - ``random_init``
      - hub
      - ``short_qpsk`` with every flop random before ``rst_n`` (``+verilator+rand+reset+2``, seed 11, given in the case's ``sim_args``)
+   * - ``random_init_seed7``
+     - hub
+     - the same with seed 7, a known issue (a stray beat on the decoded stream after ``rst_n``)
    * - ``ldpc_short``
      - hub
      - decoder bench, every rate and Z, iteration exhaustion, limits 4 and 40, offsets 0 to 2, an empty burst, gaps and backpressure
