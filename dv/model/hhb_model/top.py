@@ -15,6 +15,8 @@ PUSH_LATENCY = 24
 SAMPLE_RATE = 80e6
 TAIL_SYMBOLS = 8
 GAIN_CYCLES = 200
+# the calculation ends at most 165 cycles after its start, and STATUS is one cycle late
+GAIN_DONE = 168
 KIND_DATA, KIND_SOB, KIND_EOB, KIND_SOR, KIND_CWE, KIND_EOP = range(6)
 LEAD_SYMBOLS = 4
 
@@ -341,6 +343,8 @@ def event_commands(apb, mark, regs, case, bursts, pushes, samples_before, counts
         # an access in the first cycle after rst_n, then every register back at reset
         apb.at_line(mark["after"])
         apb.read("ID", ID_VALUE | case["_build"])
+        apb.idle(GAIN_DONE)
+        apb.read("STATUS", 0, fx_ctl.STATUS_GAIN_BUSY)
         reset_regs = fx_ctl.registers()
         for name in ("CTRL", "EVENTS", "IRQ_ENABLE", "SYNC_LO", "SYNC_HI", "DESC0", "DESC5",
                      "CNT_BURSTS", "CNT_LATE", "CNT_NO_UW", "CNT_CW_FAIL", "CNT_OVF"):
@@ -520,13 +524,14 @@ def register_checks(apb, regs):
         apb.write(name, other[name])
     apb.idle(2)
     apb.read("STATUS", fx_ctl.STATUS_GAIN_BUSY, fx_ctl.STATUS_GAIN_BUSY)
-    apb.idle(GAIN_CYCLES)
+    apb.idle(GAIN_DONE)
     apb.read("STATUS", 0, fx_ctl.STATUS_GAIN_BUSY)
     read_gains(apb, other)
     for name in ("TIM_LOOP", "PLL_LOOP", "AGC_LOOP", "AGC_LEVEL"):
         apb.read(name, other[name])
+    for name in ("TIM_LOOP", "PLL_LOOP", "AGC_LOOP", "AGC_LEVEL"):
         apb.write(name, regs[name])
-    apb.idle(GAIN_CYCLES)
+    apb.idle(GAIN_DONE)
     apb.read("STATUS", 0, fx_ctl.STATUS_GAIN_BUSY)
     read_gains(apb, regs)
 
