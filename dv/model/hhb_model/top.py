@@ -529,6 +529,14 @@ def register_checks(apb, regs):
     read_gains(apb, other)
     for name in ("TIM_LOOP", "PLL_LOOP", "AGC_LOOP", "AGC_LEVEL"):
         apb.read(name, other[name])
+
+    # zero target, damping and bandwidth: quotients by zero saturate
+    degenerate = dict(regs, TIM_LOOP=0, PLL_LOOP=0x2D3F0000, AGC_LOOP=0, AGC_LEVEL=0x00100000)
+    for name in ("TIM_LOOP", "PLL_LOOP", "AGC_LOOP", "AGC_LEVEL"):
+        apb.write(name, degenerate[name])
+    apb.idle(GAIN_DONE)
+    apb.read("STATUS", 0, fx_ctl.STATUS_GAIN_BUSY)
+    read_gains(apb, degenerate)
     for name in ("TIM_LOOP", "PLL_LOOP", "AGC_LOOP", "AGC_LEVEL"):
         apb.write(name, regs[name])
     apb.idle(GAIN_DONE)
