@@ -72,7 +72,9 @@ below.
      - compares every transfer of one stream, in order, with its expected file
 
 One monitor watches each internal boundary of ``hhb_top`` by hierarchical
-reference, and one watches ``m_axis``. The monitors and the APB master sample
+reference, and one watches ``m_axis``. The monitors ignore every cycle in which
+``rst_n`` is low, because the outputs of a design held in reset can be random or
+unknown. The monitors and the APB master sample
 the design at the falling clock edge, half a cycle ahead of the edge that makes
 the transfer, so no sample races with the design's own edge in either
 simulator. The first mismatch of a stream prints
@@ -331,7 +333,7 @@ and the other top-level cases leave one idle cycle between transfers
      - ``short_qpsk`` with every flop random before ``rst_n`` (``+verilator+rand+reset+2``, seed 11, given in the case's ``sim_args``)
    * - ``random_init_seed7``
      - hub
-     - the same with seed 7, a known issue (a stray beat on the decoded stream after ``rst_n``)
+     - the same with seed 7
    * - ``ldpc_short``
      - hub
      - decoder bench, every rate and Z, iteration exhaustion, limits 4 and 40, offsets 0 to 2, an empty burst, gaps and backpressure

@@ -172,7 +172,7 @@ module hhb_tb;
       .tready(m_axis_tready)
   );
 
-  // boundary monitors
+  // boundary monitors, which ignore the random or unknown outputs of a design held in reset
   hhb_tb_mon #(
       .W   (35),
       .NAME("in"),
@@ -180,7 +180,7 @@ module hhb_tb;
   ) u_mon_in (
       .clk(clk),
       .valid(u_dut.in_tvalid | u_dut.in_sob | u_dut.in_eob),
-      .ready(1'b1),
+      .ready(rst_n),
       .kind(3'd0),
       .data({
         u_dut.in_eob, u_dut.in_sob, u_dut.in_tvalid, u_dut.in_tvalid ? u_dut.in_tdata : 32'd0
@@ -198,7 +198,7 @@ module hhb_tb;
   ) u_mon_ctl_job (
       .clk   (clk),
       .valid (u_dut.ctl_job_valid),
-      .ready (u_dut.ctl_job_ready),
+      .ready (rst_n && u_dut.ctl_job_ready),
       .kind  (3'd0),
       .data  (u_dut.ctl_job_data),
       .done  (mon_done[MON_CTL_JOB]),
@@ -214,7 +214,7 @@ module hhb_tb;
   ) u_mon_rsmp (
       .clk   (clk),
       .valid (u_dut.rsmp_tvalid),
-      .ready (1'b1),
+      .ready (rst_n),
       .kind  (u_dut.rsmp_tkind),
       .data  (u_dut.rsmp_tdata),
       .done  (mon_done[MON_RSMP]),
@@ -230,7 +230,7 @@ module hhb_tb;
   ) u_mon_rsmp_job (
       .clk   (clk),
       .valid (u_dut.rsmp_job_valid),
-      .ready (u_dut.rsmp_job_ready),
+      .ready (rst_n && u_dut.rsmp_job_ready),
       .kind  (3'd0),
       .data  (u_dut.rsmp_job_data),
       .done  (mon_done[MON_RSMP_JOB]),
@@ -246,7 +246,7 @@ module hhb_tb;
   ) u_mon_mf (
       .clk   (clk),
       .valid (u_dut.mf_tvalid),
-      .ready (u_dut.mf_tready),
+      .ready (rst_n && u_dut.mf_tready),
       .kind  (u_dut.mf_tkind),
       .data  (u_dut.mf_tdata),
       .done  (mon_done[MON_MF]),
@@ -262,7 +262,7 @@ module hhb_tb;
   ) u_mon_tim_job (
       .clk   (clk),
       .valid (u_dut.tim_job_valid),
-      .ready (u_dut.tim_job_ready),
+      .ready (rst_n && u_dut.tim_job_ready),
       .kind  (3'd0),
       .data  (u_dut.tim_job_data),
       .done  (mon_done[MON_TIM_JOB]),
@@ -278,7 +278,7 @@ module hhb_tb;
   ) u_mon_tim_res (
       .clk   (clk),
       .valid (u_dut.tim_res_valid),
-      .ready (u_dut.tim_res_ready),
+      .ready (rst_n && u_dut.tim_res_ready),
       .kind  (3'd0),
       .data  (u_dut.tim_res_data),
       .done  (mon_done[MON_TIM_RES]),
@@ -294,7 +294,7 @@ module hhb_tb;
   ) u_mon_uw (
       .clk   (clk),
       .valid (u_dut.uw_valid),
-      .ready (u_dut.uw_ready),
+      .ready (rst_n && u_dut.uw_ready),
       .kind  (3'd0),
       .data  ({u_dut.uw_found, u_dut.uw_pos, u_dut.uw_frac}),
       .done  (mon_done[MON_UW]),
@@ -310,7 +310,7 @@ module hhb_tb;
   ) u_mon_sym (
       .clk   (clk),
       .valid (u_dut.sym_tvalid),
-      .ready (u_dut.sym_tready),
+      .ready (rst_n && u_dut.sym_tready),
       .kind  (u_dut.sym_tkind),
       .data  (u_dut.sym_tdata),
       .done  (mon_done[MON_SYM]),
@@ -326,7 +326,7 @@ module hhb_tb;
   ) u_mon_acq_job (
       .clk   (clk),
       .valid (u_dut.acq_job_valid),
-      .ready (u_dut.acq_job_ready),
+      .ready (rst_n && u_dut.acq_job_ready),
       .kind  (3'd0),
       .data  (u_dut.acq_job_data),
       .done  (mon_done[MON_ACQ_JOB]),
@@ -342,7 +342,7 @@ module hhb_tb;
   ) u_mon_llr (
       .clk   (clk),
       .valid (u_dut.llr_tvalid),
-      .ready (u_dut.llr_tready),
+      .ready (rst_n && u_dut.llr_tready),
       .kind  (u_dut.llr_tkind),
       .data  (u_dut.llr_tdata),
       .done  (mon_done[MON_LLR]),
@@ -358,7 +358,7 @@ module hhb_tb;
   ) u_mon_trk_job (
       .clk   (clk),
       .valid (u_dut.trk_job_valid),
-      .ready (u_dut.trk_job_ready),
+      .ready (rst_n && u_dut.trk_job_ready),
       .kind  (3'd0),
       .data  (u_dut.trk_job_data),
       .done  (mon_done[MON_TRK_JOB]),
@@ -374,7 +374,7 @@ module hhb_tb;
   ) u_mon_trk_res (
       .clk   (clk),
       .valid (u_dut.trk_res_valid),
-      .ready (u_dut.trk_res_ready),
+      .ready (rst_n && u_dut.trk_res_ready),
       .kind  (3'd0),
       .data  (u_dut.trk_res_data),
       .done  (mon_done[MON_TRK_RES]),
@@ -390,7 +390,7 @@ module hhb_tb;
   ) u_mon_cw (
       .clk   (clk),
       .valid (u_dut.cw_tvalid),
-      .ready (u_dut.cw_tready),
+      .ready (rst_n && u_dut.cw_tready),
       .kind  (u_dut.cw_tkind),
       .data  (u_dut.cw_tdata),
       .done  (mon_done[MON_CW]),
@@ -406,7 +406,7 @@ module hhb_tb;
   ) u_mon_dil_job (
       .clk   (clk),
       .valid (u_dut.dil_job_valid),
-      .ready (u_dut.dil_job_ready),
+      .ready (rst_n && u_dut.dil_job_ready),
       .kind  (3'd0),
       .data  (u_dut.dil_job_data),
       .done  (mon_done[MON_DIL_JOB]),
@@ -423,7 +423,7 @@ module hhb_tb;
   ) u_mon_out (
       .clk   (clk),
       .valid (m_axis_tvalid),
-      .ready (m_axis_tready),
+      .ready (rst_n && m_axis_tready),
       .kind  (3'd0),
       .data  ({m_axis_tuser, m_axis_tlast, m_axis_tdata}),
       .done  (mon_done[MON_OUT]),
@@ -441,7 +441,7 @@ module hhb_tb;
       ) u_mon_dec (
           .clk   (clk),
           .valid (u_dut.dec_tvalid),
-          .ready (u_dut.dec_tready),
+          .ready (rst_n && u_dut.dec_tready),
           .kind  (u_dut.dec_tkind),
           .data  (u_dut.dec_tdata),
           .done  (mon_done[MON_DEC]),
@@ -457,7 +457,7 @@ module hhb_tb;
       ) u_mon_dec_job (
           .clk   (clk),
           .valid (u_dut.dec_job_valid),
-          .ready (u_dut.dec_job_ready),
+          .ready (rst_n && u_dut.dec_job_ready),
           .kind  (3'd0),
           .data  (u_dut.dec_job_data),
           .done  (mon_done[MON_DEC_JOB]),
