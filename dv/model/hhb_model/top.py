@@ -306,10 +306,12 @@ def event_commands(apb, mark, regs, case, bursts, pushes, samples_before, counts
     if kind == "count":
         count_reads(apb, line + GUARD // 2, counts)
     elif kind == "soft_reset":
+        # the soft reset meets a running gain calculation and starts another
+        apb.at_line(line - SOFT_RESET_DELAY - 1)
+        apb.write("PLL_LOOP", regs["PLL_LOOP"])
         apb.at_line(line)
         apb.write("CTRL", 1)
         apb.read("CTRL", 1, 1)
-        # the gain calculator keeps running through the soft reset
         apb.write("TIM_LOOP", regs["TIM_LOOP"])
         apb.read("STATUS", fx_ctl.STATUS_QUEUE_EMPTY,
                  fx_ctl.STATUS_QUEUE_EMPTY | fx_ctl.STATUS_QUEUE_FULL | fx_ctl.STATUS_LEVEL)
@@ -340,6 +342,9 @@ def event_commands(apb, mark, regs, case, bursts, pushes, samples_before, counts
             pushes.append((int(samples_before[mark["after"]]) + 2 * PUSH_LATENCY,
                            descriptor(burst)))
     elif kind == "rst_n":
+        # rst_n meets a running gain calculation
+        apb.at_line(line - 2)
+        apb.write("PLL_LOOP", regs["PLL_LOOP"])
         # an access in the first cycle after rst_n, then every register back at reset
         apb.at_line(mark["after"])
         apb.read("ID", ID_VALUE | case["_build"])
