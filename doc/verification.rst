@@ -318,13 +318,13 @@ and the other top-level cases leave one idle cycle between transfers
      - a burst of 150 samples at 20 Msym/s, which ends before the search has an outcome, then a normal burst
    * - ``ctl_registers``
      - hub, soft
-     - unmapped addresses, PSTRB on read-write registers and on ``EVENTS``, writes to read-only registers, the gain calculator after loop writes (restarted while it runs, not started by a write without strobes), every illegal descriptor field, 16 pushes with the level read after each and a refused 17th, events, masks and ``irq``, counters cleared by a write, 16 late bursts and one normal burst
+     - unmapped addresses, PSTRB on read-write registers and on ``EVENTS``, writes to read-only registers, the gain calculator after loop writes (restarted while it runs, quotients by zero, done within 165 cycles, not started by a write without strobes), every illegal descriptor field, 16 pushes with the level read after each and a refused 17th, events, masks and ``irq``, counters cleared by a write, 16 late bursts and one normal burst
    * - ``ctl_sync_late``
      - hub, soft
      - a descriptor behind a later one (late after it), ``sync`` moving the counter past two queued descriptors (both late, in order) while the next one waits for its start on the new count, two descriptors with one start time, ``COUNT_LO`` and ``COUNT_HI`` before and after the sync
    * - ``ctl_resets``
      - hub, soft
-     - ``rst_n`` with a descriptor queued, a soft reset with a descriptor queued, a soft reset in the middle of a three-codeword burst with 70 % ready, ``rst_n`` in the middle of another, an access in the first cycle after each, samples dropped without ``OVF``, register values after each reset, a push refused during the soft reset
+     - ``rst_n`` with a descriptor queued, a soft reset with a descriptor queued, a soft reset in the middle of a three-codeword burst with 70 % ready, ``rst_n`` in the middle of another, an access in the first cycle after each, samples dropped without ``OVF``, register values and gains after each reset with a gain calculation running when it starts, a push refused during the soft reset
    * - ``backpressure_hold``
      - hub, soft
      - ``m_axis`` held low for 9,000 cycles, longer than a burst's output, while the output of one burst waits and two more bursts arrive, then 40 % ready, four bursts with QPSK and 8PSK
