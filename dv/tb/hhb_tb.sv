@@ -27,7 +27,8 @@ module hhb_tb;
   localparam integer MON_TRK_RES = 17;
 
   reg                      clk;
-  reg                      rst_n;
+  reg                      boot_rst_n;
+  wire                     rst_n;
   integer                  cycle;
   integer                  timeout;
   integer                  drain;
@@ -60,6 +61,10 @@ module hhb_tb;
   integer                  apb_errors;
   wire                     src_done;
   integer                  src_errors;
+  wire                     src_reset;
+  integer                  lines_sent;
+  integer                  reset_errors;
+  reg                      held_in_reset;
   wire    [          47:0] samples_sent;
   wire    [   STREAMS-1:0] mon_done;
   wire    [32*STREAMS-1:0] mon_errors;
@@ -67,6 +72,7 @@ module hhb_tb;
   reg                      check_end;
   reg                      irq_seen;
   integer                  irq_low;
+  integer                  random_init;
 
   // clock and reset
   initial begin
@@ -75,9 +81,29 @@ module hhb_tb;
   end
 
   initial begin
-    rst_n = 1'b0;
+    boot_rst_n = 1'b0;
     repeat (RESET_CYCLES) @(posedge clk);
-    rst_n <= 1'b1;
+    boot_rst_n <= 1'b1;
+  end
+
+  // the sample file can hold rst_n low in mid-traffic
+  assign rst_n = boot_rst_n && !src_reset;
+
+  // outputs held low from the first edge of rst_n low
+  initial reset_errors = 0;
+
+  always @(posedge clk) held_in_reset <= (rst_n === 1'b0);
+
+  always @(negedge clk) begin
+    if (held_in_reset && rst_n === 1'b0) begin
+      if (s_apb_pready !== 1'b0 || m_axis_tvalid !== 1'b0) begin
+        if (reset_errors == 0) begin
+          $display("ERROR reset: pready %b m_axis_tvalid %b while rst_n is low at %0t",
+                   s_apb_pready, m_axis_tvalid, $time);
+        end
+        reset_errors = reset_errors + 1;
+      end
+    end
   end
 
   hhb_top #(
@@ -110,6 +136,8 @@ module hhb_tb;
       .clk         (clk),
       .rst_n       (rst_n),
       .samples_sent(samples_sent),
+      .lines_sent  (lines_sent),
+      .irq         (irq),
       .psel        (s_apb_psel),
       .penable     (s_apb_penable),
       .pwrite      (s_apb_pwrite),
@@ -131,7 +159,9 @@ module hhb_tb;
       .tdata       (s_axis_tdata),
       .tvalid      (s_axis_tvalid),
       .sync        (sync),
+      .reset       (src_reset),
       .samples_sent(samples_sent),
+      .lines_sent  (lines_sent),
       .done        (src_done),
       .errors      (src_errors)
   );
@@ -142,14 +172,15 @@ module hhb_tb;
       .tready(m_axis_tready)
   );
 
-  // boundary monitors
+  // boundary monitors, which ignore the random or unknown outputs of a design held in reset
   hhb_tb_mon #(
       .W   (35),
-      .NAME("in")
+      .NAME("in"),
+      .OPTIONAL(1)
   ) u_mon_in (
       .clk(clk),
       .valid(u_dut.in_tvalid | u_dut.in_sob | u_dut.in_eob),
-      .ready(1'b1),
+      .ready(rst_n),
       .kind(3'd0),
       .data({
         u_dut.in_eob, u_dut.in_sob, u_dut.in_tvalid, u_dut.in_tvalid ? u_dut.in_tdata : 32'd0
@@ -162,11 +193,12 @@ module hhb_tb;
 
   hhb_tb_mon #(
       .W   (640),
-      .NAME("ctl_job")
+      .NAME("ctl_job"),
+      .OPTIONAL(1)
   ) u_mon_ctl_job (
       .clk   (clk),
       .valid (u_dut.ctl_job_valid),
-      .ready (u_dut.ctl_job_ready),
+      .ready (rst_n && u_dut.ctl_job_ready),
       .kind  (3'd0),
       .data  (u_dut.ctl_job_data),
       .done  (mon_done[MON_CTL_JOB]),
@@ -177,11 +209,12 @@ module hhb_tb;
 
   hhb_tb_mon #(
       .W   (32),
-      .NAME("rsmp")
+      .NAME("rsmp"),
+      .OPTIONAL(1)
   ) u_mon_rsmp (
       .clk   (clk),
       .valid (u_dut.rsmp_tvalid),
-      .ready (1'b1),
+      .ready (rst_n),
       .kind  (u_dut.rsmp_tkind),
       .data  (u_dut.rsmp_tdata),
       .done  (mon_done[MON_RSMP]),
@@ -192,11 +225,12 @@ module hhb_tb;
 
   hhb_tb_mon #(
       .W   (640),
-      .NAME("rsmp_job")
+      .NAME("rsmp_job"),
+      .OPTIONAL(1)
   ) u_mon_rsmp_job (
       .clk   (clk),
       .valid (u_dut.rsmp_job_valid),
-      .ready (u_dut.rsmp_job_ready),
+      .ready (rst_n && u_dut.rsmp_job_ready),
       .kind  (3'd0),
       .data  (u_dut.rsmp_job_data),
       .done  (mon_done[MON_RSMP_JOB]),
@@ -206,13 +240,13 @@ module hhb_tb;
   );
 
   hhb_tb_mon #(
-      .W       (32),
-      .NAME    ("mf"),
+      .W   (32),
+      .NAME("mf"),
       .OPTIONAL(1)
   ) u_mon_mf (
       .clk   (clk),
       .valid (u_dut.mf_tvalid),
-      .ready (u_dut.mf_tready),
+      .ready (rst_n && u_dut.mf_tready),
       .kind  (u_dut.mf_tkind),
       .data  (u_dut.mf_tdata),
       .done  (mon_done[MON_MF]),
@@ -223,11 +257,12 @@ module hhb_tb;
 
   hhb_tb_mon #(
       .W   (640),
-      .NAME("tim_job")
+      .NAME("tim_job"),
+      .OPTIONAL(1)
   ) u_mon_tim_job (
       .clk   (clk),
       .valid (u_dut.tim_job_valid),
-      .ready (u_dut.tim_job_ready),
+      .ready (rst_n && u_dut.tim_job_ready),
       .kind  (3'd0),
       .data  (u_dut.tim_job_data),
       .done  (mon_done[MON_TIM_JOB]),
@@ -238,11 +273,12 @@ module hhb_tb;
 
   hhb_tb_mon #(
       .W   (17),
-      .NAME("tim_res")
+      .NAME("tim_res"),
+      .OPTIONAL(1)
   ) u_mon_tim_res (
       .clk   (clk),
       .valid (u_dut.tim_res_valid),
-      .ready (u_dut.tim_res_ready),
+      .ready (rst_n && u_dut.tim_res_ready),
       .kind  (3'd0),
       .data  (u_dut.tim_res_data),
       .done  (mon_done[MON_TIM_RES]),
@@ -253,11 +289,12 @@ module hhb_tb;
 
   hhb_tb_mon #(
       .W   (33),
-      .NAME("uw")
+      .NAME("uw"),
+      .OPTIONAL(1)
   ) u_mon_uw (
       .clk   (clk),
       .valid (u_dut.uw_valid),
-      .ready (u_dut.uw_ready),
+      .ready (rst_n && u_dut.uw_ready),
       .kind  (3'd0),
       .data  ({u_dut.uw_found, u_dut.uw_pos, u_dut.uw_frac}),
       .done  (mon_done[MON_UW]),
@@ -268,11 +305,12 @@ module hhb_tb;
 
   hhb_tb_mon #(
       .W   (32),
-      .NAME("sym")
+      .NAME("sym"),
+      .OPTIONAL(1)
   ) u_mon_sym (
       .clk   (clk),
       .valid (u_dut.sym_tvalid),
-      .ready (u_dut.sym_tready),
+      .ready (rst_n && u_dut.sym_tready),
       .kind  (u_dut.sym_tkind),
       .data  (u_dut.sym_tdata),
       .done  (mon_done[MON_SYM]),
@@ -283,11 +321,12 @@ module hhb_tb;
 
   hhb_tb_mon #(
       .W   (640),
-      .NAME("acq_job")
+      .NAME("acq_job"),
+      .OPTIONAL(1)
   ) u_mon_acq_job (
       .clk   (clk),
       .valid (u_dut.acq_job_valid),
-      .ready (u_dut.acq_job_ready),
+      .ready (rst_n && u_dut.acq_job_ready),
       .kind  (3'd0),
       .data  (u_dut.acq_job_data),
       .done  (mon_done[MON_ACQ_JOB]),
@@ -298,11 +337,12 @@ module hhb_tb;
 
   hhb_tb_mon #(
       .W   (24),
-      .NAME("llr")
+      .NAME("llr"),
+      .OPTIONAL(1)
   ) u_mon_llr (
       .clk   (clk),
       .valid (u_dut.llr_tvalid),
-      .ready (u_dut.llr_tready),
+      .ready (rst_n && u_dut.llr_tready),
       .kind  (u_dut.llr_tkind),
       .data  (u_dut.llr_tdata),
       .done  (mon_done[MON_LLR]),
@@ -313,11 +353,12 @@ module hhb_tb;
 
   hhb_tb_mon #(
       .W   (640),
-      .NAME("trk_job")
+      .NAME("trk_job"),
+      .OPTIONAL(1)
   ) u_mon_trk_job (
       .clk   (clk),
       .valid (u_dut.trk_job_valid),
-      .ready (u_dut.trk_job_ready),
+      .ready (rst_n && u_dut.trk_job_ready),
       .kind  (3'd0),
       .data  (u_dut.trk_job_data),
       .done  (mon_done[MON_TRK_JOB]),
@@ -328,11 +369,12 @@ module hhb_tb;
 
   hhb_tb_mon #(
       .W   (17),
-      .NAME("trk_res")
+      .NAME("trk_res"),
+      .OPTIONAL(1)
   ) u_mon_trk_res (
       .clk   (clk),
       .valid (u_dut.trk_res_valid),
-      .ready (u_dut.trk_res_ready),
+      .ready (rst_n && u_dut.trk_res_ready),
       .kind  (3'd0),
       .data  (u_dut.trk_res_data),
       .done  (mon_done[MON_TRK_RES]),
@@ -343,11 +385,12 @@ module hhb_tb;
 
   hhb_tb_mon #(
       .W   (768),
-      .NAME("cw")
+      .NAME("cw"),
+      .OPTIONAL(1)
   ) u_mon_cw (
       .clk   (clk),
       .valid (u_dut.cw_tvalid),
-      .ready (u_dut.cw_tready),
+      .ready (rst_n && u_dut.cw_tready),
       .kind  (u_dut.cw_tkind),
       .data  (u_dut.cw_tdata),
       .done  (mon_done[MON_CW]),
@@ -358,11 +401,12 @@ module hhb_tb;
 
   hhb_tb_mon #(
       .W   (640),
-      .NAME("dil_job")
+      .NAME("dil_job"),
+      .OPTIONAL(1)
   ) u_mon_dil_job (
       .clk   (clk),
       .valid (u_dut.dil_job_valid),
-      .ready (u_dut.dil_job_ready),
+      .ready (rst_n && u_dut.dil_job_ready),
       .kind  (3'd0),
       .data  (u_dut.dil_job_data),
       .done  (mon_done[MON_DIL_JOB]),
@@ -373,11 +417,13 @@ module hhb_tb;
 
   hhb_tb_mon #(
       .W   (50),
-      .NAME("out")
+      .NAME("out"),
+      .OPTIONAL(1),
+      .ABORT(1)
   ) u_mon_out (
       .clk   (clk),
       .valid (m_axis_tvalid),
-      .ready (m_axis_tready),
+      .ready (rst_n && m_axis_tready),
       .kind  (3'd0),
       .data  ({m_axis_tuser, m_axis_tlast, m_axis_tdata}),
       .done  (mon_done[MON_OUT]),
@@ -390,11 +436,12 @@ module hhb_tb;
     if (BUILD == 1) begin : g_hub
       hhb_tb_mon #(
           .W   (128),
-          .NAME("dec")
+          .NAME("dec"),
+          .OPTIONAL(1)
       ) u_mon_dec (
           .clk   (clk),
           .valid (u_dut.dec_tvalid),
-          .ready (u_dut.dec_tready),
+          .ready (rst_n && u_dut.dec_tready),
           .kind  (u_dut.dec_tkind),
           .data  (u_dut.dec_tdata),
           .done  (mon_done[MON_DEC]),
@@ -405,11 +452,12 @@ module hhb_tb;
 
       hhb_tb_mon #(
           .W   (640),
-          .NAME("dec_job")
+          .NAME("dec_job"),
+          .OPTIONAL(1)
       ) u_mon_dec_job (
           .clk   (clk),
           .valid (u_dut.dec_job_valid),
-          .ready (u_dut.dec_job_ready),
+          .ready (rst_n && u_dut.dec_job_ready),
           .kind  (3'd0),
           .data  (u_dut.dec_job_data),
           .done  (mon_done[MON_DEC_JOB]),
@@ -435,7 +483,7 @@ module hhb_tb;
   end
 
   always @(posedge clk) begin
-    if (irq === 1'b1) irq_seen <= 1'b1;
+    if (irq === 1'b1 && rst_n === 1'b1 && !held_in_reset) irq_seen <= 1'b1;
   end
 
   // finish on completion or time-out
@@ -463,11 +511,17 @@ module hhb_tb;
       total_errors = total_errors + mon_errors[32*i+:32];
       $display("stream %0d: %0d beats", i, mon_beats[32*i+:32]);
     end
+    // a case that asks for random flops fails when the simulator was not told to make them
+    if (!$value$plusargs("random_init=%d", random_init)) random_init = 0;
+    if (random_init != 0 && !$test$plusargs("verilator+rand+reset+2")) begin
+      $display("ERROR random_init: the simulator was not started with +verilator+rand+reset+2");
+      total_errors = total_errors + 1;
+    end
     if (irq_seen && irq_low != 0) begin
       $display("ERROR irq: asserted although no interrupt is enabled");
       total_errors = total_errors + 1;
     end
-    total_errors = total_errors + apb_errors + src_errors;
+    total_errors = total_errors + apb_errors + src_errors + reset_errors;
     if (total_errors == 0) begin
       $display("PASS %s", test_name);
     end else begin
