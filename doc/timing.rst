@@ -518,6 +518,22 @@ rf = 1 (against 0.5 arriving at 20 Msym/s) and 1.0 at rf of 1.9 and above. The w
 backpressure stops the read engine through a 64-beat output FIFO, and the
 buffer keeps accepting input.
 
+Back-to-back bursts need more. The shortest burst at 20 Msym/s, where rf = 1 and
+0.5 samples arrive per clock, carries one codeword at Z = 32 in 16APSK rate 5/6
+(192 data symbols, no pilots), a 128-symbol unique word at the start of its
+search window and half the 8-symbol guard at each end, so it lasts 328 symbols
+or 1,312 clocks. Its answer comes about 755 clocks after its first sample, when
+pass 1 has read about 308 samples. Pass 2 then reads about 694 buffered samples,
+and the read engine spends about 32 clocks of every burst outside the passes (5
+from the answer to pass 2 and 27 from the last interpolant to the next SOB). The
+next burst's pass 1 catches up with the input before its own answer only when it
+starts at most about 308 clocks late. Pass 2 must therefore read at least 694 /
+(1312 - 755 - 32 + 308) = 0.83 buffered samples per clock, or the backlog grows
+by every burst until the buffer overflows. It reads 0.54 (698 interpolants in
+1,283 clocks), so such a sequence overflows the buffer within a few bursts. The
+figures were measured on the top-level case ``throughput`` (make test), which
+fails for this reason.
+
 Resets
 ------
 
