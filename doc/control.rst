@@ -119,8 +119,8 @@ Register values
      - 0x2D3F028F
      - damping 11583 / 2^14, BnTs 655 / 2^16
    * - ``PLL_LOOP``
-     - 0x2D3F0148
-     - damping 11583 / 2^14, BnTs 328 / 2^16
+     - 0x2D3F028F
+     - damping 11583 / 2^14, BnTs 655 / 2^16
    * - ``AGC_LOOP``
      - 0x00000148
      - BnTs 328 / 2^16

@@ -227,7 +227,7 @@ has no effect. Writes to read-only registers are ignored without error.
      - input samples dropped at the burst buffer
 
 Reset values are zero except ``TIM_LOOP`` (BnTs 0.01, damping 0.707),
-``PLL_LOOP`` (BnTs 0.005, damping 0.707), ``AGC_LOOP`` (BnTs 0.005),
+``PLL_LOOP`` (BnTs 0.01, damping 0.707), ``AGC_LOOP`` (BnTs 0.005),
 ``AGC_LEVEL`` (target and floor of `Timing recovery`), ``UW_THRESHOLD`` (0.5),
 ``APSK_RING`` (2.85) and ``DECODER`` (limit 16, offset 1). Counters saturate at
 2^32 - 1.

@@ -386,8 +386,11 @@ with k1 = ``PLL_K1`` 2^-16 and k2 = ``PLL_K2`` 2^-22.
 Loop bandwidth
 ~~~~~~~~~~~~~~
 
-``PLL_LOOP`` resets to a BnTs of 0.005. With QPSK at Es/N0 = 1.5 dB the loop
-shows cycle slips at BnTs 0.01, and fewer at 0.005.
+``PLL_LOOP`` resets to a BnTs of 0.01, which pulls in the residual error of
+the coarse frequency estimate on clipped bursts and on steps of 0.002 cycles
+per symbol, where 0.005 slips. With QPSK at Es/N0 = 1.5 dB the loop shows
+cycle slips at BnTs 0.01 and fewer at 0.005, so 0.005 is the better setting
+for low-SNR traffic whose coarse frequency error is small.
 
 Tracked frequency
 ~~~~~~~~~~~~~~~~~

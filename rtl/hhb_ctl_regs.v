@@ -113,7 +113,7 @@ module hhb_ctl_regs #(
   localparam [WORD_W-1:0] DECODER_MASK = 32'h0000_0F3F;
   localparam [WORD_W-1:0] EVENT_MASK = 32'h0000_01FF;
   localparam [WORD_W-1:0] TIM_LOOP_RESET = 32'h2D3F_028F;
-  localparam [WORD_W-1:0] PLL_LOOP_RESET = 32'h2D3F_0148;
+  localparam [WORD_W-1:0] PLL_LOOP_RESET = 32'h2D3F_028F;
   localparam [WORD_W-1:0] AGC_LOOP_RESET = 32'h0000_0148;
   localparam [WORD_W-1:0] AGC_LEVEL_RESET = 32'h0010_4000;
   localparam [WORD_W-1:0] UW_THRESHOLD_RESET = 32'h0000_8000;

@@ -5,7 +5,7 @@ import os
 import numpy as np
 
 from . import channel, codes, demap, fx_ctl, fx_ldpc, tx
-from .job import empty_job, pack_job
+from .job import empty_job, pack_job, unpack_job
 
 KIND_DATA, KIND_SOB, KIND_EOB, KIND_SOR, KIND_CWE = range(5)
 LLR_W = 6
@@ -419,9 +419,15 @@ def write_top(case, out_dir, build):
 
     top.on_air = recording
     try:
-        streams, jobs = top.write(case, out_dir, build)
+        lines = top.write(case, out_dir, build)
     finally:
         top.on_air = original
+
+    # beats without the reset group markers, and the job records of the job streams
+    streams = {name: [(kind, data) for kind, data, _flags in stream if kind != top.KIND_GROUP]
+               for name, stream in lines.items()}
+    jobs = {name: [unpack_job(data) for _kind, data in beats]
+            for name, beats in streams.items() if name.endswith("_job")}
     if "checks" not in case:
         return streams, jobs
     failures, notes = evaluate(case, sent, streams, jobs, build)
