@@ -4,7 +4,7 @@ HUB_F := rtl/hhb_hub.f
 SOFT_F := rtl/hhb_soft.f
 VERILATOR_LINT := verilator --lint-only -Wall --top-module hhb_top -Irtl
 
-.PHONY: all lint elab test measure fer formal mutants clean
+.PHONY: all lint elab test measure fer formal mutants coverage clean
 
 all: lint elab test
 
@@ -31,6 +31,16 @@ measure:
 
 fer:
 	$(PYTHON) dv/tests/fer.py --build-dir $(BUILD_DIR)/fer
+
+COVERAGE_JOBS ?= 2
+
+coverage:
+	rm -rf $(BUILD_DIR)/coverage/data
+	$(PYTHON) dv/tests/run.py --coverage $(BUILD_DIR)/coverage/data --build-dir $(BUILD_DIR)/coverage \
+	  --jobs $(COVERAGE_JOBS); \
+	  status=$$?; \
+	  $(PYTHON) dv/tests/coverage.py --data $(BUILD_DIR)/coverage/data --logs $(BUILD_DIR)/coverage \
+	    --out $(BUILD_DIR)/coverage/report && exit $$status
 
 clean:
 	rm -rf $(BUILD_DIR)

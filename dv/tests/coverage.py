@@ -1,0 +1,268 @@
+#!/usr/bin/env python3
+"""Merge the Verilator coverage of a run, apply the waivers and check the figures."""
+
+import argparse
+import glob
+import os
+import re
+import shutil
+import subprocess
+import sys
+
+ROOT = os.path.abspath(os.path.join(os.path.dirname(__file__), "..", ".."))
+WAIVERS = os.path.join(ROOT, "dv", "tests", "coverage_waivers.txt")
+PLAN = os.path.join(ROOT, "doc", "verification.rst")
+TARGET = 90.0
+
+UNITS = ("hhb_ctl", "hhb_rsmp", "hhb_tim", "hhb_acq", "hhb_trk", "hhb_dil", "hhb_ldpc", "hhb_out")
+TOP_CASES = "every top-level case"
+
+# cover properties of the bound checkers that witness a point of the test plan, each given
+# by its checker and a text on its label or its first line
+PLAN_PROPERTIES = {
+    "burst cut by the next start, EOB and SOB in one cycle": [("hhb_ctl_chk.sv", "c_cut_burst")],
+    "late pop while a burst is active, status in push order": [("hhb_ctl_chk.sv", "c_late_pop")],
+    "m_axis stalled for longer than a burst's output": [("hhb_out_chk.sv", "c_stall")],
+    "no unique word in the search window, no hang": [("hhb_acq_chk.sv", "c_not_found")],
+    "pass 1 ended by EOP, not-found answer at the end of pass 1": [
+        ("hhb_acq_chk.sv", "c_eop_not_found"), ("hhb_tim_chk.sv", "cover_eop")],
+    "pass 1 cut short by the answer, SOR before the last pass-1 sample": [
+        ("hhb_acq_chk.sv", "c_found"), ("hhb_tim_chk.sv", "cover_replay")],
+    "burst truncated inside its data, TRUNC": [("hhb_trk_chk.sv", "m_res_data[RES_TRUNC]")],
+}
+
+
+def fail(message):
+    print("coverage: ERROR %s" % message)
+    sys.exit(1)
+
+
+def run(command):
+    result = subprocess.run(command, cwd=ROOT, stdout=subprocess.PIPE, stderr=subprocess.STDOUT,
+                            text=True)
+    if result.returncode != 0:
+        fail("%s failed:\n%s" % (" ".join(command[:2]), result.stdout))
+    return result.stdout
+
+
+def read_points(path):
+    """Coverage points of a Verilator data file as (keys, count, text)."""
+    points = []
+    with open(path) as handle:
+        for number, text in enumerate(handle, 1):
+            if text.startswith("#") or not text.strip():
+                continue
+            match = re.match(r"C '(.*)' (\d+)$", text.rstrip("\n"))
+            if not match:
+                fail("%s:%d: unparsed line" % (path, number))
+            fields = match.group(1).split("\x01")[1:]
+            keys = dict(field.split("\x02", 1) for field in fields)
+            if "f" not in keys or "l" not in keys or "page" not in keys:
+                fail("%s:%d: point without file, line or page" % (path, number))
+            points.append((keys, int(match.group(2)), text))
+    return points
+
+
+def read_waivers():
+    """Waivers as (file, first line, last line, expected text, reason)."""
+    waivers = []
+    with open(WAIVERS) as handle:
+        for number, text in enumerate(handle, 1):
+            if text.startswith("#") or not text.strip():
+                continue
+            fields = [field.strip() for field in text.split("|")]
+            match = re.match(r"(\d+)(?:-(\d+))?$|\*$", fields[1]) if len(fields) == 4 else None
+            if not match or not fields[3]:
+                fail("%s:%d: expected 'file | lines | text | reason'" % (WAIVERS, number))
+            if fields[1] == "*":
+                first, last = 1, 10 ** 9
+            else:
+                first = int(match.group(1))
+                last = int(match.group(2) or first)
+            path = os.path.join(ROOT, fields[0])
+            if not os.path.exists(path):
+                fail("%s:%d: no file %s" % (WAIVERS, number, fields[0]))
+            if fields[2] != "*":
+                with open(path) as source:
+                    lines = source.read().splitlines()
+                if first > len(lines) or fields[2] not in lines[first - 1]:
+                    fail("%s:%d: line %d of %s no longer holds '%s'"
+                         % (WAIVERS, number, first, fields[0], fields[2]))
+            waivers.append((fields[0], first, last, fields[2], fields[3]))
+    return waivers
+
+
+def read_plan():
+    """Cover points of the test plan with the cases named for each."""
+    with open(PLAN) as handle:
+        text = handle.read()
+    match = re.search(r"\nCover points\n-+\n(.*?)\n\S[^\n]*\n-+\n", text, re.S)
+    if not match:
+        fail("no Cover points section in the verification chapter")
+    rows = re.findall(r"^   \* - (.+)\n     - (.+)$", match.group(1), re.M)
+    if not rows or rows[0][0] != "Point":
+        fail("the Cover points table has no Point and Case columns")
+    return [(point, re.findall(r"``(\w+)``", cases) or [cases.strip()]) for point, cases in rows[1:]]
+
+
+def unit_of(path):
+    name = os.path.basename(path)
+    for unit in UNITS:
+        if name.startswith(unit + "_") or name.startswith(unit + "."):
+            return unit
+    return "wrappers"
+
+
+def percent(hit, total):
+    return 100.0 * hit / total if total else 100.0
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--data", required=True, help="folder of the per-test data files")
+    parser.add_argument("--logs", required=True, help="folder of the per-test logs of the run")
+    parser.add_argument("--out", required=True, help="folder for the merged results")
+    args = parser.parse_args()
+
+    if shutil.which("verilator_coverage") is None:
+        fail("verilator_coverage not found")
+    data = sorted(glob.glob(os.path.join(os.path.abspath(args.data), "*.dat")))
+    if not data:
+        fail("no data files in %s" % args.data)
+    logs = os.path.abspath(args.logs)
+    tests = [os.path.basename(path)[:-4] for path in data]
+    for test in tests:
+        if not os.path.exists(os.path.join(logs, test + ".log")):
+            fail("no log of %s in %s" % (test, logs))
+    out = os.path.abspath(args.out)
+    os.makedirs(out, exist_ok=True)
+
+    # merge
+    merged = os.path.join(out, "merged.dat")
+    run(["verilator_coverage", "--write", merged] + data)
+    points = read_points(merged)
+
+    # rtl points less waivers
+    waivers = read_waivers()
+    used = [0] * len(waivers)
+    kept = []
+    blocks = {}
+    for keys, count, text in points:
+        path = os.path.relpath(os.path.join(ROOT, keys["f"]), ROOT)
+        if not path.startswith("rtl" + os.sep) or keys["page"].startswith("v_user"):
+            continue
+        if keys.get("t") not in ("line", "branch"):
+            fail("coverage point of type %s in %s" % (keys.get("t"), path))
+        line = int(keys["l"])
+        matches = [index for index, (name, first, last, _, _) in enumerate(waivers)
+                   if name == path and first <= line <= last]
+        for index in matches:
+            used[index] += 1
+        if matches:
+            continue
+        kept.append(text)
+        identity = (path, line, keys["t"], keys.get("o", ""), keys.get("S", ""))
+        blocks[identity] = blocks.get(identity, 0) + count
+    for index, waiver in enumerate(waivers):
+        if not used[index]:
+            fail("waiver of %s line %d matches no coverage point" % (waiver[0], waiver[1]))
+    if not blocks:
+        fail("no rtl coverage points in %s" % merged)
+    rtl = os.path.join(out, "rtl.dat")
+    with open(rtl, "w") as handle:
+        handle.write("# SystemC::Coverage-3\n")
+        handle.writelines(kept)
+
+    # annotated sources, info file and the points never hit
+    info = os.path.join(out, "coverage.info")
+    annotated = os.path.join(out, "annotated")
+    shutil.rmtree(annotated, ignore_errors=True)
+    run(["verilator_coverage", "--write-info", info, rtl])
+    run(["verilator_coverage", "--annotate", annotated, "--annotate-min", "1", rtl])
+    with open(os.path.join(out, "uncovered.txt"), "w") as handle:
+        for path, line, kind, comment, span in sorted(blocks):
+            if blocks[(path, line, kind, comment, span)] == 0:
+                handle.write("%s:%d %s %s lines %s\n" % (path, line, kind, comment, span))
+
+    # line and branch figures per unit, each point once over instances and builds
+    figures = {}
+    for (path, _, kind, _, _), count in blocks.items():
+        unit = figures.setdefault(unit_of(path), [0, 0, 0, 0])
+        offset = 0 if kind == "line" else 2
+        unit[offset] += 1
+        unit[offset + 1] += count > 0
+    total = [sum(unit[index] for unit in figures.values()) for index in range(4)]
+
+    print("%-10s %22s %22s" % ("unit", "lines", "branches"))
+    for unit in UNITS + ("wrappers",):
+        if unit in figures:
+            lines, lines_hit, branches, branches_hit = figures[unit]
+            print("%-10s %6d/%-6d %6.1f %% %6d/%-6d %6.1f %%"
+                  % (unit, lines_hit, lines, percent(lines_hit, lines),
+                     branches_hit, branches, percent(branches_hit, branches)))
+        else:
+            print("%-10s no points" % unit)
+    print("%-10s %6d/%-6d %6.1f %% %6d/%-6d %6.1f %%"
+          % ("total", total[1], total[0], percent(total[1], total[0]),
+             total[3], total[2], percent(total[3], total[2])))
+    print("waived points: %d, in %d waivers" % (sum(used), len(waivers)))
+
+    # user cover points, summed over builds and instances
+    covers = {}
+    for keys, count, _ in points:
+        if keys["page"].startswith("v_user"):
+            name = "%s:%s" % (os.path.basename(keys["f"]), keys["l"])
+            label = keys.get("o", "")
+            entry = covers.setdefault(name, [label, 0])
+            entry[1] += count
+    if not covers:
+        fail("no user cover points in %s" % merged)
+    print("\ncover points of the checkers")
+    for name in sorted(covers):
+        print("  %-26s %-40s %d" % (name, covers[name][0], covers[name][1]))
+
+    # test plan
+    passed = set()
+    for test in tests:
+        with open(os.path.join(logs, test + ".log")) as handle:
+            if ("PASS %s\n" % test) in handle.read():
+                passed.add(test.rsplit("-", 2)[0])
+    top = {test.rsplit("-", 2)[0] for test in tests if not test.startswith("ldpc")}
+    errors = []
+    print("\ncover points of the test plan")
+    for point, cases in read_plan():
+        if cases == [TOP_CASES]:
+            cases = sorted(top)
+        hit_cases = [case for case in cases if case in passed]
+        missing = []
+        for checker, text in PLAN_PROPERTIES.get(point, []):
+            with open(os.path.join(ROOT, "dv", "checkers", checker)) as handle:
+                marks = [number for number, line in enumerate(handle, 1)
+                         if text in line]
+            counts = [entry[1] for name, entry in covers.items()
+                      if name.split(":")[0] == checker
+                      and any(0 <= int(name.split(":")[1]) - mark <= 2 for mark in marks)]
+            if not counts:
+                fail("no cover property at '%s' of %s in the data" % (text, checker))
+            if sum(counts) == 0:
+                missing.append("%s %s" % (checker, text))
+        hit = bool(hit_cases) and not missing
+        print("  %-4s %s (passed: %s%s)" % ("hit" if hit else "MISS", point,
+                                          ", ".join(hit_cases) or "none",
+                                          "; not hit: " + ", ".join(missing) if missing else ""))
+        if not hit:
+            errors.append("cover point not hit: %s" % point)
+
+    if percent(total[1], total[0]) < TARGET:
+        errors.append("line coverage %.1f %% below %.0f %%" % (percent(total[1], total[0]), TARGET))
+    if percent(total[3], total[2]) < TARGET:
+        errors.append("branch coverage %.1f %% below %.0f %%"
+                      % (percent(total[3], total[2]), TARGET))
+    for error in errors:
+        print("coverage: FAIL %s" % error)
+    print("coverage: %s, results in %s" % ("FAIL" if errors else "PASS", out))
+    return 1 if errors else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
