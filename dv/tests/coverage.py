@@ -120,7 +120,7 @@ def percent(hit, total):
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--data", required=True, help="folder of the per-test data files")
-    parser.add_argument("--logs", required=True, help="folder of the per-test logs of the run")
+    parser.add_argument("--logs", required=True, nargs="+", help="folders of the per-test logs")
     parser.add_argument("--out", required=True, help="folder for the merged results")
     args = parser.parse_args()
 
@@ -129,11 +129,14 @@ def main():
     data = sorted(glob.glob(os.path.join(os.path.abspath(args.data), "*.dat")))
     if not data:
         fail("no data files in %s" % args.data)
-    logs = os.path.abspath(args.logs)
-    tests = [os.path.basename(path)[:-4] for path in data]
-    for test in tests:
-        if not os.path.exists(os.path.join(logs, test + ".log")):
-            fail("no log of %s in %s" % (test, logs))
+    tests = {}
+    for path in data:
+        test = os.path.basename(path)[:-4]
+        found = [os.path.join(folder, test + ".log") for folder in args.logs
+                 if os.path.exists(os.path.join(folder, test + ".log"))]
+        if not found:
+            fail("no log of %s in %s" % (test, " ".join(args.logs)))
+        tests[test] = found[0]
     out = os.path.abspath(args.out)
     os.makedirs(out, exist_ok=True)
 
@@ -153,7 +156,8 @@ def main():
             continue
         if keys.get("t") not in ("line", "branch"):
             fail("coverage point of type %s in %s" % (keys.get("t"), path))
-        line = int(keys["l"])
+        # a block is waived by its own first line, a branch without a block by its condition
+        line = int(re.split(r"[-,]", keys["S"])[0]) if keys.get("S") else int(keys["l"])
         matches = [index for index, (name, first, last, _, _) in enumerate(waivers)
                    if name == path and first <= line <= last]
         for index in matches:
@@ -223,8 +227,8 @@ def main():
 
     # test plan
     passed = set()
-    for test in tests:
-        with open(os.path.join(logs, test + ".log")) as handle:
+    for test, log in tests.items():
+        with open(log) as handle:
             if ("PASS %s\n" % test) in handle.read():
                 passed.add(test.rsplit("-", 2)[0])
     top = {test.rsplit("-", 2)[0] for test in tests if not test.startswith("ldpc")}
