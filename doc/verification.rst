@@ -482,6 +482,125 @@ Cover points
    * - burst truncated inside its data, TRUNC
      - ``trunc_burst``
 
+Coverage
+--------
+
+``make coverage`` runs every case of ``make test`` in Verilator, in each of its
+builds, with ``run.py --coverage DIR``. The benches are then built with
+``--coverage-line`` and ``--coverage-user``, so every statement block, both arms
+of every ``if`` and ``?:``, every case item and every ``cover property`` of the
+bound checkers is counted, and each test writes its own data file into ``DIR``.
+Icarus has no coverage and is not run. ``dv/tests/coverage.py`` merges the data
+files with ``verilator_coverage`` and writes ``merged.dat``, the annotated
+sources, an lcov ``coverage.info`` and a list of the points never hit
+(``uncovered.txt``) into ``coverage/report`` of the build folder.
+
+Only points in files under ``rtl/`` count. A line is a statement block
+(Verilator type ``line``) and a branch an arm of an ``if``, ``?:`` or ``case``
+(type ``branch``). Each point is counted once, as hit when any instance in any
+build and test hit it. The script prints lines and branches per unit, with
+``hhb_fifo``, the RAM models and ``hhb_top`` as wrappers, the totals, and the
+hit count of every cover property of the checkers.
+
+The target fails when either total is below 90 %, when a cover point of the
+test plan is not hit, and when a step cannot run: a missing tool, data file or
+log, an unparsed line in a data file, a coverage point of another type, or a
+waiver that no longer matches its line or any point. A cover point of the test
+plan is hit when at least one of its cases passed in the coverage run and every
+cover property listed for it below counted at least once. The other points are
+scenarios, which the case's own checks decide.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cover point
+     - Cover properties
+   * - burst cut by the next start, EOB and SOB in one cycle
+     - ``hhb_ctl_chk`` ``c_cut_burst``
+   * - late pop while a burst is active, status in push order
+     - ``hhb_ctl_chk`` ``c_late_pop``
+   * - m_axis stalled for longer than a burst's output
+     - ``hhb_out_chk`` ``c_stall``
+   * - no unique word in the search window, no hang
+     - ``hhb_acq_chk`` ``c_not_found``
+   * - pass 1 ended by EOP, not-found answer at the end of pass 1
+     - ``hhb_acq_chk`` ``c_eop_not_found``, ``hhb_tim_chk`` ``cover_eop``
+   * - pass 1 cut short by the answer, SOR before the last pass-1 sample
+     - ``hhb_acq_chk`` ``c_found``, ``hhb_tim_chk`` ``cover_replay``
+   * - burst truncated inside its data, TRUNC
+     - ``hhb_trk_chk``, the record with ``RES_TRUNC``
+
+Waivers are kept in ``dv/tests/coverage_waivers.txt``, one per line as
+``file | lines | text | reason``, where the text must still stand on the first
+line. A point is waived only when no legal input can reach it, such as the
+default of a case whose selector the design never drives outside its listed
+values, or a branch for a stream kind that the stream does not carry. Code that
+is merely hard to reach is not waived, and neither is logic of a feature that
+the tests do not use.
+
+The figures below are from the commands of ``make coverage``, run on this
+revision in four parts (the hub and soft top-level benches, and the decoder
+bench in two runs) with the same options, and merged by ``coverage.py`` into
+one report. The target itself was not run in one piece. All 40 tests of
+``make test`` in Verilator wrote a data file. ``apsk_levels_evm``,
+``sweep_8psk_r34`` and ``throughput`` failed as listed under Runs, and their
+coverage is counted. Every cover point of the test plan was hit. Two points are
+waived.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Lines
+     - Branches
+   * - ``hhb_ctl``
+     - 99 of 126, 78.6 %
+     - 114 of 124, 91.9 %
+   * - ``hhb_rsmp``
+     - 130 of 202, 64.4 %
+     - 128 of 131, 97.7 %
+   * - ``hhb_tim``
+     - 120 of 127, 94.5 %
+     - 166 of 180, 92.2 %
+   * - ``hhb_acq``
+     - 473 of 609, 77.7 %
+     - 303 of 314, 96.5 %
+   * - ``hhb_trk``
+     - 395 of 403, 98.0 %
+     - 153 of 155, 98.7 %
+   * - ``hhb_dil``
+     - 46 of 46, 100 %
+     - 87 of 88, 98.9 %
+   * - ``hhb_ldpc``
+     - 460 of 460, 100 %
+     - 167 of 169, 98.8 %
+   * - ``hhb_out``
+     - 34 of 38, 89.5 %
+     - 62 of 63, 98.4 %
+   * - wrappers
+     - 5 of 5, 100 %
+     - 18 of 18, 100 %
+   * - total
+     - 1,762 of 2,016, 87.4 %
+     - 1,198 of 1,242, 96.5 %
+
+Line coverage fails the 90 % target. Most of the lines never hit are entries
+of tables indexed by configuration, which the cases set to a few values only:
+the amplitude scale of ``hhb_acq`` per unique-word length (130 entries) and
+the CIC shift, fine gain and droop coefficients of ``hhb_rsmp`` per ratio R
+(67 entries). The register file follows with 31 points, the readback and
+writes of the loop, AGC, threshold, ring and decoder registers, the counter
+clears and the soft reset. The remaining points are saturation arms of the
+loop integrators, the gain stages and the PLL rounding, and single branches of
+the timing sequencer and the estimators.
+
+Building the benches with coverage dominates the run time. On this machine,
+shared by other jobs at a load average of 40 to 54 on 8 cores, the hub
+top-level bench took 52 minutes to build, the soft bench 28 minutes and the
+decoder bench 35 minutes. The 40 simulations took about 8 minutes together,
+one or two at a time, so the whole target takes about two hours under that
+load.
+
 Mutants
 -------
 
