@@ -140,7 +140,9 @@ def main():
     out = os.path.abspath(args.out)
     os.makedirs(out, exist_ok=True)
 
-    # merge
+    # merge, after reading every file because verilator_coverage skips lines it cannot parse
+    for path in data:
+        read_points(path)
     merged = os.path.join(out, "merged.dat")
     run(["verilator_coverage", "--write", merged] + data)
     points = read_points(merged)
