@@ -1,5 +1,6 @@
 BUILD_DIR ?= build
 PYTHON ?= python3
+JOBS ?= 4
 HUB_F := rtl/hhb_hub.f
 SOFT_F := rtl/hhb_soft.f
 VERILATOR_LINT := verilator --lint-only -Wall --top-module hhb_top -Irtl
@@ -23,11 +24,14 @@ elab:
 test:
 	$(PYTHON) dv/tests/check_frontend_response.py
 	$(PYTHON) dv/tests/unit_front.py --build-dir $(BUILD_DIR)/front
-	$(PYTHON) dv/tests/run.py --build-dir $(BUILD_DIR)/test
+	$(PYTHON) dv/tests/unit_dil.py --build-dir $(BUILD_DIR)/dil
+	$(PYTHON) dv/tests/run.py --jobs $(JOBS) --build-dir $(BUILD_DIR)/test
+	$(PYTHON) dv/tests/measure_timing.py --build-dir $(BUILD_DIR)/measure
+	$(PYTHON) dv/tests/fer.py --bursts 200 --build-dir $(BUILD_DIR)/fer_short
 
 measure:
-	$(PYTHON) dv/tests/unit_front.py --measure control --bnts 0.005 --bursts 4 --amplitude 32
-	$(PYTHON) dv/tests/unit_front.py --measure control --bnts 0.005 --bursts 4 --amplitude 600
+	$(PYTHON) dv/tests/unit_front.py --measure control --bnts 0.01 --bursts 4 --amplitude 32
+	$(PYTHON) dv/tests/unit_front.py --measure control --bnts 0.01 --bursts 4 --amplitude 600
 
 fer:
 	$(PYTHON) dv/tests/fer.py --build-dir $(BUILD_DIR)/fer

@@ -65,14 +65,16 @@ below.
    * - ``hhb_tb_apb``
      - APB4 master that runs ``apb.txt``
    * - ``hhb_tb_src``
-     - drives ``s_axis_tdata``, ``s_axis_tvalid`` and ``sync`` from ``samples.txt``, one line per cycle, the 12-bit components sign-extended
+     - drives ``s_axis_tdata``, ``s_axis_tvalid``, ``sync`` and the mid-traffic ``rst_n`` from ``samples.txt``, one line per cycle, the 12-bit components sign-extended
    * - ``hhb_tb_sink``
-     - ``m_axis_tready`` from a seeded ``$urandom``, with optional periodic long stalls
+     - ``m_axis_tready`` from a seeded ``$urandom``, with optional periodic stalls and one long hold
    * - ``hhb_tb_mon``
      - compares every transfer of one stream, in order, with its expected file
 
 One monitor watches each internal boundary of ``hhb_top`` by hierarchical
-reference, and one watches ``m_axis``. The monitors and the APB master sample
+reference, and one watches ``m_axis``. The monitors ignore every cycle in which
+``rst_n`` is low, because the outputs of a design held in reset can be random or
+unknown. The monitors and the APB master sample
 the design at the falling clock edge, half a cycle ahead of the edge that makes
 the transfer, so no sample races with the design's own edge in either
 simulator. The first mismatch of a stream prints
@@ -106,14 +108,16 @@ checker. It ends with one line, ``PASS <test>`` or ``FAIL <test>``.
      - ``m_axis``
      - {tuser, tlast, tdata}
 
-Every line of a stream file is ``kind data`` in hexadecimal. The decoded stream
-and ``dec_job`` are compared in the hub build only, because in the soft build
-``dec_job`` is ``dil_job``.
+Every line of a stream file is ``kind data flags`` in hexadecimal. Flag bit 0
+marks a beat that the design may leave out and bit 1 a beat of a burst cut by a
+reset (see `Resets in the testbench`_). The decoded stream and ``dec_job`` are
+compared in the hub build only, because in the soft build ``dec_job`` is
+``dil_job``.
 
 How many pass-1 samples ``hhb_tim`` forwards before the SOR, and whether an EOP
 follows them, depends on the cycle in which the answer of ``hhb_acq`` arrives.
 The model therefore lists every pass-1 output of the burst, and ``mf.txt``
-carries a third column that is 1 on beats the design may leave out: the pass-1
+sets flag bit 0 on the beats the design may leave out: the pass-1
 DATA beats, and an EOP that the model does not require. When the monitor sees a
 beat of another kind than an optional expected beat, it skips the optional
 beats up to the first one of that kind or the first required beat, so any prefix
@@ -123,6 +127,41 @@ from all pass-1 samples, because the answer can then only follow the EOP.
 
 The status words take ``TRUNC``, ``OVF``, the tracked frequency and the timing
 rate offset from the result records of the model, as the output unit does.
+
+Resets in the testbench
+~~~~~~~~~~~~~~~~~~~~~~~
+
+A line of ``samples.txt`` holds ``valid sync data control`` in hexadecimal, and
+bit 0 of ``control`` holds ``rst_n`` low in that cycle. A case lists events at
+sample indices: ``sync``, ``count`` (a ``COUNT_LO`` and ``COUNT_HI`` read),
+``soft_reset`` and ``rst_n``. Four lines without a sample precede every event,
+and lines without a sample also open and close each reset, so that the samples
+next to an event do not depend on the exact cycle in which it acts. Samples
+that fall inside a reset are still driven, so they must be dropped without
+``OVF``. The APB master writes ``CTRL.SOFT_RESET`` with its setup phase in a
+given line (op 6), which places ``soft_rst`` two cycles later for 64 cycles, and
+it makes an access in the first cycle after each reset ends.
+
+What leaves a unit before a reset depends on cycle timing that the model does
+not reproduce. These bursts are therefore cut bursts:
+
+- a burst that the reset ends at the input of ``hhb_ctl``,
+- a burst whose job ``hhb_ctl`` offered within ``cut_horizon`` cycles (20,000
+  unless the case gives it) before the cycle of the reset.
+
+The model runs a cut burst through every unit as if it had not been cut. On
+every stream behind ``hhb_ctl`` the monitor accepts any prefix of the beats of
+a cut burst, including none, and compares every other beat exactly. On
+``m_axis`` the prefix can be followed by a status record with ``ABORT``, whose
+word 0 must carry the tag, ``ABORT`` and no other flag, a codeword count within
+one of the codewords whose words were sent, and whose other words must be zero.
+Every burst needs a tag of its own in such a case. The input stream and the
+control unit's job port are compared exactly throughout, with the cut burst
+ending without an EOB. The model resets its state at every reset, so the units
+behind ``hhb_ctl`` start each epoch between resets from idle, and it clears
+the queue and the counter as the specification states. Every case with a reset
+ends with bursts after it, and the command file clears the event counters
+after a soft reset, so the final counter reads cover the last epoch only.
 
 A line of ``apb.txt`` holds five hexadecimal fields, ``op addr value mask
 error``.
@@ -144,11 +183,21 @@ error``.
      - wait until ``addr`` samples have been driven
    * - 5
      - start driving ``samples.txt``
+   * - 6
+     - place the setup cycle of the next access in the cycle of line ``addr`` of ``samples.txt``, an error if that line has passed
+   * - 7
+     - write ``value`` to ``addr`` with PSTRB = ``mask`` [3:0], expect PSLVERR = ``error``
+   * - 8
+     - expect ``irq`` = ``value`` [0]
+
+The master takes PRDATA, PSLVERR and PREADY 1 ns into the access phase, ahead
+of the edge that completes the transfer, because the PSLVERR of a push depends
+on the queue level that this edge changes.
 
 The command files read ``ID``, wait 200 cycles and expect ``STATUS.GAIN_BUSY``
 low, read the five gain registers, push every descriptor of the case, start the
 samples, and once the last burst has ended and ``STATUS.IDLE`` is set read the
-event counters. A descriptor pushed at a given
+event counters and expect ``EVENTS.OVF`` clear. A descriptor pushed at a given
 sample reaches the model 24 samples later, which is the length of its ten
 staging writes and the push. Cases place such pushes where a few samples more
 or less change nothing.
@@ -158,7 +207,9 @@ Plusargs are ``vec`` (vector folder), ``test`` (name on the result line),
 which an extra beat still fails the test, default 2,000), ``ready_pct``
 (probability of ``m_axis_tready`` in percent, default 100), ``stall_every`` and
 ``stall_len`` (a stall of ``stall_len`` cycles every ``stall_every`` cycles),
-``seed``, ``dump`` (1 writes every observed transfer to
+``hold_at`` and ``hold_for`` (ready held low for ``hold_for`` cycles from
+cycle ``hold_at``), ``seed``, ``random_init`` (1 fails the test unless
+Verilator was started with ``+verilator+rand+reset+2``), ``dump`` (1 writes every observed transfer to
 ``<stream>.observed.txt`` in the vector folder), ``irq_low`` (1 by default, which fails the test if ``irq`` rises while no
 interrupt is enabled), ``apb_gap`` (idle cycles between APB transfers, 0 by
 default, so transfers are back to back) and ``apb_verbose`` (prints every APB
@@ -185,6 +236,41 @@ The channel LLRs are QPSK over AWGN, quantized to 1.0 at 2^12 and passed
 through the demapper arithmetic with ``SNR`` = round(256 Es/N0). Codeword bits
 2k and 2k + 1 form symbol k, because the decoder bench has no interleaver.
 
+Deinterleaver testbench
+-----------------------
+
+``dv/tb/hhb_dil_tb.sv`` drives the ports of ``hhb_dil`` directly. LLR beats
+come from ``dil_in.txt``, one line of idle cycles, kind and data per beat, and
+jobs from ``dil_job_in.txt``, offered as early as the unit takes them. The
+bench compares ``m_cw`` with ``cw.txt`` and ``m_job`` with ``dil_job.txt``.
+``m_cw_tready`` and ``m_job_ready`` are random (``ready_pct``) and low
+throughout periodic stalls (``stall_every``, ``stall_len``). After the last
+expected beat the bench waits ``drain`` cycles, and an extra beat or a ``busy``
+still set fails the test.
+
+``dv/tests/unit_dil.py``, run by ``make test``, writes the vectors of the
+cases of suite ``dil``. Every codeword is random 6-bit LLRs sent through the
+interleaver of ``tx.py``, so the expected stream holds the codeword itself.
+The script fails a case when ``fx_dil`` or the index mapping of
+`Deinterleaver` disagrees with this reference. The marker beats carry random
+bits above the tag.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Simulators
+     - Covers
+   * - ``dil_sweep``
+     - Verilator
+     - every m, d and Z, each burst ending in a partial codeword, an empty burst and a burst of a partial codeword only, input gaps on 10 % of the beats, 80 % ready and 4,000-cycle stalls of both outputs every 20,000 cycles
+   * - ``dil_stall``
+     - Icarus, Verilator
+     - seven bursts at Z = 32 with no idle cycle between the last symbol, the EOB and the next SOB, 3,000-cycle stalls of both outputs every 5,000 cycles, which fill the event queue
+   * - ``dil_params``
+     - Verilator
+     - back-to-back bursts of different Z, C and Rs (C = 32 and Rs = 24, then C = 9 and Rs = 85) at 25 % ready, so one burst's codeword drains while the next burst fills
+
 Runner
 ------
 
@@ -203,6 +289,12 @@ with a one-line reason. It is still run. When it fails the runner prints
 ``KNOWN <test>: <reason>`` and counts it neither as passed nor as failed, and
 when it passes it prints ``PASS`` and counts it as passed. Model and testbench
 faults are fixed instead.
+
+Icarus starts every register at X, so each Icarus run also checks that
+``rst_n`` alone brings the design out of an unknown state. Verilator starts
+them at zero unless ``+verilator+rand+reset+2`` makes them random, which the
+case ``random_init`` asks for in its ``sim_args`` and checks with the plusarg
+``random_init``.
 
 Icarus is run with ``-g2012``. Verilator is run with ``--binary --timing
 --assert`` and compiles every ``dv/checkers/*.sv``. Icarus cannot parse the
@@ -356,12 +448,42 @@ and the other top-level cases leave one idle cycle between transfers
    * - ``modcods``
      - hub, soft
      - 16APSK rate 5/6 at 20 Msym/s (decimation 2), 8PSK rate 3/4 at 10 Msym/s, QPSK rate 2/3 at 0.3125 Msym/s (decimation 128, rf = 2)
+   * - ``cw_8psk_r34``
+     - hub, soft
+     - the 8PSK rate 3/4 burst of ``modcods`` on its own (10 Msym/s, Z = 64, depth 3, 18 dB Es/N0)
    * - ``cut_burst``
      - hub, soft
      - a burst of 150 samples at 20 Msym/s, which ends before the search has an outcome, then a normal burst
+   * - ``ctl_registers``
+     - hub, soft
+     - unmapped addresses, PSTRB on read-write registers and on ``EVENTS``, writes to read-only registers, the gain calculator after loop writes (restarted while it runs, quotients by zero, done within 165 cycles, not started by a write without strobes), every illegal descriptor field, 16 pushes with the level read after each and a refused 17th, events, masks and ``irq``, counters cleared by a write, 16 late bursts and one normal burst
+   * - ``ctl_sync_late``
+     - hub, soft
+     - a descriptor behind a later one (late after it), ``sync`` moving the counter past two queued descriptors (both late, in order) while the next one waits for its start on the new count, two descriptors with one start time, ``COUNT_LO`` and ``COUNT_HI`` before and after the sync
+   * - ``ctl_resets``
+     - hub, soft
+     - ``rst_n`` with a descriptor queued, a soft reset with a descriptor queued, a soft reset in the middle of a three-codeword burst with 70 % ready, ``rst_n`` in the middle of another, an access in the first cycle after each, samples dropped without ``OVF``, register values and gains after each reset with a gain calculation running when it starts, a push refused during the soft reset
+   * - ``backpressure_hold``
+     - hub, soft
+     - ``m_axis`` held low for 9,000 cycles, longer than a burst's output, while the output of one burst waits and two more bursts arrive, then 40 % ready, four bursts with QPSK and 8PSK
+   * - ``random_init``
+     - hub
+     - ``short_qpsk`` with every flop random before ``rst_n`` (``+verilator+rand+reset+2``, seed 11, given in the case's ``sim_args``)
+   * - ``random_init_seed7``
+     - hub
+     - the same with seed 7
    * - ``ldpc_short``
      - hub
      - decoder bench, every rate and Z, iteration exhaustion, limits 4 and 40, offsets 0 to 2, an empty burst, gaps and backpressure
+   * - ``ldpc_job_store``, ``ldpc_retire_queue``
+     - hub
+     - decoder bench, the job store and the retirement queue filled to their limits while the outputs are held
+   * - ``ldpc_out_queue``, ``ldpc_two_slots``
+     - hub
+     - decoder bench, 40 % ready on the decoded stream, rate 5/6 codewords in both slots of every group
+   * - ``ldpc_soft_reset``
+     - hub
+     - decoder bench, a soft reset while the sources offer their first job and beat, no transfer during the reset
    * - ``sweep_qpsk``, ``sweep_8psk``, ``sweep_16apsk``
      - hub
      - every rate and Z of one modulation, one codeword per burst, back to back at 20 and 10 Msym/s, depths 1 to 8 in turn, 32-symbol UW, no noise or 25 dB, every codeword decoded below the limit and equal to the sent bits
@@ -425,6 +547,77 @@ required Es/N0 at FER 1e-2 is interpolated on log10 FER for both, and the run
 passes when the bench is bit exact at every point and its required Es/N0 is at
 most 0.3 dB above that of the floating-point decoder.
 
+``make test`` runs the same measurement with 200 bursts per point as a short
+check. It fails on any mismatch with the model and on a gap above 0.3 dB, but
+at that count its required Es/N0 rests on a few codeword errors per point, so
+only ``make fer`` gives the figure of the target. The short run gave 1.75 dB
+for the RTL and 1.68 dB for the floating-point decoder.
+
+Timing targets
+--------------
+
+``make test`` ends with ``dv/tests/measure_timing.py``, which measures the
+EVM and timing-loop BnTs targets on the RTL of ``hhb_tim``. At 20, 2.5 and
+0.3125 Msym/s it builds one case of noiseless QPSK bursts at 32 LSB rms with
+the model and runs it through the timing bench in Verilator with ``+dump=1``,
+so the bench checks the matched stream against the model and also writes the
+beats that the RTL produced. The loop registers keep their reset values. The
+figures are computed in Python from the dumped pass-2 symbols, never from the
+model's.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - Bursts per rate
+     - Computation
+     - Passes when
+   * - EVM
+     - 3, clock offset 200 ppm, random timing phase, carrier offset 0.01 of the symbol rate, two codewords
+     - data symbols after a least-squares fit of gain, phase and frequency
+     - the worst burst is at or below -35 dB
+   * - BnTs
+     - 2, no clock offset up to 400 symbols after the unique word, 2,000 ppm from there, four codewords
+     - data-aided timing error after the step, averaged over the bursts, fitted with the PI loop of `Timing recovery` at its delay, noise bandwidth of the fit
+     - within 10 % of the programmed value
+
+The unique-word answers come from the acquisition model, which the acquisition
+bench matches bit for bit. A figure that misses its target fails the test
+unless the script lists it as a known issue with its reason, and it is then
+reported as KNOWN. The three rates run in parallel on one Verilator build of
+the bench. ``make measure`` runs the longer sweep of the bit-accurate model.
+
+The figures of this revision at the reset BnTs of 0.01 follow.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Rate (Msym/s)
+     - EVM, worst and mean, RTL (``make test``)
+     - BnTs, RTL (``make test``)
+     - EVM, worst and mean of 4 bursts, model (``make measure``, 32 LSB rms)
+     - BnTs, model (``make measure``)
+   * - 20
+     - -37.3 dB, -37.9 dB
+     - 0.01054 (+5.4 %)
+     - -37.4 dB, -38.7 dB
+     - 0.00945 (-5.5 %)
+   * - 2.5
+     - -40.3 dB, -41.6 dB
+     - 0.01035 (+3.5 %)
+     - -38.6 dB, -40.6 dB
+     - 0.00941 (-5.9 %)
+   * - 0.3125
+     - -35.2 dB, -38.1 dB
+     - 0.00959 (-4.0 %)
+     - -33.7 dB, -37.9 dB
+     - 0.00956 (-4.4 %)
+
+One model burst at 0.3125 Msym/s misses the EVM target. Its replay preset,
+taken from the fractional timing of the 32-symbol unique word, is far off, and
+the first data symbols keep that error because the loop closes only when the
+AGC start gain has taken effect and acts 15 symbols after each detector output.
+
 Cover points
 ------------
 
@@ -481,6 +674,12 @@ Cover points
      - ``pll_step``
    * - burst truncated inside its data, TRUNC
      - ``trunc_burst``
+   * - queue full, a push refused for room, an illegal push
+     - ``ctl_registers``
+   * - late pop after a sync past queued descriptors
+     - ``ctl_sync_late``
+   * - soft reset and ``rst_n`` with a burst active, ABORT record
+     - ``ctl_resets``
 
 Coverage
 --------

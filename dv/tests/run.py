@@ -143,7 +143,8 @@ def run_case(case, sim, build, exe, out_dir):
     log = os.path.join(out_dir, "%s.log" % name)
     with open(log, "w") as handle:
         try:
-            returncode = subprocess.run(exe + plusargs, cwd=ROOT, stdout=handle,
+            returncode = subprocess.run(exe + case.get("sim_args", {}).get(sim, []) + plusargs,
+                                        cwd=ROOT, stdout=handle,
                                         stderr=subprocess.STDOUT,
                                         timeout=case.get("wall_seconds", 1800)).returncode
         except subprocess.TimeoutExpired:
