@@ -728,6 +728,10 @@ scenarios, which the case's own checks decide.
      - ``hhb_acq_chk`` ``c_found``, ``hhb_tim_chk`` ``cover_replay``
    * - burst truncated inside its data, TRUNC
      - ``hhb_trk_chk``, the record with ``RES_TRUNC``
+   * - queue full, a push refused for room, an illegal push
+     - ``hhb_ctl_chk`` ``c_queue_full``
+   * - soft reset and ``rst_n`` with a burst active, ABORT record
+     - ``hhb_out_chk`` ``c_abort``
 
 Waivers are kept in ``dv/tests/coverage_waivers.txt``, one per line as
 ``file | lines | text | reason``, where the text must still stand on the first
@@ -737,14 +741,17 @@ values, or a branch for a stream kind that the stream does not carry. Code that
 is merely hard to reach is not waived, and neither is logic of a feature that
 the tests do not use.
 
-The figures below are from the commands of ``make coverage``, run on this
-revision in four parts (the hub and soft top-level benches, and the decoder
-bench in two runs) with the same options, and merged by ``coverage.py`` into
-one report. The target itself was not run in one piece. All 40 tests of
-``make test`` in Verilator wrote a data file. ``apsk_levels_evm``,
+The figures below are from the commands of ``make coverage``, run in four
+parts (the hub and soft top-level benches, and the decoder bench in two runs)
+with the same options, and merged by ``coverage.py`` into one report. The
+target itself was not run in one piece. They were measured before the cases
+``ctl_registers``, ``ctl_sync_late``, ``ctl_resets``, the random-initial-state
+and further decoder cases and the latest deinterleaver, decoder and timing RTL
+were added, so they must be measured again. All 40 tests of ``make test`` in
+Verilator at that point wrote a data file. ``apsk_levels_evm``,
 ``sweep_8psk_r34`` and ``throughput`` failed as listed under Runs, and their
-coverage is counted. Every cover point of the test plan was hit. Two points are
-waived.
+coverage is counted. Every cover point of the test plan at that point was hit.
+Two points are waived.
 
 .. list-table::
    :header-rows: 1

@@ -29,6 +29,8 @@ PLAN_PROPERTIES = {
     "pass 1 cut short by the answer, SOR before the last pass-1 sample": [
         ("hhb_acq_chk.sv", "c_found"), ("hhb_tim_chk.sv", "cover_replay")],
     "burst truncated inside its data, TRUNC": [("hhb_trk_chk.sv", "m_res_data[RES_TRUNC]")],
+    "queue full, a push refused for room, an illegal push": [("hhb_ctl_chk.sv", "c_queue_full")],
+    "soft reset and ``rst_n`` with a burst active, ABORT record": [("hhb_out_chk.sv", "c_abort")],
 }
 
 
@@ -235,8 +237,12 @@ def main():
                 passed.add(test.rsplit("-", 2)[0])
     top = {test.rsplit("-", 2)[0] for test in tests if not test.startswith("ldpc")}
     errors = []
+    plan = read_plan()
+    for point in PLAN_PROPERTIES:
+        if point not in [row[0] for row in plan]:
+            fail("cover point '%s' is not in the test plan" % point)
     print("\ncover points of the test plan")
-    for point, cases in read_plan():
+    for point, cases in plan:
         if cases == [TOP_CASES]:
             cases = sorted(top)
         hit_cases = [case for case in cases if case in passed]
