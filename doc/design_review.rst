@@ -18,33 +18,33 @@ and passes today.
    * - Two bursts 8 symbols apart. The outgoing burst's last symbols need about 9 to 10 symbols of filter lookahead, but every delay line was cleared at the next start, so back-to-back bursts always reported TRUNC.
      - high
      - Each stage of ``hhb_rsmp`` and ``hhb_tim`` finishes the outgoing burst with zero input for its own span, in spare cycles, with shadow state where it has none.
-     - top-level case ``back_to_back`` (2.5, 10 and 2.5 Msym/s, each burst cut by the next start, compared bit for bit); the minimum-guard variant with slow and fast pairs is not built yet
+     - top-level cases ``back_to_back`` (2.5, 10 and 2.5 Msym/s, each burst cut by the next start) and ``guard_rates`` (slow then fast and fast then slow at the 8-symbol guard, no TRUNC, every codeword decoded)
      - passes
    * - The PI gains came from the zero-delay formula while the timing loop closes through about 8 symbols of delay. Measured BnTs was 14 % to 85 % high, and a PLL at one symbol per clock could reach 12 to 16 symbols of delay and go unstable.
      - high
      - Every loop has a fixed delay in symbols, the gain calculator applies a delay correction from a model-generated table, and ``hhb_trk`` takes at most one symbol every two clocks.
-     - BnTs measurement at 0.3125, 2.5 and 20 Msym/s on the bit-accurate model (``unit_front.py --measure``); on the RTL and the PLL step response not built yet
-     - model within 5 % at BnTs 0.005 (make measure)
+     - BnTs measured on the RTL at 0.3125, 2.5 and 20 Msym/s by ``make test`` (``measure_timing.py``), and on the model by ``make measure``; top-level case ``pll_step`` (phase and frequency steps within bursts, every codeword decoded); the PLL's bandwidth is not measured
+     - passes, RTL within 5.4 % at BnTs 0.01
    * - After an on-time and midpoint swap the timing error at the unique word could still be a quarter symbol, giving 7 % low amplitude, a noise estimate dominated by ISI and a burst EVM of -21 to -27 dB. A 128-period buffer also lost the first unique-word symbols before the peak was confirmed.
      - high
      - Two-pass acquisition with a burst buffer. Pass 1 searches at nominal timing, the fractional timing comes from the correlation peak, and pass 2 replays from just before the unique word with the interpolator phase preset.
-     - every top-level case (replay compared bit for bit); EVM at 0.3125, 2.5 and 20 Msym/s on the bit-accurate model; estimator test at several timing phases not built yet
+     - every top-level case (replay compared bit for bit); EVM measured on the RTL at 0.3125, 2.5 and 20 Msym/s by ``make test``; estimates against the channel at several timing phases in ``carrier_offsets``, ``farrow_max``, ``apsk_ring_high`` and ``apsk_ring_low``
      - passes
    * - The AGC scaled the forwarded stream. A fast AGC put 5 % gain jitter on 16APSK and a slow one left the amplitude estimate at half its final value after a 6 dB step.
      - high
      - The AGC scales only the Gardner detector's input. The matched-filter output is forwarded unscaled.
-     - top-level case with 16APSK bursts 6 dB apart, back to back
-     - not built yet
+     - top-level case ``apsk_levels`` (16APSK bursts 6 dB apart, back to back, amplitude estimates and decoding checked); its EVM variant ``apsk_levels_evm`` is a known issue
+     - passes, EVM variant fails
    * - 16APSK rate 5/6 at Z = 32, one codeword per burst, 20 Msym/s. Each burst took a whole slot with one of four lane groups active, so the decoder fell behind and the input overflowed.
      - high
      - Each 32-lane group has its own sequencer, addresses and two slots and decodes codewords independently of burst boundaries.
-     - throughput cases at Z = 32, 64 and 128, 16APSK 5/6, 16 iterations, no OVF
-     - not built yet
+     - decoder bench cases ``ldpc_rate56_z32``, ``ldpc_rate56_z64`` and ``ldpc_rate56_z128`` (every codeword at 16 iterations), top-level cases ``throughput_long`` and ``throughput``
+     - decoder passes; ``throughput`` fails in the timing unit (see the next table)
    * - A head descriptor at start 1,000,000 while the counter is at 900,000, then a sync loads 2,000,000. Lateness was tested only on arrival at the head, so the head waited about 40 days.
      - high
      - The head is compared with the counter at every valid sample as a modular difference and is late whenever it lies in [1, 2^47).
-     - queue proof (``make formal``, ``hhb_queue``); top-level case with sync past queued descriptors not built yet
-     - proof passes
+     - queue proof (``make formal``, ``hhb_queue``); top-level case ``ctl_sync_late`` (a sync past two queued descriptors, both late in order)
+     - passes
    * - Output backpressure held for 1 ms with bursts every 3,300 clocks. The full buffer dropped a start marker, so later jobs and markers no longer matched and the pipeline hung or shifted every later status by one.
      - high
      - Markers have reserved room and are never dropped. A start that cannot be taken waits and becomes late, so the queue fills and pushes are refused.
@@ -58,7 +58,7 @@ and passes today.
    * - FER at 2,000 bursts per point through the whole hub is about 38 million clocks, which does not fit the per-landing CI.
      - medium
      - FER is measured on the decoder's own testbench in Verilator with LLRs from the bit-accurate model, by a separate make target. CI runs a short version and a bit-exact whole-chain check on a few bursts.
-     - ``make fer``
+     - ``make fer``, and its short version of 200 bursts per point in ``make test``
      - passes, 0.02 dB
    * - Burst A is mid-data when B, whose start has passed, is pushed, then C. Popping B at once cuts A off; waiting for A's end blocks forever, because A ends only at a next start. With no descriptor after A, A never ends.
      - high
@@ -68,13 +68,13 @@ and passes today.
    * - Noiseless QPSK at BnTs 0.01. Pattern noise drives the proportional term to about 1.4 % rms, so a +/-0.5 % clamp on the loop output lowers the average gain to about 0.3 of its design value.
      - high
      - Only the integral term is clamped. The proportional term and the NCO step have range for pattern and channel noise at every supported BnTs.
-     - BnTs measurement at 0.3125, 2.5 and 20 Msym/s on the bit-accurate model; on the RTL not built yet
-     - model within 5 % at BnTs 0.005 (make measure)
+     - BnTs measured on the RTL at 0.3125, 2.5 and 20 Msym/s by ``make test`` (``measure_timing.py``)
+     - passes, within 5.4 %
    * - Soft reset while ``hhb_out`` offers a beat that is not accepted. Forcing TVALID low withdraws the beat, and the open burst never gets TLAST, so the receiver merges it with the next.
      - high
      - ``hhb_out`` is exempt from the soft reset. It holds the offered beat and closes the open burst with an ABORT status record and TLAST.
-     - assertions of the output checker (beat held until accepted, one record per job); top-level case with a soft reset under m_axis backpressure not built yet
-     - not built yet
+     - assertions of the output checker (beat held until accepted, one record per job); top-level case ``ctl_resets`` (soft reset in a three-codeword burst at 70 % ready, ABORT record with TLAST, both builds)
+     - passes
    * - Both slots of a group decode rate 1/2 codewords. Consecutive layers of one slot share columns, and alternating slots adds no gap, so a column is read before its update is written.
      - high
      - The column-overlap stall applies whether one or both slots decode, and the budget counts a drain per layer in both cases.
@@ -135,4 +135,50 @@ reviewed in the same way.
      - low
      - ``s_cw_tready``, ``s_job_ready``, ``m_dec_tvalid`` and ``m_job_valid`` are forced low while either reset is active, as the reset section states.
      - decoder unit case ``ldpc_soft_reset`` (soft reset for 40 cycles while a job and a beat are offered); assertion of closed ports in reset
+     - passes
+
+Review of the landed design
+---------------------------
+
+A review of the design as it had landed, and the tests written since, found
+the faults below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 8 30 20 12
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Covering test or run
+     - Status
+   * - The decoder's check-message memory and the deinterleaver's buffers were split into wrappers of 2,048 and 3,072 bits, so 180,224 and 147,456 bits became flops, about 25 mm2 where macros need about 5.
+     - high
+     - Every store over 4,096 bits is built from SG13G2 macros (`Deinterleaver`, section Storage, `Decoder`, section Memories, and the memory table of `Synthesis`). The rework had its own review, in the table above.
+     - every top-level and decoder case, bit for bit; ``make synth`` lists the macros and the flops per unit
+     - passes
+   * - ``modcods``, 8PSK rate 3/4 at 18 dB Es/N0: the codeword failed in the model and the RTL alike. The channel model spread the noise of the following 0.3125 Msym/s burst over its +/-24-symbol pulse span, about 3 dB Es/N0 over the last 4,032 samples of the 8PSK burst.
+     - high
+     - The channel model keeps each burst's noise within 8 symbols of its first and last symbols. Labeling, bit order, interleaver, pilots and scaling were correct.
+     - ``modcods`` (decoded bits checked), ``cw_8psk_r34``, and the sweeps ``sweep_qpsk``, ``sweep_8psk``, ``sweep_16apsk``, ``sweep_8psk_r34`` and ``sweep_8psk_r34_z128`` (every modulation, rate and Z, every depth, decoded equal to the sent bits)
+     - passes
+   * - The EVM and BnTs targets were measured on the bit-accurate model only, and its worst burst gave -33.3 dB. The Gardner detector's pattern noise at roll-off 0.2 set the jitter.
+     - high
+     - A five-tap prefilter ahead of the detector lowers its self-noise by 14.5 dB. ``make test`` measures EVM and BnTs on the RTL at 0.3125, 2.5 and 20 Msym/s.
+     - ``measure_timing.py`` in ``make test`` (RTL) and ``make measure`` (model, four bursts per rate)
+     - RTL passes (worst -35.2 dB); the model's worst burst at 0.3125 Msym/s gives -33.7 dB
+   * - Clipped 10 Msym/s QPSK burst with a -0.002 cycles per symbol carrier offset (``saturated``), and a frequency step of 0.002 cycles per symbol inside a burst (``pll_step``), with the PLL reset at BnTs 0.005. The PLL did not pull in the residual frequency error and slipped, so the codewords failed.
+     - medium
+     - ``PLL_LOOP`` resets to BnTs 0.01. BnTs 0.005 stays the better setting for low-SNR traffic with a small coarse frequency error.
+     - top-level cases ``saturated`` and ``pll_step``
+     - passes
+   * - One-codeword 16APSK bursts at 20 Msym/s with a 128-symbol unique word, back to back at the 8-symbol guard. Pass 2 reads 0.54 buffered samples per clock because the read engine waits for the timing loop, while 0.83 are needed to clear the search backlog, so the burst buffer fills and drops samples.
+     - high
+     - Open. A longer loop delay reaches the rate but fails the EVM and BnTs targets at 0.3125 Msym/s. A detector path with less latency is needed (`Timing recovery`, section Throughput).
+     - top-level case ``throughput``
+     - fails, known issue
+   * - The APB master of the testbench read PSLVERR half a cycle after the edge that completes the transfer, so the 16th push read the queue-full error of the next access.
+     - low
+     - The master takes the response 1 ns into the access phase.
+     - ``sweep_8psk_r34`` (16 pushes before the first sample) and ``ctl_registers``
      - passes
