@@ -47,8 +47,9 @@ formal:
 	  echo "formal: $$job passed"; \
 	done
 
-# units whose own tests pass, so their rows of the mutant table run
-MUTANT_UNITS ?= ldpc
+# every row of the mutant table unless units are named
+MUTANT_UNITS ?=
+MUTANT_JOBS ?= 4
 
 mutants:
-	$(PYTHON) dv/mutants/run.py --units $(MUTANT_UNITS) --build-dir $(BUILD_DIR)/mutants
+	$(PYTHON) dv/mutants/run.py --units "$(MUTANT_UNITS)" --jobs $(MUTANT_JOBS) --build-dir $(BUILD_DIR)/mutants

@@ -7,6 +7,7 @@ import os
 import re
 import subprocess
 import sys
+import tempfile
 
 UNITS = ["ctl", "rsmp", "tim", "acq", "trk", "dil", "ldpc", "out"]
 PER_CLASS = 15
@@ -43,7 +44,7 @@ SKIP = re.compile(
 )
 TOP_TEST = "short_qpsk:verilator:hub"
 UNIT_TEST = {"ldpc": "ldpc_short:verilator:hub"}
-HEADER = ["id", "unit", "class", "file", "line", "old", "new", "test"]
+HEADER = ["id", "unit", "class", "file", "line", "old", "new", "test", "note"]
 
 
 def strip_comment(text):
@@ -77,13 +78,12 @@ def shuffled(keys):
     seed = subprocess.run(
         ["bash", "-c", f"yes '{SEED_TEXT}' | head -c 65536"],
         capture_output=True, check=True).stdout
-    seed_path = "build/mutants/seed.bin"
-    os.makedirs("build/mutants", exist_ok=True)
-    with open(seed_path, "wb") as handle:
-        handle.write(seed)
-    result = subprocess.run(
-        ["shuf", f"--random-source={seed_path}"],
-        input="\n".join(keys) + "\n", capture_output=True, text=True, check=True)
+    with tempfile.NamedTemporaryFile(suffix=".bin") as source:
+        source.write(seed)
+        source.flush()
+        result = subprocess.run(
+            ["shuf", f"--random-source={source.name}"],
+            input="\n".join(keys) + "\n", capture_output=True, text=True, check=True)
     return result.stdout.split()
 
 
@@ -101,48 +101,69 @@ def main():
     parser.add_argument("--add", type=int, default=0,
                         help="draw this many further rows into an existing table")
     args = parser.parse_args()
+    table = os.path.abspath(args.table)
+    os.chdir(os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", ".."))
 
     existing = []
-    if os.path.exists(args.table):
-        with open(args.table) as handle:
+    if os.path.exists(table):
+        with open(table) as handle:
             existing = list(csv.DictReader(handle, delimiter="\t"))
         if not args.add:
             print("table exists; draws only add rows (use --add N)")
             return 1
     taken = {(row["file"], int(row["line"])) for row in existing}
+    taken_text = {(row["file"], row["old"]) for row in existing}
 
     pool = {f"{path}:{number}": (unit, klass, path, number, code, fault)
             for unit, klass, path, number, code, fault in candidates()
-            if (path, number) not in taken}
+            if (path, number) not in taken and (path, code.strip()) not in taken_text}
     order = shuffled(sorted(pool))
 
+    # further draws even out the classes first, then fill the least used units
+    have = {"control": 0, "data": 0}
+    per_unit = {}
+    for row in existing:
+        have[row["class"]] += 1
+        per_unit[(row["unit"], row["class"])] = per_unit.get((row["unit"], row["class"]), 0) + 1
     wanted = {"control": PER_CLASS, "data": PER_CLASS}
     if args.add:
-        wanted = {"control": (args.add + 1) // 2, "data": args.add // 2}
+        wanted = {"control": 0, "data": 0}
+        for _ in range(args.add):
+            klass = min(("control", "data"), key=lambda name: have[name] + wanted[name])
+            wanted[klass] += 1
     picked = []
-    per_unit = {}
-    for key in order:
-        unit, klass, path, number, code, fault = pool[key]
-        if wanted[klass] == 0:
-            continue
-        if per_unit.get((unit, klass), 0) >= UNIT_CAP and not args.add:
-            continue
-        per_unit[(unit, klass)] = per_unit.get((unit, klass), 0) + 1
-        wanted[klass] -= 1
-        picked.append((unit, klass, path, number, code, fault))
+    caps = range(1, UNIT_CAP + len(UNITS) + 1) if args.add else [UNIT_CAP]
+    for cap in caps:
+        for key in order:
+            unit, klass, path, number, code, fault = pool[key]
+            if wanted[klass] == 0 or per_unit.get((unit, klass), 0) >= cap:
+                continue
+            if any(item[2:4] == (path, number) for item in picked):
+                continue
+            per_unit[(unit, klass)] = per_unit.get((unit, klass), 0) + 1
+            wanted[klass] -= 1
+            picked.append((unit, klass, path, number, code, fault))
     if any(wanted.values()):
         print(f"not enough candidate lines: {wanted}")
         return 1
 
-    start = max((int(row["id"][1:]) for row in existing), default=0)
-    with open(args.table, "a" if existing else "w", newline="") as handle:
+    # numbers of rows that left the table are never used again
+    removed = os.path.join(os.path.dirname(table), "removed.tsv")
+    if os.path.exists(removed):
+        with open(removed) as handle:
+            existing_ids = [row["id"] for row in csv.DictReader(handle, delimiter="\t")]
+    else:
+        existing_ids = []
+    existing_ids += [row["id"] for row in existing]
+    start = max((int(name[1:]) for name in existing_ids), default=0)
+    with open(table, "a" if existing else "w", newline="") as handle:
         writer = csv.writer(handle, delimiter="\t", lineterminator="\n")
         if not existing:
             writer.writerow(HEADER)
         for index, (unit, klass, path, number, code, fault) in enumerate(picked, start + 1):
             writer.writerow([f"M{index:02d}", unit, klass, path, number, code.strip(),
-                             apply_fault(code, fault).strip(), UNIT_TEST.get(unit, TOP_TEST)])
-    print(f"{len(picked)} rows written to {args.table}")
+                             apply_fault(code, fault).strip(), UNIT_TEST.get(unit, TOP_TEST), ""])
+    print(f"{len(picked)} rows written to {table}")
     return 0
 
 
