@@ -38,9 +38,10 @@ CONTROL_WORDS = re.compile(
     r"_en\b|enable|full|empty|phase_sel|slot|iter|pop|push|sel|mode|active|pending",
     re.IGNORECASE,
 )
+# a fault in a loop header leaves a loop that never ends, which does not build
 SKIP = re.compile(
     r"^\s*(input|output|inout|wire|reg|integer|localparam|parameter|module|endmodule|"
-    r"`|//|\)|\(|genvar|function|endfunction|task|endtask)"
+    r"`|//|\)|\(|genvar|function|endfunction|task|endtask|for\b)"
 )
 TOP_TEST = "short_qpsk:verilator:hub"
 UNIT_TEST = {"ldpc": "ldpc_short:verilator:hub"}
