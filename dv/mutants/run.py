@@ -33,7 +33,8 @@ KILLED, SURVIVED, NO_KILL = 1, 0, 2
 def parse_test(text):
     parts = text.split(":")
     if parts[0] == "equiv" and len(parts) == 3:
-        return {"kind": "equiv", "top": parts[1], "nets": parts[2].split(",")}
+        nets = [net for net in parts[2].split(",") if net]
+        return {"kind": "equiv", "top": parts[1], "nets": nets}
     if len(parts) != 3 or parts[1] not in ("icarus", "verilator"):
         raise ValueError("test %r is not case:sim:build, case:sim:unit or equiv:top:nets" % text)
     case, sim, target = parts
@@ -101,8 +102,8 @@ def vector_stamp(test):
     return digest.hexdigest()
 
 
-def make_vectors(build_dir, tests):
-    """Write the vectors that are missing or stale, the top-level ones in one model process."""
+def make_vectors(build_dir, tests, jobs):
+    """Write the vectors that are missing or stale, one model process per case."""
     lines = []
     stale = []
     for test in tests:
@@ -117,15 +118,14 @@ def make_vectors(build_dir, tests):
         shutil.rmtree(out, ignore_errors=True)
         stale.append((test, out, stamp))
     commands = []
-    top = [out + ":" + test["case"] + ":" + test["build"] for test, out, _ in stale
-           if test["kind"] != "front"]
-    if top:
-        commands.append([sys.executable, os.path.abspath(__file__), "--write-vectors"] + top)
     for test, out, _ in stale:
         if test["kind"] == "front":
             commands.append([sys.executable, "dv/tests/unit_front.py", "--vectors-only",
                              "--case", test["case"], "--build-dir", build_dir])
-    with concurrent.futures.ThreadPoolExecutor(max_workers=2) as pool:
+        else:
+            commands.append([sys.executable, os.path.abspath(__file__), "--write-vectors",
+                             out + ":" + test["case"] + ":" + test["build"]])
+    with concurrent.futures.ThreadPoolExecutor(max_workers=jobs) as pool:
         results = list(pool.map(lambda cmd: subprocess.run(cmd, cwd=ROOT, capture_output=True,
                                                              text=True), commands))
     errors = [(r.stdout + r.stderr).strip().splitlines()[-1:] for r in results if r.returncode]
@@ -136,7 +136,8 @@ def make_vectors(build_dir, tests):
             lines.append((True, "vectors of %s written" % os.path.basename(out)))
         else:
             shutil.rmtree(out, ignore_errors=True)
-            lines.append((False, "vectors of %s failed: %s" % (os.path.basename(out), errors or "no folder")))
+            lines.append((False, "vectors of %s failed: %s"
+                          % (os.path.basename(out), errors or "no folder")))
     return lines
 
 
@@ -177,7 +178,6 @@ def run_tests(tests, vec_root, out_dir, wall):
             print("no kill: vectors of %s missing" % test["text"])
             return NO_KILL
         case = load_case(ROOT, test["case"])
-        started = time.time()
         if test["kind"] == "run":
             runner = runner or load_module("run")
             build = 1 if test["build"] == "hub" else 0
@@ -213,13 +213,16 @@ def run_tests(tests, vec_root, out_dir, wall):
             key = (test["sim"], test["unit"])
             if key not in executables:
                 executables[key] = front.compile_bench(
-                    test["sim"], test["unit"], os.path.join(out_dir, "%s-%s" % (test["unit"], test["sim"])))
+                    test["sim"], test["unit"],
+                    os.path.join(out_dir, "%s-%s" % (test["unit"], test["sim"])))
             if executables[key] is None:
                 outcome_of_all = NO_KILL
                 continue
             limit = min(case.get("wall_seconds", 1200), wall)
-            outcome = front.run_bench(executables[key], "%s-%s-%s" % (case["name"], test["unit"], test["sim"]),
-                                      vec_dir, case.get("plusargs", {}), out_dir, limit)
+            name = "%s-%s-%s" % (case["name"], test["unit"], test["sim"])
+            started = time.time()
+            outcome = front.run_bench(executables[key], name, vec_dir, case.get("plusargs", {}),
+                                      out_dir, limit)
             if not outcome and time.time() - started >= limit:
                 print("no kill: %s hit the wall-clock limit" % test["text"])
                 outcome_of_all = NO_KILL
@@ -244,7 +247,7 @@ rename {top} gate
 design -stash gate
 design -copy-from gold -as gold gold
 design -copy-from gate -as gate gate
-equiv_make -blacklist {blacklist} gold gate equiv
+equiv_make {blacklist}gold gate equiv
 hierarchy -top equiv
 async2sync
 equiv_simple -seq 4
@@ -255,12 +258,16 @@ equiv_status -assert
 
 def prove(dest, row, test):
     """Prove with Yosys that the mutant of the row leaves every matched signal unchanged."""
-    files = sorted(os.path.relpath(path, ROOT) for path in glob.glob(os.path.join(ROOT, "rtl", "hhb_*.v")))
+    files = sorted(os.path.relpath(path, ROOT)
+                   for path in glob.glob(os.path.join(ROOT, "rtl", "hhb_*.v")))
     folder = os.path.join(dest, "build", "equiv")
     os.makedirs(folder, exist_ok=True)
-    blacklist = os.path.join(folder, "blacklist")
-    with open(blacklist, "w") as handle:
-        handle.write("\n".join(test["nets"]) + "\n")
+    blacklist = ""
+    if test["nets"]:
+        blacklist = os.path.join(folder, "blacklist")
+        with open(blacklist, "w") as handle:
+            handle.write("\n".join(test["nets"]) + "\n")
+        blacklist = "-blacklist %s " % blacklist
     script = os.path.join(folder, "proof.ys")
     with open(script, "w") as handle:
         handle.write(PROOF.format(
@@ -287,7 +294,8 @@ def run_row(row, tests, args):
     if first["kind"] == "equiv":
         proved, log = prove(dest, row, first)
         if proved:
-            return True, "WAIVED %s: equivalent, proved with Yosys equiv_induct (%s)" % (row["id"], row["note"])
+            return True, "WAIVED %s: equivalent, proved with Yosys equiv_induct (%s)" % (
+                row["id"], row.get("note") or "no reason given")
         return False, "FAIL %s: equivalence proof did not pass, see %s" % (row["id"], log)
     result = subprocess.run(
         [sys.executable, "dv/mutants/run.py", "--child", "--vectors", build_dir,
@@ -308,7 +316,8 @@ def run_row(row, tests, args):
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--table", default=os.path.join(ROOT, "dv", "mutants", "mutants.tsv"))
-    parser.add_argument("--units", default="", help="comma-separated units whose rows run, all if empty")
+    parser.add_argument("--units", default="",
+                        help="comma-separated units whose rows run, all if empty")
     parser.add_argument("--rows", default="", help="comma-separated row ids, all if empty")
     parser.add_argument("--try", dest="tries", default="",
                         help="comma-separated tests run in this order instead of each row's own")
@@ -349,7 +358,7 @@ def main():
     build_dir = os.path.abspath(args.build_dir)
     os.makedirs(build_dir, exist_ok=True)
     vectors_ok = True
-    for ok, line in make_vectors(build_dir, list(needed.values())):
+    for ok, line in make_vectors(build_dir, list(needed.values()), args.jobs):
         print(line if ok else "FAIL " + line, flush=True)
         vectors_ok &= ok
     if not vectors_ok:
@@ -359,7 +368,8 @@ def main():
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
         passed = failed = 0
         waived = []
-        for (row, _tests), (ok, line) in zip(plans, pool.map(lambda plan: run_row(plan[0], plan[1], args), plans)):
+        results = pool.map(lambda plan: run_row(plan[0], plan[1], args), plans)
+        for (row, _tests), (ok, line) in zip(plans, results):
             print(line, flush=True)
             passed += ok
             failed += not ok
