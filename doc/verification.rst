@@ -319,17 +319,264 @@ Cover points
 Mutants
 -------
 
-The rows of ``dv/mutants/mutants.tsv`` are deliberate test bugs. Each is a one-line
-fault in the RTL, given as the old and the new text of one line with the test
-that must catch it. ``dv/mutants/draw.py`` drew the lines once with ``shuf``
-from a fixed random source, 15 in control logic and 15 in datapath logic,
-spread across the units, and took each fault from a fixed ordered list of
-operators. The table was committed before any run. A row leaves the table only
-when its mutant does not build or its line is gone, and later draws only add
-rows (``draw.py --add N``). ``make mutants`` applies each selected row to a
-copy of the tree and runs its test there. A row counts as killed only when the
-test fails on its own checks or its cycle watchdog. A build error or a
-wall-clock time-out is not a kill.
+The rows of ``dv/mutants/mutants.tsv`` are deliberate test bugs. Each is a
+one-line fault in the RTL, given as the old and the new text of one line, with
+the test that must catch it and a note. ``dv/mutants/draw.py`` drew the lines
+once with ``shuf`` from a fixed random source, 15 in control logic and 15 in
+datapath logic, at most three per unit and class, and took each fault from a
+fixed ordered list of operators. The table was committed before any run. A row
+leaves the table only when its mutant does not build or its line is gone, and
+is then listed in ``dv/mutants/removed.tsv`` with the reason, so that its number
+is never used again. Later draws only add rows (``draw.py --add N``). They first
+even out the control and datapath counts and then take lines from the units
+with the fewest rows of that class.
+
+The test of each row is the cheapest existing test that fails on the mutant. A
+unit bench is cheaper than the decoder bench, which is cheaper than the
+top-level bench, and for one bench the case with fewer simulated cycles is
+cheaper. The test column takes one of three forms.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Form
+     - Test
+   * - ``case:sim:build``
+     - a case of ``dv/tests/run.py`` (top-level or decoder bench) in build ``hub`` or ``soft``
+   * - ``case:sim:unit``
+     - a case of ``dv/tests/unit_front.py`` on the unit bench ``tim`` or ``acq``
+   * - ``equiv:top:nets``
+     - no test, the mutant is proved equivalent to the design in module ``top`` with Yosys ``equiv_make``, ``equiv_simple`` and ``equiv_induct``, the listed nets (the mutated net and its aliases) left unmatched
+
+At most two rows can be waived, and a waived row must be proved equivalent.
+Its note gives the reason.
+
+``make mutants`` runs every row, or the rows of the units listed in
+``MUTANT_UNITS``, with ``MUTANT_JOBS`` rows in parallel (4 by default). It
+writes the vectors of every case that a row names once, from the unmutated
+model, then copies the tree for each row, applies the row and compiles only
+the bench that its test needs. The C++ of these builds is compiled without
+optimization, because the builds take far longer than the runs. A row counts as
+killed only when its test fails on its own checks, a bound checker or its
+cycle watchdog. A build error, the wall-clock limit of 900 s per run, or a
+case marked as a known issue is not a kill. Every row prints one line,
+``PASS`` when killed (with the first error of the test), ``WAIVED`` when its
+proof passed, or ``FAIL`` when it survived, was not killed, lost its line or
+failed its proof. The run ends with ``N passed, N failed``, in which waived
+rows count as passed.
+
+``dv/mutants/run.py --try`` runs a list of tests in order on one build of each
+mutant and stops at the first that fails. It is how the tests of the table
+were chosen.
+
+The results below come from ``dv/mutants/run.py``, the script behind ``make
+mutants``, run row by row on every row of the table. 23 of the 29 rows are
+killed, M02 and M16 are waived with their proofs passing, and M08, M09, M12
+and M29 survive every case tried, so ``make mutants`` fails on those four
+until their tests exist. The cases tried were every top-level case in the hub
+build and, for M12, the front cases on the acquisition bench. ``soft_qpsk``,
+which runs in the soft build only, was not tried.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Row
+     - Unit
+     - Class
+     - Test
+     - Result
+   * - M01
+     - acq
+     - data
+     - ``front_short:verilator:acq``
+     - killed, bound checker (``a_eop_holds_input``)
+   * - M02
+     - ctl
+     - data
+     - ``equiv:hhb_ctl_gain``
+     - waived, proved equivalent
+   * - M03
+     - rsmp
+     - control
+     - ``short_qpsk:verilator:hub``
+     - killed, bound checker (``a_passed_bounded``)
+   * - M04
+     - acq
+     - data
+     - ``front_rates:verilator:acq``
+     - killed, ``sym`` mismatch
+   * - M05
+     - ctl
+     - control
+     - ``short_qpsk:verilator:hub``
+     - killed, ``TIM_K1`` read
+   * - M06
+     - rsmp
+     - control
+     - ``short_qpsk:verilator:hub``
+     - killed, bound checker (``a_data_no_overflow``)
+   * - M07
+     - trk
+     - data
+     - ``apsk16_short:verilator:hub``
+     - killed, ``llr`` mismatch
+   * - M08
+     - ctl
+     - control
+     - ``short_qpsk:verilator:hub``
+     - survives every case tried, waits for a test of ``STATUS.QUEUE_FULL``
+   * - M09
+     - ctl
+     - control
+     - ``short_qpsk:verilator:hub``
+     - survives every case tried, see below
+   * - M11
+     - trk
+     - data
+     - ``apsk16_short:verilator:hub``
+     - killed, ``llr`` mismatch
+   * - M12
+     - acq
+     - data
+     - ``front_rates:verilator:acq``
+     - survives every case tried, waits for a test
+   * - M13
+     - acq
+     - control
+     - ``front_rates:verilator:acq``
+     - killed, ``acq_job`` mismatch
+   * - M14
+     - rsmp
+     - control
+     - ``short_qpsk:verilator:hub``
+     - killed, ``rsmp`` mismatch
+   * - M15
+     - tim
+     - control
+     - ``front_short:verilator:tim``
+     - killed, ``mf`` mismatch
+   * - M16
+     - ctl
+     - data
+     - ``equiv:hhb_ctl_gain``
+     - waived, proved equivalent
+   * - M17
+     - acq
+     - control
+     - ``front_rates:verilator:acq``
+     - killed, ``acq_job`` mismatch
+   * - M18
+     - dil
+     - data
+     - ``modcods:verilator:hub``
+     - killed, bound checker (``a_write_once``)
+   * - M19
+     - tim
+     - data
+     - ``front_rates:verilator:tim``
+     - killed, ``mf`` mismatch
+   * - M20
+     - rsmp
+     - data
+     - ``short_qpsk:verilator:hub``
+     - killed, ``rsmp`` mismatch
+   * - M21
+     - acq
+     - control
+     - ``front_short:verilator:acq``
+     - killed, bound checker (``a_eop_unanswered``)
+   * - M22
+     - ctl
+     - data
+     - ``short_qpsk:verilator:hub``
+     - killed, PSLVERR on the ``ID`` read
+   * - M23
+     - ldpc
+     - data
+     - ``ldpc_short:verilator:hub``
+     - killed, ``dec_job`` mismatch
+   * - M24
+     - rsmp
+     - data
+     - ``short_qpsk:verilator:hub``
+     - killed, ``rsmp`` mismatch
+   * - M25
+     - ldpc
+     - data
+     - ``ldpc_short:verilator:hub``
+     - killed, decoder still busy after the last beat
+   * - M27
+     - dil
+     - control
+     - ``short_qpsk:verilator:hub``
+     - killed, watchdog
+   * - M28
+     - tim
+     - control
+     - ``front_short:verilator:tim``
+     - killed, watchdog (2,000,000 cycles)
+   * - M29
+     - out
+     - control
+     - ``short_qpsk:verilator:hub``
+     - survives every case tried, waits for a test with a dropped sample
+   * - M30
+     - tim
+     - control
+     - ``front_rates:verilator:tim``
+     - killed, bound checker (``agc_change_room``)
+   * - M31
+     - ldpc
+     - control
+     - ``ldpc_short:verilator:hub``
+     - killed, bound checker (``a_completion_limit``)
+
+M10 and M26 left the table because their mutants do not build. Both turn the
+step of a loop header around, so the loop never ends, and draws now skip loop
+headers. The table holds 29 rows (15 control, 14 datapath) until the next
+draw.
+
+Short notes on the rows that needed more than the first case:
+
+* M01 clears the peak search state only when the reset and a burst start
+  coincide, so neither clears it alone. The first burst after power-up still
+  starts in the search state, because Verilator starts every register at zero,
+  so ``short_qpsk`` with its single burst passes. The second burst of any case
+  finds the search already answered, which the bound checker of the
+  acquisition bench flags on ``front_short``.
+* M02 and M16 are equivalent. M02 sets the divide select only in the idle state,
+  in which no multiplier step starts, and the divider takes the select only at
+  the start of a step. M16 widens a zero fill that the 64-bit result truncates
+  again. The proofs cover the gain calculator with all three engines.
+* M07 (the sign of one inner-ring point in the demapper) and M11 (the outer-ring
+  phase error of the PLL) act on 16APSK alone. ``apsk16_short`` (one 16APSK
+  rate 2/3 burst at 20 Msym/s, Z = 32, 20 dB Es/N0) compares its demapper LLRs
+  bit for bit and fails both.
+* M08 inverts ``STATUS.QUEUE_FULL``, which no case reads with that bit in its mask.
+* M09 starts the multiplier busy after reset. Its counter then runs down once and
+  gives a done pulse that both callers ignore, because no step has been issued,
+  and every start reloads the counter. No test is expected to kill it, but a PDR
+  equivalence run on one gain engine did not conclude within 20 minutes, and
+  both waivers are taken.
+* M12 moves the rounding constant of one Luise-Reggiannini term by 256, one LSB
+  of the term, which the frequency estimate absorbs in every case tried.
+* M18 changes the deinterleaver addressing for bit positions other than the
+  first, and only ``modcods`` writes a cell twice with it.
+* M29 keeps the OVF flag of the timing result out of the status record. No case
+  drops a sample, so the flag is never set.
+
+The tests of the table were found with ``run.py --try`` on one build per
+mutant, the acquisition and timing rows first on ``front_short``,
+``front_rates`` and ``front_edges`` on their unit bench, then every row on the
+top-level cases in the order ``short_qpsk``, a two-burst case written for M01,
+``apsk16_short``, ``cut_burst``, ``main_qpsk``, ``back_to_back``, ``no_uw``,
+``modcods``, ``late_descriptor`` and ``backpressure``, and the decoder rows on
+``ldpc_short``. The two-burst case killed no row first and was dropped, because
+``front_short`` already kills M01. Rows killed by ``front_short`` were then run
+on ``front_rates``, which has fewer cycles, with the same builds. Every row
+whose test came from that second step was then run once more from the table
+with ``run.py --rows``. The whole ``make mutants`` was not run in one piece,
+and its time on an idle machine was not measured.
 
 Runs
 ----
