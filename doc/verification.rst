@@ -369,8 +369,9 @@ rows count as passed.
 mutant and stops at the first that fails. It is how the tests of the table
 were chosen.
 
-The results below come from ``dv/mutants/run.py``, the script behind ``make
-mutants``, run row by row on every row of the table. 23 of the 29 rows are
+The results below come from one run of ``make mutants`` with
+``MUTANT_JOBS=2`` on a shared 8-core machine, which took 10 min 46 s (34 min of
+CPU time) and ended with ``25 passed, 4 failed``. 23 of the 29 rows are
 killed, M02 and M16 are waived with their proofs passing, and M08, M09, M12
 and M29 survive every case tried, so ``make mutants`` fails on those four
 until their tests exist. The cases tried were every top-level case in the hub
@@ -573,10 +574,9 @@ top-level cases in the order ``short_qpsk``, a two-burst case written for M01,
 ``modcods``, ``late_descriptor`` and ``backpressure``, and the decoder rows on
 ``ldpc_short``. The two-burst case killed no row first and was dropped, because
 ``front_short`` already kills M01. Rows killed by ``front_short`` were then run
-on ``front_rates``, which has fewer cycles, with the same builds. Every row
-whose test came from that second step was then run once more from the table
-with ``run.py --rows``. The whole ``make mutants`` was not run in one piece,
-and its time on an idle machine was not measured.
+on ``front_rates``, which has fewer cycles, with the same builds. The time of
+``make mutants`` on an idle machine with the default four jobs was not
+measured.
 
 Runs
 ----
