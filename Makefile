@@ -43,7 +43,7 @@ coverage:
 	$(PYTHON) dv/tests/run.py --coverage $(BUILD_DIR)/coverage/data --build-dir $(BUILD_DIR)/coverage \
 	  --jobs $(COVERAGE_JOBS); \
 	  status=$$?; \
-	  $(PYTHON) dv/tests/coverage.py --data $(BUILD_DIR)/coverage/data --logs $(BUILD_DIR)/coverage \
+	  $(PYTHON) dv/tests/coverage_report.py --data $(BUILD_DIR)/coverage/data --logs $(BUILD_DIR)/coverage \
 	    --out $(BUILD_DIR)/coverage/report && exit $$status
 
 clean:

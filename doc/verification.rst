@@ -689,7 +689,7 @@ builds, with ``run.py --coverage DIR``. The benches are then built with
 ``--coverage-line`` and ``--coverage-user``, so every statement block, both arms
 of every ``if`` and ``?:``, every case item and every ``cover property`` of the
 bound checkers is counted, and each test writes its own data file into ``DIR``.
-Icarus has no coverage and is not run. ``dv/tests/coverage.py`` merges the data
+Icarus has no coverage and is not run. ``dv/tests/coverage_report.py`` merges the data
 files with ``verilator_coverage`` and writes ``merged.dat``, the annotated
 sources, an lcov ``coverage.info`` and a list of the points never hit
 (``uncovered.txt``) into ``coverage/report`` of the build folder.
@@ -743,7 +743,7 @@ the tests do not use.
 
 The figures below are from the commands of ``make coverage``, run in four
 parts (the hub and soft top-level benches, and the decoder bench in two runs)
-with the same options, and merged by ``coverage.py`` into one report. The
+with the same options, and merged by ``coverage_report.py`` into one report. The
 target itself was not run in one piece. They were measured before the cases
 ``ctl_registers``, ``ctl_sync_late``, ``ctl_resets``, the random-initial-state
 and further decoder cases and the latest deinterleaver, decoder and timing RTL
