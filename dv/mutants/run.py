@@ -27,10 +27,13 @@ import time
 ROOT = os.path.abspath(os.path.join(os.path.dirname(__file__), "..", ".."))
 UNIT_BENCHES = ("tim", "acq")
 BUILDS = ("hub", "soft")
-KILLED, SURVIVED, NO_KILL = 1, 0, 2
+# a crash of the child exits with 1, which must never read as a kill
+KILLED, SURVIVED, NO_KILL = 3, 0, 2
 
 
 def parse_test(text):
+    if text == "waived":
+        return {"kind": "waived"}
     parts = text.split(":")
     if parts[0] == "equiv" and len(parts) == 3:
         nets = [net for net in parts[2].split(",") if net]
@@ -195,8 +198,8 @@ def run_tests(tests, vec_root, out_dir, wall):
             local = os.path.join(out_dir, "vec", "%s-%s" % (test["case"], test["build"]))
             if not os.path.lexists(local):
                 os.symlink(vec_dir, local)
-            runner.GENERATED.add(local)
-            outcome = runner.run_case(case, test["sim"], build, executables[key], out_dir)
+            runner.GENERATED[local] = None
+            outcome, _lines = runner.run_case(case, test["sim"], build, executables[key], out_dir)
             name = "%s-%s-%s" % (case["name"], test["sim"], test["build"])
             with open(os.path.join(out_dir, name + ".log")) as handle:
                 log = handle.read()
@@ -291,10 +294,12 @@ def run_row(row, tests, args):
         return False, "FAIL %s: line %s of %s no longer holds the old text" % (
             row["id"], row["line"], row["file"])
     first = parse_test(tests[0])
+    if first["kind"] == "waived":
+        return None, "WAIVED %s: %s" % (row["id"], row.get("note") or "no reason given")
     if first["kind"] == "equiv":
         proved, log = prove(dest, row, first)
         if proved:
-            return True, "WAIVED %s: equivalent, proved with Yosys equiv_induct (%s)" % (
+            return True, "PASS %s: equivalent, proved with Yosys equiv_induct (%s)" % (
                 row["id"], row.get("note") or "no reason given")
         return False, "FAIL %s: equivalence proof did not pass, see %s" % (row["id"], log)
     result = subprocess.run(
@@ -349,7 +354,7 @@ def main():
         needed = {}
         for _row, tests in plans:
             for test in map(parse_test, tests):
-                if test["kind"] != "equiv":
+                if test["kind"] == "run" or test["kind"] == "front":
                     needed[vector_dir(args.build_dir, test)] = test
     except ValueError as error:
         print("FAIL table: %s" % error)
@@ -371,12 +376,20 @@ def main():
         results = pool.map(lambda plan: run_row(plan[0], plan[1], args), plans)
         for (row, _tests), (ok, line) in zip(plans, results):
             print(line, flush=True)
+            if ok is None:
+                waived.append(row["id"])
+                continue
             passed += ok
             failed += not ok
-            if ok and line.startswith("WAIVED"):
-                waived.append(row["id"])
     if waived:
-        print("waived as equivalent: %s" % ", ".join(waived))
+        print("waived: %s" % ", ".join(waived))
+    # at most two rows of the whole table may be waived
+    with open(args.table) as handle:
+        all_waived = [row["id"] for row in csv.DictReader(handle, delimiter="\t")
+                      if row["test"] == "waived"]
+    if len(all_waived) > 2:
+        print("FAIL table: %d rows waived, at most 2 allowed" % len(all_waived))
+        failed += 1
     print("%d passed, %d failed" % (passed, failed))
     return 1 if failed else 0
 
