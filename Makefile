@@ -2,6 +2,7 @@ BUILD_DIR ?= build
 PYTHON ?= python3
 HUB_F := rtl/hhb_hub.f
 SOFT_F := rtl/hhb_soft.f
+MODELS := $(sort $(wildcard dv/models/*.v))
 VERILATOR_LINT := verilator --lint-only -Wall --top-module hhb_top -Irtl
 
 .PHONY: all lint elab test measure fer formal mutants clean
@@ -9,10 +10,10 @@ VERILATOR_LINT := verilator --lint-only -Wall --top-module hhb_top -Irtl
 all: lint elab test
 
 lint:
-	$(VERILATOR_LINT) -GBUILD=1 -f $(HUB_F)
-	$(VERILATOR_LINT) -GBUILD=0 -f $(SOFT_F)
-	slang --top hhb_top -GBUILD=1 -f $(HUB_F)
-	slang --top hhb_top -GBUILD=0 -f $(SOFT_F)
+	$(VERILATOR_LINT) -GBUILD=1 -f $(HUB_F) $(MODELS)
+	$(VERILATOR_LINT) -GBUILD=0 -f $(SOFT_F) $(MODELS)
+	slang --top hhb_top -GBUILD=1 -f $(HUB_F) $(MODELS)
+	slang --top hhb_top -GBUILD=0 -f $(SOFT_F) $(MODELS)
 
 elab:
 	mkdir -p $(BUILD_DIR)/elab

@@ -4,6 +4,8 @@ rtl/hhb_fifo.v
 rtl/hhb_ram_1p.v
 rtl/hhb_ram_2p.v
 rtl/hhb_ram_dp.v
+rtl/hhb_sram_1p.v
+rtl/hhb_sram_2p.v
 rtl/hhb_acq.v
 rtl/hhb_acq_cordic.v
 rtl/hhb_acq_corr.v

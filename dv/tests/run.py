@@ -29,6 +29,10 @@ def file_list(build):
     return [w for w in words if not w.startswith("+")]
 
 
+def model_files():
+    return sorted(os.path.relpath(p, ROOT) for p in glob.glob(os.path.join(ROOT, "dv", "models", "*.v")))
+
+
 def include_dirs(build):
     name = "rtl/hhb_hub.f" if build == 1 else "rtl/hhb_soft.f"
     with open(os.path.join(ROOT, name)) as handle:
@@ -40,12 +44,13 @@ def compile_bench(sim, build, bench, out_dir):
     top, tb_files = BENCHES[bench]
     if bench == "ldpc":
         wrappers = [f for f in file_list(build) if f != "rtl/hhb_top.v" and "/hhb_ldpc" not in f
-                    and f.split("/")[-1] in ("hhb_fifo.v", "hhb_ram_1p.v", "hhb_ram_2p.v")]
+                    and f.split("/")[-1] in ("hhb_fifo.v", "hhb_ram_1p.v", "hhb_ram_2p.v", "hhb_ram_dp.v",
+                                             "hhb_sram_1p.v", "hhb_sram_2p.v")]
         units = sorted(os.path.relpath(p, ROOT)
                        for p in glob.glob(os.path.join(ROOT, "rtl", "hhb_ldpc*.v")))
-        sources = wrappers + units + tb_files
+        sources = wrappers + units + model_files() + tb_files
     else:
-        sources = file_list(build) + tb_files
+        sources = file_list(build) + model_files() + tb_files
     os.makedirs(out_dir, exist_ok=True)
     log = os.path.join(out_dir, "compile.log")
     if sim == "icarus":

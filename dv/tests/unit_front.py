@@ -30,7 +30,8 @@ BENCHES = {
     "tim": ("hhb_tim_tb", "hhb_tim"),
     "acq": ("hhb_acq_tb", "hhb_acq"),
 }
-SHARED_RTL = ["rtl/hhb_fifo.v", "rtl/hhb_ram_1p.v", "rtl/hhb_ram_2p.v"]
+SHARED_RTL = ["rtl/hhb_fifo.v", "rtl/hhb_ram_1p.v", "rtl/hhb_ram_2p.v", "rtl/hhb_ram_dp.v",
+              "rtl/hhb_sram_1p.v", "rtl/hhb_sram_2p.v"]
 
 
 def rate_split(burst):
@@ -233,7 +234,8 @@ def write_acq(case, result, out_dir):
 def sources(unit):
     units = sorted(os.path.relpath(p, ROOT)
                    for p in glob.glob(os.path.join(ROOT, "rtl", "%s*.v" % BENCHES[unit][1])))
-    return SHARED_RTL + units + ["dv/tb/hhb_tb_mon.sv", "dv/tb/%s.sv" % BENCHES[unit][0]]
+    models = sorted(os.path.relpath(p, ROOT) for p in glob.glob(os.path.join(ROOT, "dv", "models", "*.v")))
+    return SHARED_RTL + units + models + ["dv/tb/hhb_tb_mon.sv", "dv/tb/%s.sv" % BENCHES[unit][0]]
 
 
 def compile_bench(sim, unit, out_dir):
