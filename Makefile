@@ -5,7 +5,7 @@ SOFT_F := rtl/hhb_soft.f
 MODELS := $(sort $(wildcard dv/models/*.v))
 VERILATOR_LINT := verilator --lint-only -Wall --top-module hhb_top -Irtl
 
-.PHONY: all lint elab test measure fer formal mutants clean
+.PHONY: all lint elab test measure fer formal mutants synth clean
 
 all: lint elab test
 
@@ -25,6 +25,15 @@ test:
 	$(PYTHON) dv/tests/check_frontend_response.py
 	$(PYTHON) dv/tests/unit_front.py --build-dir $(BUILD_DIR)/front
 	$(PYTHON) dv/tests/run.py --build-dir $(BUILD_DIR)/test
+
+# hub build on the slow corner at 80 MHz, outside the per-landing CI
+synth:
+	mkdir -p $(BUILD_DIR)/synth
+	yosys -c syn/synth.tcl -- 1 $(HUB_F) $(BUILD_DIR)/synth > $(BUILD_DIR)/synth/yosys.log 2>&1 \
+	  || { grep -m 5 ERROR $(BUILD_DIR)/synth/yosys.log; echo "synth: yosys failed, see $(BUILD_DIR)/synth/yosys.log"; exit 1; }
+	SYNTH_DIR=$(BUILD_DIR)/synth sta -no_splash -exit syn/sta.tcl > $(BUILD_DIR)/synth/sta.log 2>&1 \
+	  || { tail -5 $(BUILD_DIR)/synth/sta.log; echo "synth: sta failed, see $(BUILD_DIR)/synth/sta.log"; exit 1; }
+	$(PYTHON) syn/summary.py $(BUILD_DIR)/synth
 
 measure:
 	$(PYTHON) dv/tests/unit_front.py --measure control --bnts 0.005 --bursts 4 --amplitude 32

@@ -2,7 +2,12 @@
 set build [lindex $argv 0]
 set flist [lindex $argv 1]
 set out [lindex $argv 2]
-yosys read_slang -f $flist --top hhb_top -GBUILD=$build
+set blackboxes {}
+foreach lib [lsort [glob $::env(PDK_ROOT)/ihp-sg13g2/libs.ref/sg13g2_sram/lib/*_slow_1p08V_125C.lib]] {
+  yosys read_liberty -lib $lib
+  lappend blackboxes --blackboxed-module [regsub {_slow_1p08V_125C\.lib$} [file tail $lib] {}]
+}
+yosys read_slang -f $flist --top hhb_top -GBUILD=$build {*}$blackboxes
 yosys hierarchy -check -top hhb_top
 yosys proc
 yosys flatten

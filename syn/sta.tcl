@@ -1,0 +1,27 @@
+# usage: sta -no_splash -exit syn/sta.tcl, with SYNTH_DIR set to the synthesis output
+set out $::env(SYNTH_DIR)
+set libs $::env(PDK_ROOT)/ihp-sg13g2/libs.ref
+
+read_liberty $libs/sg13g2_stdcell/lib/sg13g2_stdcell_slow_1p08V_125C.lib
+foreach lib [lsort [glob $libs/sg13g2_sram/lib/*_slow_1p08V_125C.lib]] {
+  read_liberty $lib
+}
+read_verilog $out/hhb_top.v
+link_design hhb_top
+read_sdc [file join [file dirname [info script]] hhb_top.sdc]
+
+report_checks -path_delay max -group_path_count 30 -endpoint_path_count 1 \
+  -format end > $out/sta_endpoints.txt
+report_checks -path_delay max -group_path_count 30 -endpoint_path_count 1 \
+  -format summary > $out/sta_paths.txt
+report_checks -path_delay max -group_path_count 5 -fields {fanout cap slew} \
+  -digits 3 > $out/sta_worst.txt
+set slack [worst_slack -max]
+set tns [total_negative_slack -max]
+set failing [llength [find_timing_paths -path_delay max -group_path_count 100000 \
+  -endpoint_path_count 1 -slack_max 0]]
+set report [open $out/sta_slack.txt w]
+puts $report "worst_slack [format %.3f $slack]"
+puts $report "total_negative_slack [format %.3f $tns]"
+puts $report "failing_endpoints $failing"
+close $report
