@@ -62,12 +62,17 @@ if {$oversized} {
   error "memories over $flop_bits bits left for flops, see $out/memories.txt"
 }
 
-synth -top $top -flatten -noabc -run fine:
-opt -purge
+# memories to flops and generic gates, one light optimization pass per step
+# to keep the run time of the flop-built stores short
+opt -fast -full
+memory_map
+opt -fast
+techmap
+opt -fast -purge
 dfflibmap -liberty $cell_lib {*}$dont_use
 opt
 setundef -zero
-abc -script $::env(FLOW_HOME)/scripts/abc_speed.script -liberty $cell_lib {*}$dont_use -D $period_ps
+abc -liberty $cell_lib {*}$dont_use -D $period_ps
 opt_clean -purge
 hilomap -singleton -hicell sg13g2_tiehi L_HI -locell sg13g2_tielo L_LO
 splitnets
