@@ -16,4 +16,5 @@ Holyhead-BDM
    output
    model
    verification
+   synthesis
    design_review

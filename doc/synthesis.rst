@@ -19,8 +19,8 @@ over 4,096 bits stops the run, because such a store must be built from macros
 by its wrapper. Tables that elaborate into read-only memories become logic.
 Flip-flops are mapped from the liberty file and ABC maps the logic with its
 default script and a 12.5 ns delay target. The heavier speed script of the
-OpenROAD flow is not used, because the flop-built stores of the decoder and
-the deinterleaver make its run time several hours. The run fails if a memory,
+OpenROAD flow is not used, to keep the run time short while the decoder and
+the deinterleaver build large stores from flops. The run fails if a memory,
 a latch or an unmapped cell is left in the netlist.
 
 OpenSTA reads the netlist, the standard-cell and macro liberty files of the
@@ -126,4 +126,167 @@ RESULTS
 Stores
 ------
 
-STORES
+Every store over 64 bits of the hub build is listed below, as elaborated by
+``make synth`` (the memory list ``memories.txt`` and the macro list of the
+summary). Pipeline registers, tap delay lines and constant tables are not
+stores and are not listed. The decoder's and the deinterleaver's stores are
+being reworked, so their rows will change.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Instance
+     - Words x bits
+     - Bits
+     - Built from
+     - Reason
+   * - ``u_tim.u_buf.u_ram``
+     - 1,024 x 32
+     - 32,768
+     - 2P 1024 x 32
+     - sample buffer
+   * - ``u_acq.u_sym_fifo.u_ram``
+     - 512 x 33
+     - 16,896
+     - 2P 512 x 32 and 512 x 8
+     - symbol FIFO
+   * - ``u_rsmp.u_data_fifo.u_ram``
+     - 128 x 60
+     - 7,680
+     - 2P 256 x 32, two side by side
+     - output queue, half the depth unused, as no 2P shape with a mask is shallower
+   * - ``u_acq.u_corr.u_delay``
+     - 256 x 25
+     - 6,400
+     - 2P 256 x 32
+     - correlator delay line
+   * - ``u_acq.u_est.u_buffer``
+     - 128 x 36
+     - 4,608
+     - 2P 256 x 32 and 256 x 8
+     - unique-word buffer, half the depth unused
+   * - ``u_dil.u_buf`` (48 wrappers, 4 banks of 12 words)
+     - 48 x 64 each
+     - 147,456 in all
+     - flops
+     - each wrapper holds 3,072 bits, so the store is cut into pieces that end up as flops (being reworked)
+   * - ``u_ldpc.u_core.g_group[*].u_cnmem`` (4 x 22 wrappers)
+     - 32 x 64 each
+     - 180,224 in all
+     - flops
+     - each wrapper holds 2,048 bits (being reworked)
+   * - ``u_ldpc.u_core.g_group[*].u_cnu.u_qbuf`` (4 x 5 wrappers)
+     - 64 x 64, 64 x 32
+     - 73,728 in all
+     - flops
+     - each wrapper holds 4,096 bits or less (being reworked)
+   * - ``u_ldpc.u_core.g_group[*].g_post[*].u_post`` (``low_mem``, ``high_mem``)
+     - 24 x 128 each
+     - 49,152 in all
+     - flops
+     - arrays in the unit, not behind a wrapper (being reworked)
+   * - ``u_ldpc.u_job_held.u_ram`` (9 wrappers)
+     - 16 x 64 each
+     - 8,704
+     - flops
+     - a job record of 544 bits cut into 64-bit wrappers (being reworked)
+   * - ``u_dil.u_drain.u_out_fifo``
+     - 4 x 770
+     - 3,080
+     - flops
+     - 4,096 bits or less
+   * - ``u_tim.u_out_fifo``
+     - 64 x 37
+     - 2,368
+     - flops
+     - 4,096 bits or less
+   * - ``u_tim.u_job_fifo``
+     - 4 x 544
+     - 2,176
+     - flops
+     - 4,096 bits or less
+   * - ``u_ctl.u_queue`` (``uw_mem``)
+     - 16 x 128
+     - 2,048
+     - flops
+     - 4,096 bits or less
+   * - ``u_ctl.u_queue`` (``body_mem``)
+     - 16 x 126
+     - 2,016
+     - flops
+     - 4,096 bits or less
+   * - ``u_acq.u_job_queue``, ``u_trk.u_job_fifo``, ``u_dil`` (``job_slot_reg``), ``u_ldpc.u_job_in``
+     - 2 x 544 each
+     - 1,088 each
+     - flops
+     - 4,096 bits or less
+   * - ``u_trk.u_out_fifo``
+     - 32 x 27
+     - 864
+     - flops
+     - 4,096 bits or less
+   * - ``u_ldpc.u_retire_queue``
+     - 32 x 25
+     - 800
+     - flops
+     - 4,096 bits or less
+   * - ``u_ctl.u_queue`` (``start_mem``)
+     - 16 x 48
+     - 768
+     - flops
+     - 4,096 bits or less
+   * - ``u_ctl.u_regs`` (``desc_reg``)
+     - 16 x 32
+     - 512
+     - flops
+     - 4,096 bits or less
+   * - ``u_tim.u_buf.u_mark_fifo``
+     - 16 x 29
+     - 464
+     - flops
+     - 4,096 bits or less
+   * - ``u_rsmp.u_shadow_fifo``
+     - 8 x 57
+     - 456
+     - flops
+     - 4,096 bits or less
+   * - ``u_tim.u_agc.u_step_fifo``, ``u_tim.u_ted.u_step_fifo``
+     - 16 x 26 each
+     - 416 each
+     - flops
+     - 4,096 bits or less
+   * - ``u_acq.u_est`` (``hist_re_reg``, ``hist_im_reg``)
+     - 16 x 18 each
+     - 288 each
+     - flops
+     - 4,096 bits or less
+   * - ``u_out.u_kres_fifo``, ``u_out.u_tres_fifo``
+     - 16 x 17 each
+     - 272 each
+     - flops
+     - 4,096 bits or less
+   * - ``u_dil.u_event_fifo``
+     - 4 x 42
+     - 168
+     - flops
+     - 4,096 bits or less
+   * - ``u_tim.u_seq.u_prefetch``
+     - 4 x 34
+     - 136
+     - flops
+     - 4,096 bits or less
+   * - ``u_rsmp.u_data_fifo`` (``slot_reg``)
+     - 2 x 60
+     - 120
+     - flops
+     - 4,096 bits or less
+   * - ``u_rsmp.u_cfg_fifo``
+     - 4 x 23
+     - 92
+     - flops
+     - 4,096 bits or less
+   * - ``u_acq.u_sym_fifo.u_ahead``
+     - 2 x 33
+     - 66
+     - flops
+     - 4,096 bits or less

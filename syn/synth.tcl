@@ -70,9 +70,14 @@ opt -fast
 techmap
 opt -fast -purge
 dfflibmap -liberty $cell_lib {*}$dont_use
-opt
+opt -fast
+yosys rename -wire t:sg13g2_*df*
 setundef -zero
-abc -liberty $cell_lib {*}$dont_use -D $period_ps
+
+# the default mapping, then buffering and sizing of high fanout nets as in
+# the speed script of the OpenROAD flow
+set abc_script "+strash;&get -n;&fraig -x;&put;scorr;dc2;dretime;strash;&get -n;&dch -f;&nf {D};&put;buffer -c;topo;stime -c;upsize -c;dnsize -c"
+abc -script $abc_script -liberty $cell_lib {*}$dont_use -D $period_ps
 opt_clean -purge
 hilomap -singleton -hicell sg13g2_tiehi L_HI -locell sg13g2_tielo L_LO
 splitnets
@@ -80,7 +85,7 @@ opt_clean -purge
 
 # no memories, latches or generic cells may be left
 tee -o $out/check.txt check -mapped
-select -assert-none t:\$mem* t:\$*latch* t:\$sr t:\$_DLATCH* t:sg13g2_dl*
+select -assert-none t:\$mem* t:\$*latch* t:\$sr t:\$_DLATCH* t:sg13g2_dlh* t:sg13g2_dll*
 check -assert -mapped
 
 set stat_libs {}
