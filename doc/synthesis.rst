@@ -17,11 +17,14 @@ given per unit, and everything below a unit is flattened. Generic synthesis
 runs without ABC, then every memory that is left is listed. A writable memory
 over 4,096 bits stops the run, because such a store must be built from macros
 by its wrapper. Tables that elaborate into read-only memories become logic.
-Flip-flops are mapped from the liberty file and ABC maps the logic with its
-default script and a 12.5 ns delay target. The heavier speed script of the
-OpenROAD flow is not used, to keep the run time short while the decoder and
-the deinterleaver build large stores from flops. The run fails if a memory,
-a latch or an unmapped cell is left in the netlist.
+Adders are mapped to Kogge-Stone carry trees (the map of the OpenROAD flow),
+flip-flops from the liberty file, and ABC maps the logic with its default
+script and a 12.5 ns delay target. ABC then buffers every net of high fanout,
+flop outputs included, because the buffering of the placer is not there yet.
+The heavier speed script of the OpenROAD flow is not used, to keep the run
+time short while the decoder and the deinterleaver build large stores from
+flops. The run fails if a memory, a latch or an unmapped cell is left in the
+netlist.
 
 OpenSTA reads the netlist, the standard-cell and macro liberty files of the
 slow corner and ``syn/hhb_top.sdc``. ``syn/summary.py`` then checks that every

@@ -20,8 +20,10 @@ set slack [worst_slack -max]
 set tns [total_negative_slack -max]
 set failing [llength [find_timing_paths -path_delay max -group_path_count 100000 \
   -endpoint_path_count 1 -slack_max 0]]
+set soft_reset [llength [get_cells -hierarchical *soft_rst_reg*]]
 set report [open $out/sta_slack.txt w]
 puts $report "worst_slack [format %.3f $slack]"
 puts $report "total_negative_slack [format %.3f $tns]"
 puts $report "failing_endpoints $failing"
+puts $report "soft_reset_flops $soft_reset"
 close $report

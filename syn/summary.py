@@ -92,6 +92,8 @@ def main():
     if "worst_slack" not in values:
         sys.exit("synth: no worst slack in sta_slack.txt")
     slack = float(values["worst_slack"])
+    if int(values.get("soft_reset_flops", "0")) < 1:
+        sys.exit("synth: the soft reset flop of the timing exception is not in the netlist")
     rows = []
     for line in paths_text.splitlines():
         fields = line.split()

@@ -67,16 +67,17 @@ if {$oversized} {
 opt -fast -full
 memory_map
 opt -fast
-techmap
+techmap -map +/techmap.v -map $::env(FLOW_HOME)/platforms/common/lcu_kogge_stone.v
 opt -fast -purge
 dfflibmap -liberty $cell_lib {*}$dont_use
 opt -fast
 yosys rename -wire t:sg13g2_*df*
 setundef -zero
 
-# the default mapping, then buffering and sizing of high fanout nets as in
-# the speed script of the OpenROAD flow
-set abc_script "+strash;&get -n;&fraig -x;&put;scorr;dc2;dretime;strash;&get -n;&dch -f;&nf {D};&put;buffer -c;topo;stime -c;upsize -c;dnsize -c"
+# the default mapping, then buffering of high fanout nets. Flop outputs are
+# primary inputs to ABC and are buffered too, because the placer's buffering
+# is not there yet.
+set abc_script "+strash;&get -n;&fraig -x;&put;scorr;dc2;dretime;strash;&get -n;&dch -f;&nf {D};&put;buffer -p -c"
 abc -script $abc_script -liberty $cell_lib {*}$dont_use -D $period_ps
 opt_clean -purge
 hilomap -singleton -hicell sg13g2_tiehi L_HI -locell sg13g2_tielo L_LO
