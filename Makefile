@@ -31,8 +31,8 @@ synth:
 	mkdir -p $(BUILD_DIR)/synth
 	yosys -c syn/synth.tcl -- 1 $(HUB_F) $(BUILD_DIR)/synth > $(BUILD_DIR)/synth/yosys.log 2>&1 \
 	  || { grep -m 5 ERROR $(BUILD_DIR)/synth/yosys.log; echo "synth: yosys failed, see $(BUILD_DIR)/synth/yosys.log"; exit 1; }
-	SYNTH_DIR=$(BUILD_DIR)/synth sta -no_splash -exit syn/sta.tcl > $(BUILD_DIR)/synth/sta.log 2>&1 \
-	  || { tail -5 $(BUILD_DIR)/synth/sta.log; echo "synth: sta failed, see $(BUILD_DIR)/synth/sta.log"; exit 1; }
+	SYNTH_DIR=$(BUILD_DIR)/synth openroad -no_splash -exit syn/sta.tcl > $(BUILD_DIR)/synth/sta.log 2>&1 \
+	  || { tail -5 $(BUILD_DIR)/synth/sta.log; echo "synth: timing failed, see $(BUILD_DIR)/synth/sta.log"; exit 1; }
 	$(PYTHON) syn/summary.py $(BUILD_DIR)/synth
 
 measure:

@@ -1,14 +1,23 @@
-# usage: sta -no_splash -exit syn/sta.tcl, with SYNTH_DIR set to the synthesis output
+# usage: openroad -no_splash -exit syn/sta.tcl, with SYNTH_DIR set to the synthesis output
 set out $::env(SYNTH_DIR)
+set top [expr {[info exists ::env(SYNTH_TOP)] ? $::env(SYNTH_TOP) : "hhb_top"}]
 set libs $::env(PDK_ROOT)/ihp-sg13g2/libs.ref
 
+read_lef $libs/sg13g2_stdcell/lef/sg13g2_tech.lef
+read_lef $libs/sg13g2_stdcell/lef/sg13g2_stdcell.lef
+foreach lef [lsort [glob $libs/sg13g2_sram/lef/*.lef]] {
+  read_lef $lef
+}
 read_liberty $libs/sg13g2_stdcell/lib/sg13g2_stdcell_slow_1p08V_125C.lib
 foreach lib [lsort [glob $libs/sg13g2_sram/lib/*_slow_1p08V_125C.lib]] {
   read_liberty $lib
 }
-read_verilog $out/hhb_top.v
-link_design hhb_top
+read_verilog $out/$top.v
+link_design $top
 read_sdc [file join [file dirname [info script]] hhb_top.sdc]
+
+# nets of high fanout are buffered as the flow does before placement, without wires
+repair_design
 
 report_checks -path_delay max -group_path_count 30 -endpoint_path_count 1 \
   -format end > $out/sta_endpoints.txt
