@@ -18,18 +18,18 @@ runs without ABC, then every memory that is left is listed. A writable memory
 over 4,096 bits stops the run, because such a store must be built from macros
 by its wrapper. Tables that elaborate into read-only memories become logic.
 Adders are mapped to Kogge-Stone carry trees (the map of the OpenROAD flow),
-flip-flops from the liberty file, and ABC maps the logic with its default
-script and a 12.5 ns delay target. ABC then buffers every net of high fanout,
-flop outputs included, because the buffering of the placer is not there yet.
-The heavier speed script of the OpenROAD flow is not used, to keep the run
-time short while the decoder and the deinterleaver build large stores from
-flops. The run fails if a memory, a latch or an unmapped cell is left in the
-netlist.
+flip-flops from the liberty file, and ABC maps the logic for a 12.5 ns delay
+target. The ABC script is the default one without its SAT sweeps, which are
+slow on the carry trees. The run fails if a memory, a latch or an unmapped
+cell is left in the netlist.
 
-OpenSTA reads the netlist, the standard-cell and macro liberty files of the
-slow corner and ``syn/hhb_top.sdc``. ``syn/summary.py`` then checks that every
-report is there and prints the cells and flops per unit, the macro list, the
-area and the worst paths. It fails on negative setup slack.
+The netlist is timed with the OpenSTA engine of OpenROAD. OpenROAD reads the LEF
+and slow-corner liberty views of the standard cells and macros, the netlist and
+``syn/hhb_top.sdc``, and ``repair_design`` buffers the nets of high fanout as
+the flow does before placement. There are no wires yet. ``syn/summary.py``
+then checks that every report is there and prints the cells and flops per
+unit, the macro list, the area and the worst paths. It fails on negative
+setup slack.
 
 .. list-table::
    :header-rows: 1
@@ -41,7 +41,7 @@ area and the worst paths. It fails on negative setup slack.
    * - ``syn/hhb_top.sdc``
      - clock, port delays and timing exceptions
    * - ``syn/sta.tcl``
-     - OpenSTA script, reads ``SYNTH_DIR``
+     - OpenROAD script (buffering and timing), reads ``SYNTH_DIR``
    * - ``syn/summary.py``
      - report checks and summary
    * - ``syn/elab.tcl``
@@ -72,8 +72,8 @@ Constraints
      - none
      - both resets reach every unit unbuffered until placement, so only data paths are timed before placement
 
-The clock is ideal, without uncertainty, and there is no wire load, so the
-slack given here is an upper bound of the slack after layout.
+The clock is ideal, without uncertainty, and there are no wires, so the slack
+given here is an upper bound of the slack after layout.
 
 RAM macros
 ----------

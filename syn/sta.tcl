@@ -16,7 +16,10 @@ read_verilog $out/$top.v
 link_design $top
 read_sdc [file join [file dirname [info script]] hhb_top.sdc]
 
-# nets of high fanout are buffered as the flow does before placement, without wires
+# nets of high fanout or slow slew are buffered as the flow does before
+# placement, with no wires yet
+set_max_fanout 16 [current_design]
+set_max_transition 1.0 [current_design]
 repair_design
 
 report_checks -path_delay max -group_path_count 30 -endpoint_path_count 1 \
