@@ -124,7 +124,17 @@ and acquisition pass through the macro models.
 Results
 -------
 
-RESULTS
+No complete run of ``make synth`` is recorded for this revision, so cell
+counts, area and slack are not given yet. Most of the run time goes into the
+flop-built stores of the decoder and the deinterleaver (about 450,000 bits),
+and a run takes well over 20 minutes on one core. The macros and stores below
+come from the elaboration part of the run, which completes.
+
+Timing before placement is limited by the buffering. ABC buffers the nets it
+maps, flop outputs included, and ``repair_design`` buffers to a fanout of 16.
+Without placement, ``repair_design`` leaves some flop outputs with several
+hundred loads, and those nets set the worst slack until the layout flow
+buffers them.
 
 Stores
 ------
@@ -147,27 +157,27 @@ being reworked, so their rows will change.
      - 1,024 x 32
      - 32,768
      - 2P 1024 x 32
-     - sample buffer
+     - over 4,096 bits, sample buffer
    * - ``u_acq.u_sym_fifo.u_ram``
      - 512 x 33
      - 16,896
      - 2P 512 x 32 and 512 x 8
-     - symbol FIFO
+     - over 4,096 bits, symbol FIFO
    * - ``u_rsmp.u_data_fifo.u_ram``
      - 128 x 60
      - 7,680
      - 2P 256 x 32, two side by side
-     - output queue, half the depth unused, as no 2P shape with a mask is shallower
+     - over 4,096 bits, output queue, half the depth unused because no 2P shape with a mask is shallower
    * - ``u_acq.u_corr.u_delay``
      - 256 x 25
      - 6,400
      - 2P 256 x 32
-     - correlator delay line
+     - over 4,096 bits, correlator delay line
    * - ``u_acq.u_est.u_buffer``
      - 128 x 36
      - 4,608
      - 2P 256 x 32 and 256 x 8
-     - unique-word buffer, half the depth unused
+     - over 4,096 bits, unique-word buffer, half the depth unused
    * - ``u_dil.u_buf`` (48 wrappers, 4 banks of 12 words)
      - 48 x 64 each
      - 147,456 in all
