@@ -3,17 +3,18 @@ PYTHON ?= python3
 JOBS ?= 4
 HUB_F := rtl/hhb_hub.f
 SOFT_F := rtl/hhb_soft.f
+MODELS := $(sort $(wildcard dv/models/*.v))
 VERILATOR_LINT := verilator --lint-only -Wall --top-module hhb_top -Irtl
 
-.PHONY: all lint elab test measure fer formal mutants coverage clean
+.PHONY: all lint elab test measure fer formal mutants coverage synth clean
 
 all: lint elab test
 
 lint:
-	$(VERILATOR_LINT) -GBUILD=1 -f $(HUB_F)
-	$(VERILATOR_LINT) -GBUILD=0 -f $(SOFT_F)
-	slang --top hhb_top -GBUILD=1 -f $(HUB_F)
-	slang --top hhb_top -GBUILD=0 -f $(SOFT_F)
+	$(VERILATOR_LINT) -GBUILD=1 -f $(HUB_F) $(MODELS)
+	$(VERILATOR_LINT) -GBUILD=0 -f $(SOFT_F) $(MODELS)
+	slang --top hhb_top -GBUILD=1 -f $(HUB_F) $(MODELS)
+	slang --top hhb_top -GBUILD=0 -f $(SOFT_F) $(MODELS)
 
 elab:
 	mkdir -p $(BUILD_DIR)/elab
@@ -28,6 +29,15 @@ test:
 	$(PYTHON) dv/tests/run.py --jobs $(JOBS) --build-dir $(BUILD_DIR)/test
 	$(PYTHON) dv/tests/measure_timing.py --build-dir $(BUILD_DIR)/measure
 	$(PYTHON) dv/tests/fer.py --bursts 200 --build-dir $(BUILD_DIR)/fer_short
+
+# hub build on the slow corner at 80 MHz, outside the per-landing CI
+synth:
+	mkdir -p $(BUILD_DIR)/synth
+	yosys -c syn/synth.tcl -- 1 $(HUB_F) $(BUILD_DIR)/synth > $(BUILD_DIR)/synth/yosys.log 2>&1 \
+	  || { grep -m 5 ERROR $(BUILD_DIR)/synth/yosys.log; echo "synth: yosys failed, see $(BUILD_DIR)/synth/yosys.log"; exit 1; }
+	SYNTH_DIR=$(BUILD_DIR)/synth openroad -no_splash -exit syn/sta.tcl > $(BUILD_DIR)/synth/sta.log 2>&1 \
+	  || { tail -5 $(BUILD_DIR)/synth/sta.log; echo "synth: timing failed, see $(BUILD_DIR)/synth/sta.log"; exit 1; }
+	$(PYTHON) syn/summary.py $(BUILD_DIR)/synth
 
 measure:
 	$(PYTHON) dv/tests/unit_front.py --measure control --bnts 0.01 --bursts 4 --amplitude 32

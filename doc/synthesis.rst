@@ -1,0 +1,305 @@
+Synthesis
+=========
+
+The hub build is synthesized with Yosys for the IHP SG13G2 standard cells at
+the slow corner (1.08 V, 125 °C) and timed with OpenSTA at 80 MHz. The
+``make synth`` target runs both and writes its reports into
+``$(BUILD_DIR)/synth``. It runs outside the per-landing CI. The same SDC is
+meant for the layout flow.
+
+Flow
+----
+
+Yosys reads the sources of ``rtl/hhb_hub.f`` with its slang front end
+(``read_slang``) and the SRAM macros as black boxes from their liberty views.
+The eight unit modules keep their boundaries, so that the statistics can be
+given per unit, and everything below a unit is flattened. Generic synthesis
+runs without ABC, then every memory that is left is listed. A writable memory
+over 4,096 bits stops the run, because such a store must be built from macros
+by its wrapper. Tables that elaborate into read-only memories become logic.
+Adders are mapped to Kogge-Stone carry trees (the map of the OpenROAD flow),
+flip-flops from the liberty file, and ABC maps the logic for a 12.5 ns delay
+target. The ABC script is the default one without its SAT sweeps, which are
+slow on the carry trees. The run fails if a memory, a latch or an unmapped
+cell is left in the netlist.
+
+The netlist is timed with the OpenSTA engine of OpenROAD. OpenROAD reads the LEF
+and slow-corner liberty views of the standard cells and macros, the netlist and
+``syn/hhb_top.sdc``, and ``repair_design`` buffers the nets of high fanout as
+the flow does before placement. There are no wires yet. ``syn/summary.py``
+then checks that every report is there and prints the cells and flops per
+unit, the macro list, the area and the worst paths. It fails on negative
+setup slack.
+
+.. list-table::
+   :header-rows: 1
+
+   * - File
+     - Contents
+   * - ``syn/synth.tcl``
+     - Yosys script, arguments build, file list and output folder
+   * - ``syn/hhb_top.sdc``
+     - clock, port delays and timing exceptions
+   * - ``syn/sta.tcl``
+     - OpenROAD script (buffering and timing), reads ``SYNTH_DIR``
+   * - ``syn/summary.py``
+     - report checks and summary
+   * - ``syn/elab.tcl``
+     - elaboration check of ``make elab``
+
+Constraints
+-----------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Item
+     - Value
+     - Reason
+   * - clock ``clk``
+     - 12.5 ns
+     - the channelizer's sample rate of 80 MHz
+   * - input and output delay, maximum
+     - 3.75 ns (30 % of the period)
+     - the neighbours on the die launch and capture in registers on the same clock, and the rest of the period is left to their clock-to-output time and the wiring
+   * - input and output delay, minimum
+     - 0.5 ns
+     - the shortest path in the neighbouring block
+   * - input drive, output load
+     - ``sg13g2_buf_4``, 6 fF
+     - a buffered port and about two cell inputs
+   * - false path from ``rst_n`` and from ``soft_rst_reg``
+     - none
+     - both resets reach every unit unbuffered until placement, so only data paths are timed before placement
+
+The clock is ideal, without uncertainty, and there are no wires, so the slack
+given here is an upper bound of the slack after layout.
+
+RAM macros
+----------
+
+Every RAM sits behind one of three wrappers, ``hhb_ram_1p`` (one read-write
+port), ``hhb_ram_2p`` (one write port, one read port) and ``hhb_ram_dp`` (two
+read-write ports). A wrapper of 4,096 bits or less is built from flops. A
+larger one is built from SG13G2 SRAM macros, 1P macros for ``hhb_ram_1p`` and
+2P macros for the other two. Every wrapper reads one cycle after the address
+and writes through a bit mask, so only macro shapes with a bit mask are used.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Kind
+     - Shapes (words x bits)
+   * - 2P
+     - 256 x 8, 16, 32; 512 x 8, 16, 32; 1024 x 16, 32
+   * - 1P
+     - 64 x 64; 256 x 8, 16, 32, 48, 64; 512 x 8, 16, 32, 64; 1024 x 8, 16, 32, 64; 2048 x 64; 4096 x 8, 16
+
+The 2P shapes 64 x 32 and 64 x 22 and the 1P shape 8192 x 32 have no bit mask
+and are not used. Two 1P 4096 x 16 macros also hold 8192 x 32 in less area.
+
+The wrapper chooses the macro depth that gives the least total macro area. At
+that depth the word is split into columns, each the widest shape, and the last
+one the narrowest shape that covers the remaining bits. Columns are placed side
+by side for the width, and rows of columns are stacked for the depth. The row
+is chosen by the upper address bits, and the output multiplexer follows the
+row of the last read, because a macro holds its output until its next read.
+Unused data bits are tied low.
+
+The macro instances are in the adapters ``hhb_sram_1p`` and ``hhb_sram_2p``,
+one macro each. An adapter ties ``A_DLY`` and ``B_DLY`` to 1 and the BIST
+inputs low, and holds the read enable low during a write, so the output keeps
+the last word read as the flop version does. ``hhb_ram_2p`` uses port A of its
+macros for writes and port B for reads.
+
+The 2P macro has no conflict handling. A read of a word that the other port
+writes in the same cycle is undefined, and so are two writes of one word.
+Behavioral models of every macro shape listed above are in ``dv/models``, with
+the ports of the PDK's views. They are part of the simulation and lint source
+lists, never of synthesis. The 2P model returns X for the written bits on a
+conflicting read and prints the first conflict of every instance. The short
+and main top-level cases, back-to-back bursts and the unit benches of timing
+and acquisition pass through the macro models.
+
+Results
+-------
+
+No complete run of ``make synth`` is recorded for this revision, so cell
+counts, area and slack are not given yet. Most of the run time goes into the
+flop-built stores of the decoder and the deinterleaver (about 450,000 bits),
+and a run takes well over 20 minutes on one core. The macros and stores below
+come from the elaboration part of the run, which completes.
+
+Timing before placement is limited by the buffering. ABC buffers the nets it
+maps, flop outputs included, and ``repair_design`` buffers to a fanout of 16.
+Without placement, ``repair_design`` leaves some flop outputs with several
+hundred loads, and those nets set the worst slack until the layout flow
+buffers them.
+
+Stores
+------
+
+Every store over 64 bits of the hub build is listed below, as elaborated by
+``make synth`` (the memory list ``memories.txt`` and the macro list of the
+summary). Pipeline registers, tap delay lines and constant tables are not
+stores and are not listed. The decoder's and the deinterleaver's stores are
+being reworked, so their rows will change.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Instance
+     - Words x bits
+     - Bits
+     - Built from
+     - Reason
+   * - ``u_tim.u_buf.u_ram``
+     - 1,024 x 32
+     - 32,768
+     - 2P 1024 x 32
+     - over 4,096 bits, sample buffer
+   * - ``u_acq.u_sym_fifo.u_ram``
+     - 512 x 33
+     - 16,896
+     - 2P 512 x 32 and 512 x 8
+     - over 4,096 bits, symbol FIFO
+   * - ``u_rsmp.u_data_fifo.u_ram``
+     - 128 x 60
+     - 7,680
+     - 2P 256 x 32, two side by side
+     - over 4,096 bits, output queue, half the depth unused because no 2P shape with a mask is shallower
+   * - ``u_acq.u_corr.u_delay``
+     - 256 x 25
+     - 6,400
+     - 2P 256 x 32
+     - over 4,096 bits, correlator delay line
+   * - ``u_acq.u_est.u_buffer``
+     - 128 x 36
+     - 4,608
+     - 2P 256 x 32 and 256 x 8
+     - over 4,096 bits, unique-word buffer, half the depth unused
+   * - ``u_dil.u_buf`` (48 wrappers, 4 banks of 12 words)
+     - 48 x 64 each
+     - 147,456 in all
+     - flops
+     - each wrapper holds 3,072 bits, so the store is cut into pieces that end up as flops (being reworked)
+   * - ``u_ldpc.u_core.g_group[*].u_cnmem`` (4 x 22 wrappers)
+     - 32 x 64 each
+     - 180,224 in all
+     - flops
+     - each wrapper holds 2,048 bits (being reworked)
+   * - ``u_ldpc.u_core.g_group[*].u_cnu.u_qbuf`` (4 x 5 wrappers)
+     - 64 x 64, 64 x 32
+     - 73,728 in all
+     - flops
+     - each wrapper holds 4,096 bits or less (being reworked)
+   * - ``u_ldpc.u_core.g_group[*].g_post[*].u_post`` (``low_mem``, ``high_mem``)
+     - 24 x 128 each
+     - 49,152 in all
+     - flops
+     - arrays in the unit, not behind a wrapper (being reworked)
+   * - ``u_ldpc.u_job_held.u_ram`` (9 wrappers)
+     - 16 x 64 each
+     - 8,704
+     - flops
+     - a job record of 544 bits cut into 64-bit wrappers (being reworked)
+   * - ``u_dil.u_drain.u_out_fifo``
+     - 4 x 770
+     - 3,080
+     - flops
+     - 4,096 bits or less
+   * - ``u_tim.u_out_fifo``
+     - 64 x 37
+     - 2,368
+     - flops
+     - 4,096 bits or less
+   * - ``u_tim.u_job_fifo``
+     - 4 x 544
+     - 2,176
+     - flops
+     - 4,096 bits or less
+   * - ``u_ctl.u_queue`` (``uw_mem``)
+     - 16 x 128
+     - 2,048
+     - flops
+     - 4,096 bits or less
+   * - ``u_ctl.u_queue`` (``body_mem``)
+     - 16 x 126
+     - 2,016
+     - flops
+     - 4,096 bits or less
+   * - ``u_acq.u_job_queue``, ``u_trk.u_job_fifo``, ``u_dil`` (``job_slot_reg``), ``u_ldpc.u_job_in``
+     - 2 x 544 each
+     - 1,088 each
+     - flops
+     - 4,096 bits or less
+   * - ``u_trk.u_out_fifo``
+     - 32 x 27
+     - 864
+     - flops
+     - 4,096 bits or less
+   * - ``u_ldpc.u_retire_queue``
+     - 32 x 25
+     - 800
+     - flops
+     - 4,096 bits or less
+   * - ``u_ctl.u_queue`` (``start_mem``)
+     - 16 x 48
+     - 768
+     - flops
+     - 4,096 bits or less
+   * - ``u_ctl.u_regs`` (``desc_reg``)
+     - 16 x 32
+     - 512
+     - flops
+     - 4,096 bits or less
+   * - ``u_tim.u_buf.u_mark_fifo``
+     - 16 x 29
+     - 464
+     - flops
+     - 4,096 bits or less
+   * - ``u_rsmp.u_shadow_fifo``
+     - 8 x 57
+     - 456
+     - flops
+     - 4,096 bits or less
+   * - ``u_tim.u_agc.u_step_fifo``, ``u_tim.u_ted.u_step_fifo``
+     - 16 x 26 each
+     - 416 each
+     - flops
+     - 4,096 bits or less
+   * - ``u_acq.u_est`` (``hist_re_reg``, ``hist_im_reg``)
+     - 16 x 18 each
+     - 288 each
+     - flops
+     - 4,096 bits or less
+   * - ``u_out.u_kres_fifo``, ``u_out.u_tres_fifo``
+     - 16 x 17 each
+     - 272 each
+     - flops
+     - 4,096 bits or less
+   * - ``u_dil.u_event_fifo``
+     - 4 x 42
+     - 168
+     - flops
+     - 4,096 bits or less
+   * - ``u_tim.u_seq.u_prefetch``
+     - 4 x 34
+     - 136
+     - flops
+     - 4,096 bits or less
+   * - ``u_rsmp.u_data_fifo`` (``slot_reg``)
+     - 2 x 60
+     - 120
+     - flops
+     - 4,096 bits or less
+   * - ``u_rsmp.u_cfg_fifo``
+     - 4 x 23
+     - 92
+     - flops
+     - 4,096 bits or less
+   * - ``u_acq.u_sym_fifo.u_ahead``
+     - 2 x 33
+     - 66
+     - flops
+     - 4,096 bits or less

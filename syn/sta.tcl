@@ -1,0 +1,41 @@
+# usage: openroad -no_splash -exit syn/sta.tcl, with SYNTH_DIR set to the synthesis output
+set out $::env(SYNTH_DIR)
+set top [expr {[info exists ::env(SYNTH_TOP)] ? $::env(SYNTH_TOP) : "hhb_top"}]
+set libs $::env(PDK_ROOT)/ihp-sg13g2/libs.ref
+
+read_lef $libs/sg13g2_stdcell/lef/sg13g2_tech.lef
+read_lef $libs/sg13g2_stdcell/lef/sg13g2_stdcell.lef
+foreach lef [lsort [glob $libs/sg13g2_sram/lef/*.lef]] {
+  read_lef $lef
+}
+read_liberty $libs/sg13g2_stdcell/lib/sg13g2_stdcell_slow_1p08V_125C.lib
+foreach lib [lsort [glob $libs/sg13g2_sram/lib/*_slow_1p08V_125C.lib]] {
+  read_liberty $lib
+}
+read_verilog $out/$top.v
+link_design $top
+read_sdc [file join [file dirname [info script]] hhb_top.sdc]
+
+# nets of high fanout or slow slew are buffered as the flow does before
+# placement, with no wires yet
+set_max_fanout 16 [current_design]
+set_max_transition 1.0 [current_design]
+repair_design
+
+report_checks -path_delay max -group_path_count 30 -endpoint_path_count 1 \
+  -format end > $out/sta_endpoints.txt
+report_checks -path_delay max -group_path_count 30 -endpoint_path_count 1 \
+  -format summary > $out/sta_paths.txt
+report_checks -path_delay max -group_path_count 5 -fields {fanout cap slew} \
+  -digits 3 > $out/sta_worst.txt
+set slack [worst_slack -max]
+set tns [total_negative_slack -max]
+set failing [llength [find_timing_paths -path_delay max -group_path_count 100000 \
+  -endpoint_path_count 1 -slack_max 0]]
+set soft_reset [llength [get_cells -hierarchical *soft_rst_reg*]]
+set report [open $out/sta_slack.txt w]
+puts $report "worst_slack [format %.3f $slack]"
+puts $report "total_negative_slack [format %.3f $tns]"
+puts $report "failing_endpoints $failing"
+puts $report "soft_reset_flops $soft_reset"
+close $report
