@@ -232,6 +232,20 @@ handshakes on the falling clock edge, apply random ready and valid patterns
 from a fixed seed, compare every output beat and job field with the model, and
 stop with a message when the cycle watchdog expires.
 
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Contents
+   * - ``front_edges``
+     - bursts at the edges of the rate plan
+   * - ``front_rates``
+     - 20, 2.5 and 0.3125 Msym/s with clock and carrier offsets, and a late burst
+   * - ``front_short``
+     - short and cut bursts, back to back, with a late burst
+   * - ``front_estimates``
+     - eleven bursts with unique words of 16 to 128 symbols, carrier offsets up to 4.5 % of the symbol rate, and levels from 4 to 1,200 LSB rms, some with noise
+
 Results
 -------
 

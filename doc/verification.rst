@@ -448,6 +448,9 @@ and the other top-level cases leave one idle cycle between transfers
    * - ``modcods``
      - hub, soft
      - 16APSK rate 5/6 at 20 Msym/s (decimation 2), 8PSK rate 3/4 at 10 Msym/s, QPSK rate 2/3 at 0.3125 Msym/s (decimation 128, rf = 2)
+   * - ``apsk16_short``
+     - hub, soft
+     - one 16APSK rate 2/3 burst at 20 Msym/s, Z = 32, 20 dB Es/N0, demapper LLRs compared bit for bit
    * - ``cw_8psk_r34``
      - hub, soft
      - the 8PSK rate 3/4 burst of ``modcods`` on its own (10 Msym/s, Z = 64, depth 3, 18 dB Es/N0)
