@@ -238,7 +238,7 @@ stop with a message when the cycle watchdog expires.
    * - Case
      - Contents
    * - ``front_edges``
-     - bursts at the edges of the rate plan
+     - a burst without its unique word, a Farrow ratio just below 2, a full-scale burst and other edges of the rate plan
    * - ``front_rates``
      - 20, 2.5 and 0.3125 Msym/s with clock and carrier offsets, and a late burst
    * - ``front_short``
