@@ -125,10 +125,10 @@ Results
 -------
 
 No complete run of ``make synth`` is recorded for this revision, so cell
-counts, area and slack are not given yet. Most of the run time goes into the
-flop-built stores of the decoder and the deinterleaver (about 450,000 bits),
-and a run takes well over 20 minutes on one core. The macros and stores below
-come from the elaboration part of the run, which completes.
+counts, area and slack are not given yet. Earlier runs spent most of their time
+on the flop-built stores of the decoder and the deinterleaver (about 450,000
+bits), which are now macros. The stores below come from the chapters of the
+units and from the elaboration part of the run, which completes.
 
 Timing before placement is limited by the buffering. ABC buffers the nets it
 maps, flop outputs included, and ``repair_design`` buffers to a fanout of 16.
@@ -142,8 +142,7 @@ Stores
 Every store over 64 bits of the hub build is listed below, as elaborated by
 ``make synth`` (the memory list ``memories.txt`` and the macro list of the
 summary). Pipeline registers, tap delay lines and constant tables are not
-stores and are not listed. The decoder's and the deinterleaver's stores are
-being reworked, so their rows will change.
+stores and are not listed.
 
 .. list-table::
    :header-rows: 1
@@ -178,31 +177,36 @@ being reworked, so their rows will change.
      - 4,608
      - 2P 256 x 32 and 256 x 8
      - over 4,096 bits, unique-word buffer, half the depth unused
-   * - ``u_dil.u_buf`` (48 wrappers, 4 banks of 12 words)
-     - 48 x 64 each
-     - 147,456 in all
-     - flops
-     - each wrapper holds 3,072 bits, so the store is cut into pieces that end up as flops (being reworked)
-   * - ``u_ldpc.u_core.g_group[*].u_cnmem`` (4 x 22 wrappers)
-     - 32 x 64 each
-     - 180,224 in all
-     - flops
-     - each wrapper holds 2,048 bits (being reworked)
-   * - ``u_ldpc.u_core.g_group[*].u_cnu.u_qbuf`` (4 x 5 wrappers)
-     - 64 x 64, 64 x 32
-     - 73,728 in all
-     - flops
-     - each wrapper holds 4,096 bits or less (being reworked)
-   * - ``u_ldpc.u_core.g_group[*].g_post[*].u_post`` (``low_mem``, ``high_mem``)
-     - 24 x 128 each
+   * - ``u_dil.u_buf`` (four banks)
+     - 256 x 48 each
      - 49,152 in all
-     - flops
-     - arrays in the unit, not behind a wrapper (being reworked)
-   * - ``u_ldpc.u_job_held.u_ram`` (9 wrappers)
-     - 16 x 64 each
-     - 8,704
-     - flops
-     - a job record of 544 bits cut into 64-bit wrappers (being reworked)
+     - 1P 256 x 48, four
+     - over 4,096 bits, the deinterleaver's double buffer (`Deinterleaver`, section Storage)
+   * - ``u_ldpc.u_core.g_group[*].g_post[*].u_post`` (eight)
+     - 64 x 256 each (24 used)
+     - 131,072 in all
+     - 1P 64 x 64, four each
+     - over 4,096 bits, posteriors of one slot (`Decoder`, section Memories)
+   * - ``u_ldpc.u_core.g_group[*].u_signs`` (four)
+     - 256 x 32 each (176 used)
+     - 32,768 in all
+     - 2P 256 x 32
+     - over 4,096 bits, message signs per edge
+   * - ``u_ldpc.u_core.g_group[*].u_minima`` (four)
+     - 256 x 64 each (240 used)
+     - 65,536 in all
+     - 2P 256 x 32, two each
+     - over 4,096 bits, minima records read over ten cycles
+   * - ``u_ldpc.u_core.g_group[*].u_cnu.u_qbuf`` (four)
+     - 64 x 288 each (48 used)
+     - 73,728 in all
+     - 2P 256 x 32, nine each
+     - over 4,096 bits; the wrapper uses masked shapes only, so the 2P 64 x 32 that the decoder chapter names is not used
+   * - ``u_ldpc.u_job_held.u_ram``
+     - 256 x 32
+     - 8,192
+     - 2P 256 x 32
+     - over 4,096 bits, job store of 16 words per job
    * - ``u_dil.u_drain.u_out_fifo``
      - 4 x 770
      - 3,080
