@@ -110,7 +110,7 @@ produced it. Targets are the requirements' figures.
 | PLL bandwidth | `PLL_LOOP` resets to BnTs 0.01, which pulls in clipped bursts and frequency steps; at Es/N0 1.5 dB QPSK slips cycles at 0.01 and fewer at 0.005. |
 | `make synth` not completed in this revision | No cell, area or slack figures of the full hub build exist yet. Scratch runs per unit gave -0.15 ns (rsmp, an input path that is internal in the full design), -3.1 ns (ctl, a queue read pointer with 501 loads to the job data) and +2.6 ns (out) before placement. |
 | Descriptor queue in flops | The queue holds 16 descriptors of 320 bits (5,120 bits) as flop arrays of 2,048 bits or less, because no masked 2P macro is shallower than 256 words. |
-| Macro depth | The deinterleaver holds 49,152 bits for a 36,864-bit double buffer, and the output queue of `hhb_rsmp` and the unique-word buffer of `hhb_acq` use 256-word macros half empty, set by the macro shapes. The correlator holds about 16,000 flops. |
+| Macro depth | The deinterleaver holds 49,152 bits for a 36,864-bit double buffer, and the output queue of `hhb_rsmp` and the unique-word buffer of `hhb_acq` use 256-word macros half empty, set by the macro shapes. The decoder's q buffers (64 x 288 per group) map onto 2P 256x32 macros with 48 of 256 words used, because the wrappers use masked shapes only; the unmasked 2P 64x32 would take about half the area. The correlator holds about 16,000 flops. |
 | Coverage below target and not in CI | 87.4 % lines against 90 %: table entries of unused unique-word lengths and CIC ratios and saturation arms are not reached. The target takes about two hours on a loaded 8-core machine, most of it building the benches with coverage, so it is not part of `.ci/run`. |
 | Mutants waived | M09 (busy flag after reset, ignored by both callers; its induction proof did not conclude) and M29 (OVF of a dropped sample, which no bit-exact case can hold). |
 | Decoder bench resets | The decoder bench applies a soft reset only before the first transfer; a soft reset in mid-traffic is tested at the top level only. |
