@@ -24,7 +24,8 @@ LLR_W = 6
 SIMS = ("icarus", "verilator")
 SUITE = "dil"
 TOP = "hhb_dil_tb"
-SHARED_RTL = ["rtl/hhb_fifo.v", "rtl/hhb_ram_1p.v"]
+SHARED_RTL = ["rtl/hhb_fifo.v", "rtl/hhb_ram_1p.v", "rtl/hhb_ram_2p.v", "rtl/hhb_ram_dp.v",
+              "rtl/hhb_sram_1p.v", "rtl/hhb_sram_2p.v"]
 
 
 def index_map(n, m, depth):
@@ -119,7 +120,8 @@ def write_vectors(case, out_dir):
 
 def sources():
     units = sorted(os.path.relpath(p, ROOT) for p in glob.glob(os.path.join(ROOT, "rtl", "hhb_dil*.v")))
-    return SHARED_RTL + units + ["dv/tb/hhb_tb_mon.sv", "dv/tb/%s.sv" % TOP]
+    models = sorted(os.path.relpath(p, ROOT) for p in glob.glob(os.path.join(ROOT, "dv", "models", "*.v")))
+    return SHARED_RTL + units + models + ["dv/tb/hhb_tb_mon.sv", "dv/tb/%s.sv" % TOP]
 
 
 def compile_bench(sim, out_dir):
