@@ -93,7 +93,7 @@ produced it. Targets are the requirements' figures.
 | The same at 200 bursts per point | within 0.3 dB | 1.75 dB against 1.68 dB | `make test` (`fer.py --bursts 200`) |
 | Decoder cycles per codeword, 16APSK 5/6, every codeword at 16 iterations (Z = 32, 64, 128) | at most 768, 1,536, 3,072 | 538, 1,066, 2,075 | `make test` (`ldpc_rate56_*`) |
 | Front-end chain ripple and alias rejection, every R and HB | contribution below -50 dB | worst -60.8 dB | `make test` (`check_frontend_response.py`) |
-| Bit-exact cases, unit benches, code checks | all pass | see the closing lines of `make test`; `throughput` and `apsk_levels_evm` are known issues | `make test` |
+| Bit-exact cases, unit benches, code checks | all pass | 62 top-level, decoder-bench and code-check runs pass and 2 are known issues (`throughput`, `apsk_levels_evm`); 16 timing and acquisition and 4 deinterleaver unit-bench runs pass | `make test` |
 | Proofs: queue order (k-induction), deinterleaver index walk (bounded, depth 52 at N = 24, 48, 96), decoder completion bound (k-induction) | pass | pass | `make formal` |
 | Mutants, 30 rows | killed or proved equivalent, at most two waived | 25 killed, 3 proved equivalent, 2 waived | `make mutants` |
 | Line and branch coverage of the RTL | 90 % | 87.4 % lines, 96.5 % branches, measured before the control, reset and storage changes of this revision | `make coverage` |
