@@ -52,11 +52,14 @@ def raised_cosine(t):
 def parabola_offset(delta):
     """Parabola vertex, in pass-1 samples, for a true peak offset delta.
 
-    The mean magnitude of the differential correlation follows the square of
-    the raised-cosine pulse, with two pass-1 samples per symbol.
+    Over random words the differential correlation at t symbols from the peak
+    has the mean g(t)^2 + g(t - 1) g(t + 1), g the raised-cosine pulse. The
+    second term comes from the two neighbours of a product pair, whose signs
+    always cancel against the reference.
     """
     def shape(x):
-        return raised_cosine(x / 2.0) ** 2
+        t = x / 2.0
+        return raised_cosine(t) ** 2 + raised_cosine(t - 1.0) * raised_cosine(t + 1.0)
 
     minus = shape(-1.0 - delta)
     centre = shape(-delta)
