@@ -136,31 +136,18 @@ module hhb_acq_est (
     end
   end
 
-  // lag sum B(k) and the last eight symbols
+  // last eight symbols
   reg signed [R_W-1:0] hist_re_reg[1:LAGS];
   reg signed [R_W-1:0] hist_im_reg[1:LAGS];
-  reg signed [B_W-1:0] lag_re_reg;
-  reg signed [B_W-1:0] lag_im_reg;
-
-  wire signed [R_W-1:0] leave_re = (lags == 4'd0) ? r_re_reg : hist_re_reg[lags];
-  wire signed [R_W-1:0] leave_im = (lags == 4'd0) ? r_im_reg : hist_im_reg[lags];
-  wire signed [B_W-1:0] r_re_wide = {{(B_W - R_W) {r_re_reg[R_W-1]}}, r_re_reg};
-  wire signed [B_W-1:0] r_im_wide = {{(B_W - R_W) {r_im_reg[R_W-1]}}, r_im_reg};
-  wire signed [B_W-1:0] leave_re_wide = {{(B_W - R_W) {leave_re[R_W-1]}}, leave_re};
-  wire signed [B_W-1:0] leave_im_wide = {{(B_W - R_W) {leave_im[R_W-1]}}, leave_im};
 
   integer lag;
   always @(posedge clk) begin
     if (rst || clear) begin
-      lag_re_reg <= {B_W{1'b0}};
-      lag_im_reg <= {B_W{1'b0}};
       for (lag = 1; lag <= LAGS; lag = lag + 1) begin
         hist_re_reg[lag] <= {R_W{1'b0}};
         hist_im_reg[lag] <= {R_W{1'b0}};
       end
     end else if (valid2_reg) begin
-      lag_re_reg <= lag_re_reg + r_re_wide - leave_re_wide;
-      lag_im_reg <= lag_im_reg + r_im_wide - leave_im_wide;
       hist_re_reg[1] <= r_re_reg;
       hist_im_reg[1] <= r_im_reg;
       for (lag = 2; lag <= LAGS; lag = lag + 1) begin
@@ -170,7 +157,30 @@ module hhb_acq_est (
     end
   end
 
-  // r(k) conj(B(k)), summed from k = N
+  // lag sum B(k) over lags max(1, N+1-k) .. min(N, k)
+  // Lags m and N+1-m then pair with the same number of symbols, which keeps the
+  // angle of the sum linear in the frequency near the start of a short word.
+  wire [ADDR_W:0] addr2_wide = {1'b0, addr2_reg};
+  wire [ADDR_W:0] lags_wide = {{(ADDR_W - 3) {1'b0}}, lags};
+  reg [ADDR_W:0] lag_wide;
+  reg signed [B_W-1:0] lag_re;
+  reg signed [B_W-1:0] lag_im;
+
+  integer tap;
+  always @(*) begin
+    lag_re = {B_W{1'b0}};
+    lag_im = {B_W{1'b0}};
+    for (tap = 1; tap <= LAGS; tap = tap + 1) begin
+      lag_wide = tap[ADDR_W:0];
+      if ((lag_wide <= lags_wide) && (lag_wide <= addr2_wide) &&
+          (lag_wide + addr2_wide > lags_wide)) begin
+        lag_re = lag_re + {{(B_W - R_W) {hist_re_reg[tap][R_W-1]}}, hist_re_reg[tap]};
+        lag_im = lag_im + {{(B_W - R_W) {hist_im_reg[tap][R_W-1]}}, hist_im_reg[tap]};
+      end
+    end
+  end
+
+  // r(k) conj(B(k)), summed from 2k > N
   reg                        valid3_reg;
   reg                        use3_reg;
   reg signed [      R_W-1:0] mul_r_re_reg;
@@ -198,11 +208,11 @@ module hhb_acq_est (
 
   always @(posedge clk) begin
     if (valid2_reg) begin
-      use3_reg     <= ({1'b0, addr2_reg} >= {4'd0, lags});
+      use3_reg     <= ({addr2_reg, 1'b0} > lags_wide);
       mul_r_re_reg <= r_re_reg;
       mul_r_im_reg <= r_im_reg;
-      mul_b_re_reg <= lag_re_reg;
-      mul_b_im_reg <= lag_im_reg;
+      mul_b_re_reg <= lag_re;
+      mul_b_im_reg <= lag_im;
     end
     if (valid3_reg) begin
       use4_reg  <= use3_reg;

@@ -213,9 +213,13 @@ def estimate(job, uw_symbols):
     else:
         s_re = 0
         s_im = 0
-        for k in range(lags, length):
-            b_re = sum(r[k - m][0] for m in range(1, lags + 1))
-            b_im = sum(r[k - m][1] for m in range(1, lags + 1))
+        for k in range(1, length):
+            # lags m and N+1-m pair with the same number of symbols
+            taps = range(max(1, lags + 1 - k), min(lags, k) + 1)
+            if not taps:
+                continue
+            b_re = sum(r[k - m][0] for m in taps)
+            b_im = sum(r[k - m][1] for m in taps)
             gr = r[k][0] * b_re + r[k][1] * b_im
             gi = r[k][1] * b_re - r[k][0] * b_im
             s_re += (gr + (1 << 7)) >> 8
