@@ -37,6 +37,7 @@ module hhb_acq_peak (
   localparam integer METRIC_NUM_W = MC_W + 17;
   localparam [15:0] GAIN_FIX = 16'd39797;
   localparam [15:0] SPAN_EXTRA = 16'd4;
+  localparam [15:0] SPAN_MIN = 16'd32;
   localparam [15:0] HALF_SAMPLE = 16'd32768;
   localparam [6:0] BIAS_LAST = 7'd64;
   localparam [GAIN_PROD_W-1:0] GAIN_ROUND = 51'd32768;
@@ -153,7 +154,10 @@ module hhb_acq_peak (
   wire better = (res_index_reg <= span_last_reg) && (res_mc_reg > best_mc_reg);
 
   // the span reaches one word length past the crossing, but never past the window
-  wire [INDEX_W-1:0] span_reach = res_index_reg + first_index;
+  // A short word gets at least 32 samples, so that a crossing on the random
+  // symbols ahead of it still gives way to its own peak.
+  wire [INDEX_W-1:0] span_length = (first_index < SPAN_MIN) ? SPAN_MIN : first_index;
+  wire [INDEX_W-1:0] span_reach = res_index_reg + span_length;
   wire [INDEX_W-1:0] span_cap = (span_reach < window_last) ? span_reach : window_last;
   wire after_best = (res_index_reg == best_index_reg + 16'd1);
 

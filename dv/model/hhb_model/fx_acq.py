@@ -13,6 +13,7 @@ import gen_acq_tables  # noqa: E402
 KIND_DATA, KIND_SOB, KIND_EOB, KIND_SOR, KIND_CWE, KIND_EOP = range(6)
 REPLAY_LEAD = 8
 CONFIRM = 4
+SPAN_MIN = 32
 WINDOW_EXTRA = 32
 GAIN_FIX = 39797
 LAGS = 8
@@ -147,7 +148,8 @@ def search(job, samples):
             continue
         value, energy = metric(n)
         if value > 0 and (value << 17) >= threshold * energy:
-            span_end = min(n + 2 * (length - 1), last_candidate) + CONFIRM
+            span = max(2 * (length - 1), SPAN_MIN)
+            span_end = min(n + span, last_candidate) + CONFIRM
             if span_end + 1 >= count:
                 return None
             peak = n
