@@ -16,7 +16,7 @@ import numpy as np
 ROOT = os.path.abspath(os.path.join(os.path.dirname(__file__), "..", ".."))
 sys.path.insert(0, os.path.join(ROOT, "dv", "model"))
 
-from hhb_model import channel, fx_acq, fx_ctl, fx_front, fx_rsmp, fx_tim, measure, tx  # noqa: E402
+from hhb_model import channel, fx_acq, fx_ctl, fx_front, fx_rsmp, fx_tim, fx_trk, measure, tx  # noqa: E402
 from hhb_model.job import pack_job  # noqa: E402
 
 KIND_DATA, KIND_SOB, KIND_EOB, KIND_SOR, KIND_CWE, KIND_EOP = range(6)
@@ -236,6 +236,195 @@ def write_acq(case, result, out_dir):
     write_jobs(os.path.join(out_dir, "acq_job.txt"), result["acq_jobs"])
 
 
+# acquisition measurements
+
+ACQ_RATE = 2.5e6
+THRESHOLD_ONE = 1 << 16
+
+
+def pass1_samples(index, burst, seed, sent=None):
+    """Job and pass-1 samples of one burst, as the search sees them."""
+    job, words, _, symbols = make_burst(index, burst, {"seed": seed})
+    if sent is not None:
+        sent.append(symbols)
+    stream = [(KIND_SOB, job["tag"])] + [(KIND_DATA, w) for w in words] + \
+        [(KIND_EOB, job["tag"])]
+    rsmp_jobs, rsmp_stream = fx_rsmp.run([job], stream)
+    (_, rsmp_words), = fx_tim.split_bursts(rsmp_stream)
+    xi, xq = fx_tim.unpack(rsmp_words)
+    yi, yq = fx_tim.pass1(rsmp_jobs[0], xi, xq)
+    return rsmp_jobs[0], list(zip(yi.tolist(), yq.tolist()))
+
+
+def uw_offset(result, burst):
+    """Found position minus the sent one, in symbols, before the plan delay."""
+    found = (result["pos"] + result["frac"] / float(1 << 16)) / 2.0
+    return found - burst.get("lead", 6) - burst.get("timing", 0.0)
+
+
+def timing_burst(length, index):
+    return {"rate": ACQ_RATE, "uw_len": length, "timing": (0.37 * index) % 1.0,
+            "lead": 2, "freq": 0.02 * ((index % 5) - 2), "phase": 0.7 * index}
+
+
+def plan_delay(bursts):
+    """Delay of the rate plan, the mean offset of 128-symbol words."""
+    offsets = []
+    for index in range(bursts):
+        burst = timing_burst(128, index)
+        job, samples = pass1_samples(index, burst, 900 + index)
+        offsets.append(uw_offset(fx_acq.search(job, samples), burst))
+    return float(np.mean(offsets))
+
+
+def ideal_peak(symbols, first, bits):
+    """Exact maximum of |C| over the time offset, in symbols from the word.
+
+    The matched-filter output is taken as the raised-cosine pulse train of the
+    sent symbols, without noise, sampling or rounding.
+    """
+    pulse = fx_acq.gen_acq_tables.raised_cosine
+    signs = np.array([1 if bits[i] == bits[i - 1] else -1 for i in range(1, len(bits))])
+    steps = np.arange(-0.3, 0.3, 1.0 / 256)
+    times = first + np.arange(len(bits))[None, :] + steps[:, None]
+    offsets = np.arange(len(symbols))
+    wave = np.array([np.sum(symbols * pulse(row[:, None] - offsets), axis=1) for row in times])
+    metric = np.abs(np.sum(signs * wave[:, 1:] * np.conj(wave[:, :-1]), axis=1))
+    best = int(np.clip(np.argmax(metric), 1, len(steps) - 2))
+    minus, centre, plus = metric[best - 1:best + 2]
+    return steps[best] + 0.5 * (plus - minus) / (2.0 * centre - minus - plus) / 256.0
+
+
+def measure_acq_timing(bursts):
+    """Fractional timing error of the search against the word length."""
+    delay = plan_delay(bursts)
+    print("UW timing, no noise, %.4f Msym/s, plan delay %.4f symbols from %d bursts of "
+          "128-symbol words" % (ACQ_RATE / 1e6, delay, bursts))
+    print("  near: found within half a symbol; ideal: exact maximum of |C| of the "
+          "sent waveform")
+    print("  length  near  rms error  max error  ideal rms  (symbols)")
+    for length in (2, 4, 8, 12, 16, 24, 32, 48, 64, 96, 128):
+        errors = []
+        ideal = []
+        for index in range(bursts):
+            burst = timing_burst(length, index)
+            sent = []
+            job, samples = pass1_samples(index, burst, 500 + index, sent)
+            if length > 1:
+                ideal.append(ideal_peak(sent[0], burst["lead"], fx_acq.uw_bits(job)))
+            result = fx_acq.search(job, samples)
+            if result is not None and result["found"]:
+                errors.append(uw_offset(result, burst) - delay)
+        near = np.array([e for e in errors if abs(e) < 0.5])
+        ideal_rms = np.sqrt(np.mean(np.array(ideal) ** 2))
+        if len(near):
+            print("  %6d  %2d/%d  %9.4f  %9.4f  %9.4f" % (
+                length, len(near), bursts, np.sqrt(np.mean(near ** 2)),
+                np.max(np.abs(near)), ideal_rms))
+        else:
+            print("  %6d   0/%d          -          -  %9.4f" % (length, bursts, ideal_rms))
+
+
+def measure_acq_false(bursts, esn0):
+    """False, wrong and missed detections against word length and threshold."""
+    thresholds = (0.5, 0.6, 0.7, 0.8, 0.9)
+    delay = plan_delay(4)
+    print("UW detection, %.4f Msym/s, window 16 symbols, 6 random lead symbols, "
+          "%d bursts per entry" % (ACQ_RATE / 1e6, bursts))
+    print("  false: found without a word, no noise; wrong: found more than one symbol off, "
+          "no noise;")
+    print("  missed: not found within one symbol at Es/N0 %.1f dB" % esn0)
+    print("  length  kind    " + "  ".join("thr %.1f" % t for t in thresholds))
+    for length in (4, 8, 12, 16, 24, 32):
+        rows = {"false": [0] * len(thresholds), "wrong": [0] * len(thresholds),
+                "missed": [0] * len(thresholds)}
+        for index in range(bursts):
+            timing = (0.37 * index) % 1.0
+            sets = (("false", {"no_uw": True}), ("wrong", {}), ("missed", {"esn0": esn0}))
+            for kind, extra in sets:
+                burst = {"rate": ACQ_RATE, "uw_len": length, "timing": timing, "lead": 6,
+                         "phase": 0.7 * index}
+                burst.update(extra)
+                job, samples = pass1_samples(index, burst, 700 + index)
+                for column, threshold in enumerate(thresholds):
+                    trial = dict(job, uw_thr=int(round(threshold * THRESHOLD_ONE)))
+                    result = fx_acq.search(trial, samples)
+                    found = result is not None and result["found"]
+                    near = found and abs(uw_offset(result, burst) - delay) <= 1.0
+                    if kind == "false":
+                        rows[kind][column] += int(found)
+                    elif kind == "wrong":
+                        rows[kind][column] += int(found and not near)
+                    else:
+                        rows[kind][column] += int(not near)
+        for kind, counts in rows.items():
+            print("  %6d  %-6s  " % (length, kind) +
+                  "  ".join("%7.3f" % (count / float(bursts)) for count in counts))
+
+
+def slipped(job, symbols, data, extra):
+    """Whether the PLL loses the data symbols of one burst."""
+    trial = dict(job, freq_coarse=job["freq_coarse"] + extra)
+    w_i, w_q, _, _ = fx_trk.track(trial, symbols)
+    count = min(len(w_i), len(data))
+    wrong = sum((w_i[n] < 0) != (data[n].real < 0) or (w_q[n] < 0) != (data[n].imag < 0)
+                for n in range(count))
+    return count == 0 or wrong > 0.02 * count
+
+
+def measure_acq_freq(bursts, esn0):
+    """Coarse frequency error against word length, and the PLL's pull-in."""
+    limit = 0.004
+    print("coarse frequency, QPSK, Es/N0 %.1f dB, %.4f Msym/s, offsets uniform in +/-0.05 "
+          "cycles per symbol, %d bursts per length" % (esn0, ACQ_RATE / 1e6, bursts))
+    print("  length  rms error  max error  above %.3f  PLL slips" % limit)
+    for length in (16, 32, 64, 128):
+        errors = []
+        slips = 0
+        rng = np.random.default_rng(length)
+        for index in range(bursts):
+            burst = {"rate": ACQ_RATE, "uw_len": length, "timing": (0.37 * index) % 1.0,
+                     "lead": 4, "esn0": esn0, "freq": float(rng.uniform(-0.05, 0.05)),
+                     "phase": float(rng.uniform(0.0, 2.0 * np.pi))}
+            job, words, data, _ = make_burst(index, burst, {"seed": 300 + index})
+            stream = [(KIND_SOB, job["tag"])] + [(KIND_DATA, w) for w in words] + \
+                [(KIND_EOB, job["tag"])]
+            out = fx_front.run([job], stream)
+            acq_job = out["acq_job"][0]
+            if acq_job["no_uw"]:
+                errors.append(np.inf)
+                slips += 1
+                continue
+            errors.append(acq_job["freq_coarse"] / float(1 << 16) - burst["freq"])
+            (_, symbols), = fx_trk.split_bursts(out["sym"])
+            slips += int(slipped(acq_job, symbols, data, 0))
+        errors = np.abs(np.array(errors))
+        print("  %6d  %9.5f  %9.5f  %10.3f  %9.3f" % (
+            length, np.sqrt(np.mean(errors[np.isfinite(errors)] ** 2)), np.max(errors),
+            np.mean(errors > limit), slips / float(bursts)))
+
+    print("PLL with a coarse frequency error added to 128-symbol words, same bursts")
+    print("  added error  PLL slips")
+    steps = (0.002, 0.003, 0.004, 0.005, 0.006, 0.008)
+    counts = [0] * len(steps)
+    rng = np.random.default_rng(128)
+    for index in range(bursts):
+        burst = {"rate": ACQ_RATE, "uw_len": 128, "timing": (0.37 * index) % 1.0,
+                 "lead": 4, "esn0": esn0, "freq": float(rng.uniform(-0.05, 0.05)),
+                 "phase": float(rng.uniform(0.0, 2.0 * np.pi))}
+        job, words, data, _ = make_burst(index, burst, {"seed": 300 + index})
+        stream = [(KIND_SOB, job["tag"])] + [(KIND_DATA, w) for w in words] + \
+            [(KIND_EOB, job["tag"])]
+        out = fx_front.run([job], stream)
+        (_, symbols), = fx_trk.split_bursts(out["sym"])
+        sign = 1 if index % 2 else -1
+        for column, step in enumerate(steps):
+            counts[column] += int(slipped(out["acq_job"][0], symbols, data,
+                                          sign * int(round(step * (1 << 16)))))
+    for step, count in zip(steps, counts):
+        print("  %11.3f  %9.3f" % (step, count / float(bursts)))
+
+
 def sources(unit):
     units = sorted(os.path.relpath(p, ROOT)
                    for p in glob.glob(os.path.join(ROOT, "rtl", "%s*.v" % BENCHES[unit][1])))
@@ -349,6 +538,10 @@ def main():
     parser.add_argument("--unit", choices=sorted(BENCHES), help="one bench only")
     parser.add_argument("--sim", choices=SIMS, help="one simulator only")
     parser.add_argument("--vectors-only", action="store_true")
+    parser.add_argument("--measure-acq", choices=("timing", "detection", "frequency"),
+                        help="print an acquisition figure of the model")
+    parser.add_argument("--esn0", type=float, default=12.0,
+                        help="Es/N0 in dB of the noisy acquisition measurements")
     parser.add_argument("--case-file", help="one case description outside the case folder")
     parser.add_argument("--measure", choices=("chapter", "control"),
                         help="print EVM and BnTs of the model with these loop gains")
@@ -358,6 +551,15 @@ def main():
     parser.add_argument("--build-dir", default=os.path.join(ROOT, "build", "vfront"))
     args = parser.parse_args()
     out_dir = os.path.abspath(args.build_dir)
+    if args.measure_acq == "timing":
+        measure_acq_timing(args.bursts)
+        return 0
+    if args.measure_acq == "detection":
+        measure_acq_false(args.bursts, args.esn0)
+        return 0
+    if args.measure_acq == "frequency":
+        measure_acq_freq(args.bursts, args.esn0)
+        return 0
     if args.measure:
         measure_targets(None if args.measure == "control" else "chapter", args.bursts,
                         args.bnts, args.amplitude)
