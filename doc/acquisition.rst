@@ -198,11 +198,13 @@ largest Mc over the confirmation span n_c .. n_e, where
 .. code-block:: text
 
    last = 2 W + 32 + 2(L-1)
-   n_e  = min(n_c + 2(L-1), last) + 4
+   n_e  = min(n_c + max(2(L-1), 32), last) + 4
 
 The span reaches one unique-word length past the crossing, because a window
 that a unique word fills only partly after silence holds few products and can
 cross early, while the true peak never lies beyond the last window position.
+A word of 16 symbols or fewer can also cross on the random symbols ahead of it,
+so its span is 32 samples, and its own peak then replaces that crossing.
 Crossings are not tested again in the span. The values used next are
 m0 = Mc(n_p), m- = Mc(n_p - 1) and m+ = Mc(n_p + 1), with Mc = 0 before n = 0.
 
@@ -263,8 +265,17 @@ for the raised-cosine shape of the correlation, so q is corrected by the
    corr = BIAS[k] + (((BIAS[k1] - BIAS[k]) f) >> 9)
 
 ``BIAS[k]`` is the true offset, LSB 2^-16 sample, at which the parabola of the
-mean correlation shape (the square of the raised-cosine pulse, roll-off 0.2,
-sampled at two samples per symbol) returns k / 128. The position is then
+mean correlation shape returns k / 128. With g the raised-cosine pulse
+(roll-off 0.2) and t the offset in symbols, two samples per symbol, that shape
+is
+
+.. code-block:: text
+
+   g(t)^2 + g(t - 1) g(t + 1)
+
+The second term comes from the symbols on either side of each product pair.
+Their signs cancel against the reference for every word, so the term does not
+average out as the other cross terms do. The position is then
 
 .. code-block:: text
 
@@ -306,16 +317,18 @@ Modulation is removed without a multiply, giving sqrt(2) u_k conj(c_k):
 Frequency
 ~~~~~~~~~
 
-The Luise-Reggiannini estimator uses N = min(8, L-1) lags. To keep every lag
-equally weighted without a normalization, each lag sums over the same symbols
-k = N .. L-1:
+The Luise-Reggiannini estimator uses N = min(8, L-1) lags. Lag m sums over
+the symbols k = max(m, N+1-m) .. L-1, so lags m and N+1-m hold the same number
+of products. The angle of S is then pi (N+1) f for a clean word without a
+normalization per lag, and a short word still uses nearly all its symbol
+pairs:
 
 .. code-block:: text
 
-   B_k = sum_{m=1}^{N} r_{k-m}                                21-bit signed each
+   B_k = sum_{m=max(1, N+1-k)}^{min(N, k)} r_{k-m}            21-bit signed each
    gr = Re r_k Re B_k + Im r_k Im B_k
    gi = Im r_k Re B_k - Re r_k Im B_k
-   S = sum_{k=N}^{L-1} ((gr + 2^7) >> 8) + j ((gi + 2^7) >> 8)   40-bit signed each
+   S = sum_{k=1, 2k>N}^{L-1} ((gr + 2^7) >> 8) + j ((gi + 2^7) >> 8)   40-bit signed each
    a = cordic(Re S, Im S, 20).angle                           turns, LSB 2^-24
    FREQ_COARSE = sat((a FQ[N] + 2^30) >> 31, -32768, 32767)
 
@@ -434,6 +447,314 @@ Reset
 job queue and the pending answer. While either is asserted the unit asserts no
 valid and no ready. A burst in progress is dropped.
 
+Accuracy
+--------
+
+The figures below come from the bit-accurate model at 2.5 Msym/s, with the
+resampler, interpolator and matched filter of the timing unit ahead of the
+search. Each table is printed by
+``python3 dv/tests/unit_front.py --measure-acq NAME --bursts 40``, with the
+name given in its heading. No make target runs them.
+
+Fractional timing (``timing``)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Bursts carry no noise, a lead of 2 random QPSK symbols, QPSK data after the
+word, timing offsets spread over one symbol and carrier offsets up to 0.04
+cycles per symbol. The error is the found position in symbols minus the sent
+one, less the delay of the rate plan, which is taken as the mean offset of
+128-symbol words. Answers more than half a symbol off are counted as misses
+and left out of the error. The ideal column is the position at which the
+magnitude of C of the sent raised-cosine waveform is largest, found without
+sampling or rounding.
+
+.. list-table::
+   :header-rows: 1
+
+   * - L
+     - Within half a symbol
+     - RMS error (symbol)
+     - Largest error (symbol)
+     - Ideal maximum, RMS (symbol)
+   * - 2
+     - 2 of 40
+     - 0.3641
+     - 0.4981
+     - 0.3774
+   * - 4
+     - 20 of 40
+     - 0.1210
+     - 0.2457
+     - 0.0715
+   * - 8
+     - 39 of 40
+     - 0.0681
+     - 0.2194
+     - 0.0339
+   * - 12
+     - 40 of 40
+     - 0.0307
+     - 0.0898
+     - 0.0194
+   * - 16
+     - 40 of 40
+     - 0.0230
+     - 0.0633
+     - 0.0153
+   * - 24
+     - 40 of 40
+     - 0.0175
+     - 0.0421
+     - 0.0107
+   * - 32
+     - 40 of 40
+     - 0.0130
+     - 0.0349
+     - 0.0079
+   * - 48
+     - 40 of 40
+     - 0.0095
+     - 0.0215
+     - 0.0050
+   * - 64
+     - 40 of 40
+     - 0.0074
+     - 0.0201
+     - 0.0031
+   * - 96
+     - 40 of 40
+     - 0.0052
+     - 0.0131
+     - 0.0027
+   * - 128
+     - 40 of 40
+     - 0.0046
+     - 0.0108
+     - 0.0013
+
+The requirement of 0.01 symbol with no noise is met for words of 48 symbols or
+more, which is the supported range of that figure. The correlation around the
+peak holds cross terms of the word's own pattern and of the unknown symbols on
+either side of it. Their share falls with the length, and even the ideal
+maximum is more than 0.01 symbol off for words of 24 symbols or fewer, so no
+interpolation of the correlation magnitudes reaches the target there.
+
+Detection (``detection``)
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Bursts have a search window of 16 symbols and 6 random QPSK symbols ahead of
+the word. A false detection is a found answer on a burst whose word is replaced
+by random symbols, and a wrong one is an answer more than one symbol off on a
+burst with its word, both without noise. A miss is any answer other than found
+within one symbol, at Es/N0 3 dB. The rates are fractions of 40 bursts.
+
+.. list-table::
+   :header-rows: 1
+
+   * - L
+     - Outcome
+     - ``UW_THR`` 0.5
+     - 0.6
+     - 0.7
+     - 0.8
+     - 0.9
+   * - 4
+     - false
+     - 1.000
+     - 1.000
+     - 1.000
+     - 0.925
+     - 0.825
+   * - 4
+     - wrong
+     - 0.450
+     - 0.450
+     - 0.475
+     - 0.500
+     - 0.550
+   * - 4
+     - missed at 3 dB
+     - 0.800
+     - 0.800
+     - 0.800
+     - 0.825
+     - 0.925
+   * - 8
+     - false
+     - 1.000
+     - 0.900
+     - 0.475
+     - 0.100
+     - 0.025
+   * - 8
+     - wrong
+     - 0.000
+     - 0.000
+     - 0.000
+     - 0.000
+     - 0.000
+   * - 8
+     - missed at 3 dB
+     - 0.550
+     - 0.625
+     - 0.775
+     - 0.875
+     - 1.000
+   * - 12
+     - false
+     - 0.925
+     - 0.450
+     - 0.050
+     - 0.000
+     - 0.000
+   * - 12
+     - wrong
+     - 0.000
+     - 0.000
+     - 0.000
+     - 0.000
+     - 0.000
+   * - 12
+     - missed at 3 dB
+     - 0.275
+     - 0.525
+     - 0.750
+     - 0.900
+     - 1.000
+   * - 16
+     - false
+     - 0.450
+     - 0.125
+     - 0.000
+     - 0.000
+     - 0.000
+   * - 16
+     - wrong
+     - 0.000
+     - 0.000
+     - 0.000
+     - 0.000
+     - 0.000
+   * - 16
+     - missed at 3 dB
+     - 0.325
+     - 0.575
+     - 0.925
+     - 1.000
+     - 1.000
+   * - 24
+     - false
+     - 0.075
+     - 0.000
+     - 0.000
+     - 0.000
+     - 0.000
+   * - 24
+     - wrong
+     - 0.000
+     - 0.000
+     - 0.000
+     - 0.000
+     - 0.000
+   * - 24
+     - missed at 3 dB
+     - 0.075
+     - 0.400
+     - 0.800
+     - 1.000
+     - 1.000
+   * - 32
+     - false
+     - 0.000
+     - 0.000
+     - 0.000
+     - 0.000
+     - 0.000
+   * - 32
+     - wrong
+     - 0.000
+     - 0.000
+     - 0.000
+     - 0.000
+     - 0.000
+   * - 32
+     - missed at 3 dB
+     - 0.025
+     - 0.450
+     - 0.850
+     - 1.000
+     - 1.000
+
+With ``UW_THR`` at its reset value of 0.5, words of 16 symbols or fewer are
+often found in random symbols and words of 24 symbols sometimes, because a few
+random products can hold half the window energy in one phase pattern. A
+threshold that keeps them out misses most of these words at low Es/N0. The
+minimum confirmation span of 32 samples removes the wrong answers of words of
+8 symbols and more. Words of 4 symbols or fewer are not usable.
+
+Coarse frequency (``frequency``)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Bursts are QPSK at Es/N0 12 dB with carrier offsets uniform in +/-0.05 cycles
+per symbol and one codeword of data without pilots. The PLL runs at its reset
+bandwidth (BnTs 0.01) in the model of ``hhb_trk``. A burst counts as a slip
+when more than 2 % of its data symbols are decided wrongly after derotation.
+
+.. list-table::
+   :header-rows: 1
+
+   * - L
+     - RMS error (cycles per symbol)
+     - Largest error (cycles per symbol)
+     - Bursts above 0.004
+     - Bursts with a slip
+   * - 16
+     - 0.00197
+     - 0.00487
+     - 0.025
+     - 0.050
+   * - 32
+     - 0.00073
+     - 0.00155
+     - 0.000
+     - 0.000
+   * - 64
+     - 0.00028
+     - 0.00066
+     - 0.000
+     - 0.000
+   * - 128
+     - 0.00014
+     - 0.00031
+     - 0.000
+     - 0.000
+
+A second table adds a fixed error to the estimate of 128-symbol words, which
+are otherwise within 0.0004 cycles per symbol:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Added error (cycles per symbol)
+     - Bursts with a slip
+   * - 0.002
+     - 0.000
+   * - 0.003
+     - 0.450
+   * - 0.004
+     - 1.000
+   * - 0.005
+     - 1.000
+   * - 0.006
+     - 1.000
+   * - 0.008
+     - 1.000
+
+The PLL therefore pulls in a residual error of 0.002 cycles per symbol, slips
+on about half the bursts at 0.003 and on every burst from 0.004. Words of 32
+symbols or more stay well inside that range at 12 dB, while words of 16
+symbols still leave some bursts outside it.
+
 Constants
 ---------
 
@@ -450,7 +771,8 @@ Constants
    * - CORDIC gain fix
      - 39797 (round(2^16 / 1.646760))
    * - confirmation span
-     - one unique-word length plus 4 samples, capped at the window
+     - one unique-word length, at least 32 samples, plus 4 samples, capped at
+       the window
    * - window extension
      - 32 samples
    * - symbol FIFO
