@@ -13,6 +13,7 @@ import gen_acq_tables  # noqa: E402
 KIND_DATA, KIND_SOB, KIND_EOB, KIND_SOR, KIND_CWE, KIND_EOP = range(6)
 REPLAY_LEAD = 8
 CONFIRM = 4
+SPAN_MIN = 32
 WINDOW_EXTRA = 32
 GAIN_FIX = 39797
 LAGS = 8
@@ -147,7 +148,8 @@ def search(job, samples):
             continue
         value, energy = metric(n)
         if value > 0 and (value << 17) >= threshold * energy:
-            span_end = min(n + 2 * (length - 1), last_candidate) + CONFIRM
+            span = max(2 * (length - 1), SPAN_MIN)
+            span_end = min(n + span, last_candidate) + CONFIRM
             if span_end + 1 >= count:
                 return None
             peak = n
@@ -213,9 +215,13 @@ def estimate(job, uw_symbols):
     else:
         s_re = 0
         s_im = 0
-        for k in range(lags, length):
-            b_re = sum(r[k - m][0] for m in range(1, lags + 1))
-            b_im = sum(r[k - m][1] for m in range(1, lags + 1))
+        for k in range(1, length):
+            # lags m and N+1-m pair with the same number of symbols
+            taps = range(max(1, lags + 1 - k), min(lags, k) + 1)
+            if not taps:
+                continue
+            b_re = sum(r[k - m][0] for m in taps)
+            b_im = sum(r[k - m][1] for m in taps)
             gr = r[k][0] * b_re + r[k][1] * b_im
             gi = r[k][1] * b_re - r[k][0] * b_im
             s_re += (gr + (1 << 7)) >> 8
