@@ -454,7 +454,7 @@ The figures below come from the bit-accurate model at 2.5 Msym/s, with the
 resampler, interpolator and matched filter of the timing unit ahead of the
 search. Each table is printed by
 ``python3 dv/tests/unit_front.py --measure-acq NAME --bursts 40``, with the
-name given in its heading. No make target runs them.
+name given in its heading, and ``make measure`` runs all three.
 
 Fractional timing (``timing``)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
