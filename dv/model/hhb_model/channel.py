@@ -56,12 +56,15 @@ class Burst:
     freq_step   carrier frequency step in cycles per symbol at step_symbol
     noise_span  first and one-past-last sample of the noise, None for 8 symbols
                 around the burst
+    rate_step_symbol  symbol from which the clock offset changes, None for none
+    rate_step_ppm     clock offset from rate_step_symbol on
     """
 
     def __init__(self, symbols, rate, start, amplitude=512.0, freq=0.0,
                  phase=0.0, ppm=0.0, timing=0.0, esn0_db=None, seed=1,
                  full_scale=False, step_symbol=None, phase_step=0.0,
-                 freq_step=0.0, noise_span=None):
+                 freq_step=0.0, noise_span=None, rate_step_symbol=None,
+                 rate_step_ppm=0.0):
         self.symbols = np.asarray(symbols, dtype=complex)
         self.rate = float(rate)
         self.start = int(start)
@@ -77,6 +80,8 @@ class Burst:
         self.phase_step = float(phase_step)
         self.freq_step = float(freq_step)
         self.noise_span = noise_span
+        self.rate_step_symbol = rate_step_symbol
+        self.rate_step_ppm = float(rate_step_ppm)
 
     def samples_per_symbol(self):
         """Actual input samples per transmitted symbol."""
@@ -117,6 +122,10 @@ def burst_waveform(burst, first, last):
     for base in range(first, last, CHUNK):
         n = np.arange(base, min(base + CHUNK, last))
         u = (n - burst.start) / sps - burst.timing
+        if burst.rate_step_symbol is not None:
+            step_time = burst.symbol_time(burst.rate_step_symbol)
+            after = SAMPLE_RATE / (burst.rate * (1.0 + 1e-6 * burst.rate_step_ppm))
+            u = np.where(n < step_time, u, burst.rate_step_symbol + (n - step_time) / after)
         centre = np.floor(u).astype(np.int64)
         k = centre[:, None] + taps[None, :]
         pulse = rrc(u[:, None] - k)

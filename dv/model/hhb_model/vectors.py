@@ -136,6 +136,11 @@ ITER_CEILING = 32
 # distortion floor of a recovered symbol, the EVM target of -35 dB
 DISTORTION_FLOOR = 10.0 ** (-35.0 / 10.0)
 
+# timing-loop noise bandwidth, within 10 % of TIM_LOOP, delay D + 6 of the loop model
+BNTS_TOLERANCE = 0.10
+BNTS_LSB = 2.0 ** -16
+TIMING_LOOP_DELAY = 14
+
 # rms timing error of the unique-word search, one hundredth of a symbol
 TIMING_RMS = 0.01
 SIGMAS = 4.0
@@ -144,7 +149,21 @@ PHASE_FLOOR = 0.05
 AMP_FLOOR = 0.03
 SNR_FLOOR_DB = 0.5
 
-CHANNEL_OPTIONS = ("step_symbol", "phase_step", "freq_step")
+CHANNEL_OPTIONS = ("step_symbol", "phase_step", "freq_step", "rate_step_symbol", "rate_step_ppm")
+AIR_UW_KEY = "air_uw"
+
+# status word 0 of the status record
+STATUS_WORDS = 6
+STATUS_LATE_BIT = 16
+STATUS_NO_UW_BIT = 17
+STATUS_TRUNC_BIT = 18
+STATUS_OVF_BIT = 19
+STATUS_ABORT_BIT = 20
+STATUS_SENT_SHIFT = 24
+OUT_USER_SHIFT = 33
+OUT_STATUS_USER = 1 << 16
+WORD_BITS = 32
+LLRS_PER_WORD = 5
 
 
 def frame_symbols(spec):
@@ -313,6 +332,75 @@ def timing_entry(name, spec, air, job):
     return name, estimate - truth, SIGMAS * (sigma + TIMING_RMS)
 
 
+def front_delay(spec):
+    """Delay of the front end in input samples, from the centre taps of its filters.
+
+    CIC output j is centred on input jR - (R - 1), the droop FIR on its own
+    output j - 3, and each halfband on its input 2i - 8. The Farrow
+    interpolator and the matched filter add none.
+    """
+    ratio = spec["cic_r"]
+    delay = 4 * ratio - 1 if ratio >= 2 else 0
+    for stage in range(spec["hb"]):
+        delay += 8 * ratio * (1 << stage)
+    return delay
+
+
+def check_timing_absolute(name, spec, air, job):
+    """UW position against the channel timing plus the front-end delay."""
+    from . import top
+
+    _name, offset, limit = timing_entry(name, spec, air, job)
+    error = offset - front_delay(spec) * spec["symbol_rate"] / top.SAMPLE_RATE
+    note = "%s: absolute timing error %.4f symbols, tolerance %.3g" % (name, error, limit)
+    failures = [] if abs(error) <= limit else [
+        "%s: absolute timing error %.4f symbols beyond %.3g" % (name, error, limit)]
+    return failures, [note]
+
+
+def check_bnts(case, steps):
+    """Timing-loop noise bandwidth after a clock step, averaged per rate plan."""
+    from . import measure
+
+    programmed = (int(case.get("registers", {}).get("TIM_LOOP", fx_ctl.RESET["TIM_LOOP"]))
+                  & 0xFFFF) * BNTS_LSB
+    failures = []
+    notes = []
+    if not steps:
+        return ["bnts check without a burst that has a clock step"], []
+    for plan, entries in sorted(steps.items()):
+        errors = []
+        shifts = set()
+        for name, spec, air, beats in entries:
+            length = spec["uw_len"] + 1
+            received = np.array([complex(*channel.unpack_iq(data)) for kind, data in beats
+                                 if kind == KIND_DATA])
+            reference = air.symbols[length:]
+            count = min(len(received), len(reference))
+            step = air.rate_step_symbol - length
+            if not 0 < step < count - 64:
+                failures.append("%s: clock step at data symbol %d of %d" % (name, step, count))
+                continue
+            numerator, denominator = measure.timing_error(received[:count], reference[:count],
+                                                          lag=0)
+            errors.append((numerator[step:], denominator[step:]))
+            shifts.add(air.rate_step_ppm - air.ppm)
+        if not errors:
+            continue
+        if len(shifts) != 1:
+            failures.append("plan %s: bursts with different clock steps" % plan)
+            continue
+        bnts, _k1, _k2, _delay = measure.measure_bnts(errors, shifts.pop() * 1e-6,
+                                                      delays=[TIMING_LOOP_DELAY])
+        error = bnts / programmed - 1.0
+        notes.append("plan %s: BnTs %.5f over %d bursts, programmed %.5f, error %+.1f %%"
+                     % (plan, bnts, len(errors), programmed, 100.0 * error))
+        if not abs(error) <= BNTS_TOLERANCE:
+            failures.append("plan %s: BnTs %.5f, %+.1f %% from %.5f"
+                            % (plan, bnts, 100.0 * error, programmed))
+    return failures, notes
+
+
 def check_evm(name, spec, air, beats, limit):
     from . import measure
 
@@ -346,6 +434,73 @@ def check_trunc(name, spec, record, beats, expected):
     return failures
 
 
+def out_bursts(beats):
+    """Data words and status words of every burst on m_axis, keyed by tag."""
+    bursts = {}
+    data = []
+    status = []
+    for _kind, word in beats:
+        user = word >> OUT_USER_SHIFT
+        if user & OUT_STATUS_USER:
+            status.append(word & 0xFFFFFFFF)
+        else:
+            data.append(word & 0xFFFFFFFF)
+        if len(status) == STATUS_WORDS:
+            bursts[user & 0xFFFF] = (data, status)
+            data = []
+            status = []
+    return bursts
+
+
+def check_no_uw(name, job, uw_answer, sym, llr, dec):
+    """A burst without its unique word is reported empty and forwards nothing."""
+    failures = []
+    if not job["no_uw"]:
+        failures.append("%s: NO_UW not set in the job" % name)
+    if uw_answer is not None and uw_answer >> 32:
+        failures.append("%s: search answered found" % name)
+    if job["uw_metric"] or job["uw_pos"] or job["uw_frac"]:
+        failures.append("%s: search fields %d %d %d, expected zero"
+                        % (name, job["uw_metric"], job["uw_pos"], job["uw_frac"]))
+    for stream, beats in (("symbol", sym), ("LLR", llr), ("decoded", dec)):
+        if beats:
+            failures.append("%s: %d beats on the %s stream" % (name, len(beats), stream))
+    return failures
+
+
+def check_status(name, spec, checks, found, output, build):
+    """Flags, codeword count and data words of the burst on m_axis."""
+    if output is None:
+        return ["%s: no status record on m_axis" % name]
+    data, status = output
+    word = status[0]
+    failures = []
+    expected = {
+        "LATE": (STATUS_LATE_BIT, 0),
+        "NO_UW": (STATUS_NO_UW_BIT, int(bool(checks.get("no_uw")))),
+        "ABORT": (STATUS_ABORT_BIT, 0),
+    }
+    if "trunc" in checks:
+        expected["TRUNC"] = (STATUS_TRUNC_BIT, int(bool(checks["trunc"])))
+    if checks.get("no_ovf"):
+        expected["OVF"] = (STATUS_OVF_BIT, 0)
+    for flag, (bit, value) in sorted(expected.items()):
+        if (word >> bit) & 1 != value:
+            failures.append("%s: status %s %d, expected %d"
+                            % (name, flag, (word >> bit) & 1, value))
+    z = codes.Z_OF_ZSEL[spec["zsel"]]
+    n, k = codes.code_size(spec["rate"], z)
+    words = k // WORD_BITS if build == 1 else -(-n // LLRS_PER_WORD)
+    codewords = spec["ncw"] if found else 0
+    if word >> STATUS_SENT_SHIFT != codewords:
+        failures.append("%s: status reports %d codewords sent, expected %d"
+                        % (name, word >> STATUS_SENT_SHIFT, codewords))
+    if len(data) != codewords * words:
+        failures.append("%s: %d data words ahead of the status, expected %d"
+                        % (name, len(data), codewords * words))
+    return failures
+
+
 def evaluate(case, sent, streams, jobs, build):
     """Failures and notes of the checks section of a top-level case."""
     failures = []
@@ -360,6 +515,10 @@ def evaluate(case, sent, streams, jobs, build):
                    [data for _kind, data in streams["trk_res"]]))
     tim = dict(zip([job["tag"] for job in jobs["tim_job"]],
                    [data for _kind, data in streams["tim_res"]]))
+    searched = [tag for tag, beats in split_bursts(streams["mf"]) if beats]
+    answers = dict(zip(searched, [data for _kind, data in streams["uw"]]))
+    output = out_bursts(streams["out"]) if any(
+        burst_checks(case, spec).get("status") for spec, _air, _infos in sent) else {}
     loop = case.get("registers", {}).get("PLL_LOOP", fx_ctl.RESET["PLL_LOOP"])
     bandwidth = (int(loop) & 0xFFFF) * 2.0 ** -16
     groups = {}
@@ -375,6 +534,11 @@ def evaluate(case, sent, streams, jobs, build):
             failures.append("%s: OVF in the expected status" % name)
         if "trunc" in checks:
             failures += check_trunc(name, spec, trk[tag], llr[tag], checks["trunc"])
+        if checks.get("no_uw"):
+            failures += check_no_uw(name, job, answers.get(tag), sym.get(tag, []),
+                                    llr.get(tag, []), dec.get(tag, []))
+        if checks.get("status"):
+            failures += check_status(name, spec, checks, found, output.get(tag), build)
         if not found:
             continue
         if checks.get("decode"):
@@ -390,12 +554,27 @@ def evaluate(case, sent, streams, jobs, build):
             if "timing" in checks["estimates"]:
                 plan = "%d/%d/%d" % (spec["cic_r"], spec["hb"], spec["step"])
                 groups.setdefault(plan, []).append(timing_entry(name, spec, air, job))
+            if "timing_absolute" in checks["estimates"]:
+                result = check_timing_absolute(name, spec, air, job)
+                failures += result[0]
+                notes += result[1]
         if checks.get("evm_db") is not None:
             result = check_evm(name, spec, air, sym[tag], checks["evm_db"])
             failures += result[0]
             notes += result[1]
     result = check_timing(groups)
-    return failures + result[0], notes + result[1]
+    failures += result[0]
+    notes += result[1]
+    if case.get("checks", {}).get("bnts"):
+        steps = {}
+        for tag, (spec, air, _infos) in by_tag.items():
+            if air.rate_step_symbol is not None and tag in sym:
+                plan = "%d/%d/%d" % (spec["cic_r"], spec["hb"], spec["step"])
+                steps.setdefault(plan, []).append(("burst %d" % tag, spec, air, sym[tag]))
+        result = check_bnts(case, steps)
+        failures += result[0]
+        notes += result[1]
+    return failures, notes
 
 
 def write_top(case, out_dir, build):
@@ -408,7 +587,14 @@ def write_top(case, out_dir, build):
 
     # keep the bits and the channel of every burst, and pass the channel options on
     def recording(burst, regs, rng):
-        air, infos = original(burst, regs, rng)
+        if AIR_UW_KEY in burst:
+            # another unique word on air than the descriptor holds
+            mask = (1 << (burst["uw_len"] + 1)) - 1
+            local = dict(burst, uw=int(burst[AIR_UW_KEY], 16) & mask)
+            air, infos = original(local, regs, rng)
+            burst.setdefault("len", local["len"])
+        else:
+            air, infos = original(burst, regs, rng)
         for option in CHANNEL_OPTIONS:
             if option in burst:
                 setattr(air, option, burst[option])
