@@ -151,6 +151,7 @@ SNR_FLOOR_DB = 0.5
 
 CHANNEL_OPTIONS = ("step_symbol", "phase_step", "freq_step", "rate_step_symbol", "rate_step_ppm")
 AIR_UW_KEY = "air_uw"
+SAME_AS_KEY = "same_as"
 
 # status word 0 of the status record
 STATUS_WORDS = 6
@@ -369,8 +370,7 @@ def check_bnts(case, steps):
     if not steps:
         return ["bnts check without a burst that has a clock step"], []
     for plan, entries in sorted(steps.items()):
-        errors = []
-        shifts = set()
+        terms = {}
         for name, spec, air, beats in entries:
             length = spec["uw_len"] + 1
             received = np.array([complex(*channel.unpack_iq(data)) for kind, data in beats
@@ -383,8 +383,28 @@ def check_bnts(case, steps):
                 continue
             numerator, denominator = measure.timing_error(received[:count], reference[:count],
                                                           lag=0)
-            errors.append((numerator[step:], denominator[step:]))
-            shifts.add(air.rate_step_ppm - air.ppm)
+            terms[spec["tag"]] = (spec, numerator[step:], denominator[step:],
+                                  air.rate_step_ppm - air.ppm)
+
+        # A burst that repeats another with the opposite step cancels the pattern jitter
+        # of their common symbols, so the pair enters as the half difference.
+        errors = []
+        shifts = set()
+        for tag, (spec, numerator, denominator, shift) in sorted(terms.items()):
+            if SAME_AS_KEY in spec:
+                continue
+            pairs = [item for item in terms.values() if item[0].get(SAME_AS_KEY) == tag]
+            if pairs:
+                _spec, other, other_weight, other_shift = pairs[0]
+                if other_shift != -shift:
+                    failures.append("plan %s: burst %d and its repeat need opposite steps"
+                                    % (plan, tag))
+                    continue
+                length = min(len(numerator), len(other))
+                numerator = numerator[:length] - other[:length]
+                denominator = denominator[:length] + other_weight[:length]
+            errors.append((numerator, denominator))
+            shifts.add(shift)
         if not errors:
             continue
         if len(shifts) != 1:
@@ -394,7 +414,7 @@ def check_bnts(case, steps):
                                                       delays=[TIMING_LOOP_DELAY])
         error = bnts / programmed - 1.0
         notes.append("plan %s: BnTs %.5f over %d bursts, programmed %.5f, error %+.1f %%"
-                     % (plan, bnts, len(errors), programmed, 100.0 * error))
+                     % (plan, bnts, len(terms), programmed, 100.0 * error))
         if not abs(error) <= BNTS_TOLERANCE:
             failures.append("plan %s: BnTs %.5f, %+.1f %% from %.5f"
                             % (plan, bnts, 100.0 * error, programmed))
@@ -600,6 +620,13 @@ def write_top(case, out_dir, build):
                 setattr(air, option, burst[option])
         if burst.get(NOISE_KEY, case.get(NOISE_KEY)) == "len":
             air.noise_span = (burst["start"], burst["start"] + burst["len"])
+        if SAME_AS_KEY in burst:
+            earlier = [item for item in sent if item[0]["tag"] == burst[SAME_AS_KEY]]
+            if not earlier or len(earlier[0][1].symbols) != len(air.symbols):
+                raise ValueError("burst %d cannot repeat burst %s" % (burst["tag"],
+                                                                      burst[SAME_AS_KEY]))
+            air.symbols = earlier[0][1].symbols.copy()
+            infos = earlier[0][2]
         sent.append((burst, air, infos))
         return air, infos
 
