@@ -315,9 +315,11 @@ A burst with ``guard`` g and no ``LEN`` gets a lead of g / 2 symbols and a
 ``LEN`` that ends g / 2 symbol periods after its last symbol, so two such bursts
 without start samples leave g symbol periods between them. ``step_symbol``,
 ``phase_step`` (radians) and ``freq_step`` (cycles per symbol) add a carrier
-step from that symbol time on. The noise of a burst covers its whole pulse span
-unless ``noise_window`` is ``len`` (for the case or the burst), which limits it
-to the burst's ``LEN`` samples. A slow burst's noise per input sample is far
+step from that symbol time on. ``air_uw`` (hexadecimal) sends another unique
+word than the descriptor holds, and ``same_as`` (a tag) sends the symbols of
+an earlier burst of the same format again. The noise of a burst covers its
+whole pulse span unless ``noise_window`` is ``len`` (for the case or the
+burst), which limits it to the burst's ``LEN`` samples. A slow burst's noise per input sample is far
 above that of a fast one, so without the window it would bury the first
 symbols of a fast burst that follows at a short guard. Later tests add case
 files only.
@@ -356,11 +358,20 @@ folder.
      - true or false
      - TRUNC of the tracking record differs. A truncated burst must also have ``NCW`` x S LLR beats ending with a zero beat
    * - ``estimates``
-     - list of ``freq``, ``phase``, ``amplitude``, ``snr``, ``timing``, ``tracked``
+     - list of ``freq``, ``phase``, ``amplitude``, ``snr``, ``timing``, ``timing_absolute``, ``tracked``
      - an estimate is outside its tolerance below
    * - ``evm_db``
      - limit in dB
      - the recovered-symbol EVM of the symbol stream, after a least-squares fit of gain, phase and frequency against the transmitted symbols that follow the unique word, is above the limit
+   * - ``no_uw``
+     - true
+     - the burst is not reported ``NO_UW``, the search answers found or leaves a search field non-zero, or a beat of the burst reaches the symbol, LLR or decoded stream
+   * - ``status``
+     - true
+     - word 0 of the burst's status record on ``m_axis`` carries ``LATE`` or ``ABORT``, ``NO_UW`` other than the ``no_uw`` check asks, ``TRUNC`` other than the ``trunc`` check asks, or ``OVF`` under ``no_ovf``, or the codewords sent and the data words ahead of the status differ from ``NCW`` codewords (none for an empty burst)
+   * - ``bnts``
+     - true
+     - the noise bandwidth of the timing loop, fitted per rate plan to the mean data-aided timing error of the bursts with a clock step, is more than 10 % from ``TIM_LOOP``
 
 The decoder checks apply to the hub build. In the soft build they are listed as
 not evaluated.
@@ -399,6 +410,24 @@ for the frequency, plus a floor for effects that noise does not set.
    * - tracked frequency
      - f, plus the frequency step
      - 4 sigma_f over 1 / (2 BnTs) symbols of the PLL, plus 2^-12 cycles per symbol
+   * - ``UW_POS``, ``UW_FRAC`` (``timing_absolute``)
+     - lead and timing in symbols plus the delay of the front end
+     - the tolerance of ``UW_POS`` and ``UW_FRAC`` above
+
+The delay of the front end follows from the centre taps of its filters in
+`Front end` (section Arithmetic), because the Farrow interpolator and the
+matched filter add none. It is 4R - 1 input samples for the CIC and the droop
+FIR at R >= 2, none at R = 1, and 8R input samples for the first halfband and
+16R for the second.
+
+A burst of a ``bnts`` case carries ``rate_step_symbol`` and ``rate_step_ppm``,
+and its clock offset changes to ``rate_step_ppm`` from that symbol on. The fit
+is the one of `Timing targets`_, with the loop delay of 14 symbols of `Timing
+recovery` (section PI loop filter and NCO step), on the symbol stream from the
+step on. A burst that repeats another (``same_as``) with the opposite step
+enters the fit as half the difference of the two timing errors. The two bursts
+carry the same symbols and are identical up to the step, so the difference
+removes most of the pattern jitter and leaves the response to the step.
 
 A timing check needs two bursts of one rate plan in the case. Cases that check
 ``SNR`` run at 18 dB or below, where noise rather than the residual timing
@@ -529,6 +558,39 @@ and the other top-level cases leave one idle cycle between transfers
    * - ``trunc_burst``
      - hub, soft
      - two bursts whose ``LEN`` ends inside the data (QPSK, and 16APSK in its second codeword), TRUNC and zero LLRs, each followed by a whole burst
+   * - ``ver_no_uw``
+     - hub, soft
+     - four bursts without a usable unique word, each followed by a normal burst: another word on air than the descriptor holds, the word 40 symbols after the start with a 16-symbol window, noise only, and 150 samples of noise that end before the search, every one reported ``NO_UW`` with nothing forwarded
+   * - ``ver_levels``
+     - hub, soft
+     - bursts 6 dB apart (amplitudes 800 and 400, 600 and 300) at the 8-symbol guard, strong then weak and weak then strong, at 20 and 2.5 Msym/s and across the rate change, every modulation, 18 dB, every estimate checked
+   * - ``ver_decimation``
+     - hub, soft
+     - total decimation of 2 with R = 1 and one halfband (rf exactly 1) and with R = 2 alone, and of 128 (R = 16, two halfbands, rf = 2), two bursts each, 18 dB, every estimate checked
+   * - ``ver_offsets``
+     - hub, soft
+     - carrier offsets of +/-5 % of the symbol rate at 2.5 and 0.625 Msym/s, every modulation, 18 dB, every estimate and the tracked frequency checked
+   * - ``ver_guard_rates``
+     - hub, soft
+     - 0.3125, 20, 0.3125, 20, 2.5, 20 and 10 Msym/s at the 8-symbol guard, so both slow then fast and fast then slow at the ends of the rate range, every modulation, 20 dB, no TRUNC
+   * - ``ver_evm_rates``
+     - hub, soft
+     - recovered-symbol EVM against -35 dB at 20, 10, 7, 5, 2.5, 1.25 and 0.3125 Msym/s, no noise, +200 and -200 ppm, timing phases across the symbol, carrier offsets up to 1 % of the symbol rate
+   * - ``ver_bnts_20``, ``ver_bnts_2_5``, ``ver_bnts_0_3125``
+     - hub, soft
+     - timing-loop BnTs at 20, 2.5 and 0.3125 Msym/s from four pairs of QPSK bursts of four codewords per rate, each pair one burst sent twice with clock steps of +2,000 and -2,000 ppm, timing phases across the symbol, no noise
+   * - ``ver_pll_step``
+     - hub, soft
+     - phase steps of 0.2 and -0.2 rad on 16APSK and a frequency step of 0.002 cycles per symbol on QPSK within bursts, tracked frequency checked
+   * - ``ver_pll_step_8psk``
+     - hub, soft
+     - a frequency step of -0.002 cycles per symbol on 8PSK rate 3/4 at 18 dB, then a QPSK burst
+   * - ``ver_saturated``
+     - hub, soft
+     - QPSK and 8PSK at full-scale RMS without noise and at 4,000 LSB RMS at 25 dB, clipped at the input, at 20 (R = 1 and R = 2), 10, 5, 2.5 and 0.3125 Msym/s, 200 ppm, no OVF
+   * - ``ver_trunc``
+     - hub, soft
+     - ``LEN`` ending inside the second 8PSK codeword at 2.5 Msym/s and 40 symbols after the unique word at 20 Msym/s (TRUNC, zero LLRs), and 10 symbols after the unique word, inside the confirmation span of the search (``NO_UW``), each followed by a whole burst
 
 Code checks
 -----------
