@@ -390,8 +390,9 @@ Loop bandwidth
 the coarse frequency estimate on clipped bursts and, for QPSK and 16APSK, on
 steps of 0.002 cycles per symbol, where 0.005 slips. An 8PSK burst at rate 3/4
 and 18 dB slips on the same step (case ``ver_pll_step_8psk``, a listed known
-issue), because the transient phase error of the loop reaches the 8PSK
-decision boundary of 22.5 degrees. With QPSK at Es/N0 = 1.5 dB the loop shows
+issue). The linear loop's peak phase error after that step is about 19
+degrees, close to the 8PSK decision boundary of 22.5 degrees, and noise carries
+it across. With QPSK at Es/N0 = 1.5 dB the loop shows
 cycle slips at BnTs 0.01 and fewer at 0.005, so 0.005 is the better setting
 for low-SNR traffic whose coarse frequency error is small.
 
