@@ -257,9 +257,10 @@ module hhb_ldpc_cnu #(
 
   // q buffer, one half per slot
   hhb_ram_2p #(
-      .DEPTH (QBUF_DEPTH),
-      .WIDTH (LANES * Q_W),
-      .ADDR_W(QBUF_ADDR_W)
+      .DEPTH    (QBUF_DEPTH),
+      .WIDTH    (LANES * Q_W),
+      .ADDR_W   (QBUF_ADDR_W),
+      .FULL_WORD(1)
   ) u_qbuf (
       .clk    (clk),
       .wr_en  (d_valid_reg),

@@ -1,7 +1,8 @@
 module hhb_ram_2p #(
-    parameter integer DEPTH  = 1024,
-    parameter integer WIDTH  = 32,
-    parameter integer ADDR_W = 10
+    parameter integer DEPTH = 1024,
+    parameter integer WIDTH = 32,
+    parameter integer ADDR_W = 10,
+    parameter integer FULL_WORD = 0
 ) (
     input  wire              clk,
     input  wire              wr_en,
@@ -41,9 +42,10 @@ module hhb_ram_2p #(
       // port A writes and port B reads. A read of the address written in the
       // same cycle is undefined, as the macro has no conflict handling.
       hhb_ram_dp #(
-          .DEPTH (DEPTH),
-          .WIDTH (WIDTH),
-          .ADDR_W(ADDR_W)
+          .DEPTH    (DEPTH),
+          .WIDTH    (WIDTH),
+          .ADDR_W   (ADDR_W),
+          .FULL_WORD(FULL_WORD)
       ) u_ram (
           .clk    (clk),
           .a_en   (wr_en),

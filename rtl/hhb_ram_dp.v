@@ -1,7 +1,8 @@
 module hhb_ram_dp #(
-    parameter integer DEPTH  = 256,
-    parameter integer WIDTH  = 32,
-    parameter integer ADDR_W = 8
+    parameter integer DEPTH = 256,
+    parameter integer WIDTH = 32,
+    parameter integer ADDR_W = 8,
+    parameter integer FULL_WORD = 0
 ) (
     input  wire              clk,
     input  wire              a_en,
@@ -26,6 +27,10 @@ module hhb_ram_dp #(
     input integer width;
     begin
       shape_area = 0;
+      // the 64-word shapes have no bit mask, so only instances that always write
+      // whole words may set FULL_WORD
+      if (FULL_WORD != 0 && depth == 64 && width == 22) shape_area = 39384;
+      if (FULL_WORD != 0 && depth == 64 && width == 32) shape_area = 52621;
       if (depth == 256 && width == 8) shape_area = 38148;
       if (depth == 256 && width == 16) shape_area = 57521;
       if (depth == 256 && width == 32) shape_area = 96267;
@@ -37,7 +42,7 @@ module hhb_ram_dp #(
     end
   endfunction
 
-  localparam integer MIN_MACRO_DEPTH = 256;
+  localparam integer MIN_MACRO_DEPTH = (FULL_WORD != 0) ? 64 : 256;
   localparam integer MAX_MACRO_DEPTH = 1024;
 
   `include "hhb_ram_tiling.vh"

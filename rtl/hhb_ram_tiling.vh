@@ -8,7 +8,7 @@
     begin
       widest = 0;
       fit = 0;
-      for (candidate = 64; candidate >= 8; candidate = candidate - 8) begin
+      for (candidate = 64; candidate >= 8; candidate = candidate - 1) begin
         if (shape_area(depth, candidate) != 0) begin
           if (widest == 0) widest = candidate;
           if (candidate >= remaining) fit = candidate;

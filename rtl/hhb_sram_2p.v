@@ -20,7 +20,53 @@ module hhb_sram_2p #(
 
   // the read enable is held low during a write, so the output keeps the last word read
   generate
-    if (DEPTH == 256 && WIDTH == 8) begin : g_256x8
+    if (DEPTH == 64 && WIDTH == 22) begin : g_64x22
+      /* verilator lint_off UNUSEDSIGNAL */
+      wire [2*WIDTH-1:0] unused_mask = {a_wmask, b_wmask};
+      /* verilator lint_on UNUSEDSIGNAL */
+
+      RM_IHPSG13_2P_64x22_c2 u_macro (
+          .A_CLK (clk),
+          .A_MEN (a_en),
+          .A_WEN (a_en && a_we),
+          .A_REN (a_en && !a_we),
+          .A_ADDR(a_addr),
+          .A_DIN (a_wdata),
+          .A_DLY (1'b1),
+          .A_DOUT(a_rdata),
+          .B_CLK (clk),
+          .B_MEN (b_en),
+          .B_WEN (b_en && b_we),
+          .B_REN (b_en && !b_we),
+          .B_ADDR(b_addr),
+          .B_DIN (b_wdata),
+          .B_DLY (1'b1),
+          .B_DOUT(b_rdata)
+      );
+    end else if (DEPTH == 64 && WIDTH == 32) begin : g_64x32
+      /* verilator lint_off UNUSEDSIGNAL */
+      wire [2*WIDTH-1:0] unused_mask = {a_wmask, b_wmask};
+      /* verilator lint_on UNUSEDSIGNAL */
+
+      RM_IHPSG13_2P_64x32_c2 u_macro (
+          .A_CLK (clk),
+          .A_MEN (a_en),
+          .A_WEN (a_en && a_we),
+          .A_REN (a_en && !a_we),
+          .A_ADDR(a_addr),
+          .A_DIN (a_wdata),
+          .A_DLY (1'b1),
+          .A_DOUT(a_rdata),
+          .B_CLK (clk),
+          .B_MEN (b_en),
+          .B_WEN (b_en && b_we),
+          .B_REN (b_en && !b_we),
+          .B_ADDR(b_addr),
+          .B_DIN (b_wdata),
+          .B_DLY (1'b1),
+          .B_DOUT(b_rdata)
+      );
+    end else if (DEPTH == 256 && WIDTH == 8) begin : g_256x8
       RM_IHPSG13_2P_256x8_c2_bm_bist u_macro (
           .A_CLK(clk),
           .A_MEN(a_en),
