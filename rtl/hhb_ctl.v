@@ -40,20 +40,20 @@ module hhb_ctl #(
   localparam integer UNITS = 7;
   localparam integer LEVEL_W = 5;
   localparam integer START_W = 48;
-  localparam integer BODY_W = 126;
-  localparam integer UW_W = 128;
   localparam integer QUEUE_DEPTH = 16;
   localparam integer PTR_W = 4;
+  localparam integer DESC_WORDS = 10;
+  localparam integer WORD_ADDR_W = 4;
+  localparam integer RECORD_W = 32 * DESC_WORDS;
 
   wire [47:0] counter;
   wire [LEVEL_W-1:0] queue_level;
   wire queue_pop;
   wire burst_active;
   wire push;
-  // unused DESC2 bits and DESC4 [31:16] are held at zero by the registers
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire [319:0] push_desc;
-  /* verilator lint_on UNUSEDSIGNAL */
+  wire [RECORD_W-1:0] push_desc;
+  wire store_busy;
+  wire [WORD_ADDR_W-1:0] store_word;
   wire [47:0] sync_value;
   wire [31:0] tim_loop;
   wire [31:0] pll_loop;
@@ -69,17 +69,10 @@ module hhb_ctl #(
   wire [15:0] agc_k;
   wire [15:0] pll_k1;
   wire [15:0] pll_k2;
-  wire [START_W-1:0] head_start;
+  wire head_ready;
+  wire next_ready;
+  wire [RECORD_W-1:0] head_words;
   wire [START_W-1:0] next_start;
-  wire [BODY_W-1:0] head_body;
-  wire [UW_W-1:0] head_uw;
-
-  // staging words to queue entry: start, body (tag, DESC2 to DESC5) and UW
-  wire [START_W-1:0] push_start = push_desc[START_W-1:0];
-  wire [BODY_W-1:0] push_body = {
-    push_desc[191:160], push_desc[143:128], push_desc[127:96], push_desc[93:64], push_desc[63:48]
-  };
-  wire [UW_W-1:0] push_uw = push_desc[319:192];
 
   hhb_ctl_regs #(
       .BUILD  (BUILD),
@@ -110,6 +103,8 @@ module hhb_ctl #(
       .soft_rst      (soft_rst),
       .push          (push),
       .push_desc     (push_desc),
+      .store_busy    (store_busy),
+      .store_word    (store_word),
       .sync_value    (sync_value),
       .tim_loop      (tim_loop),
       .pll_loop      (pll_loop),
@@ -129,31 +124,32 @@ module hhb_ctl #(
   );
 
   hhb_ctl_queue #(
-      .DEPTH  (QUEUE_DEPTH),
-      .PTR_W  (PTR_W),
-      .LEVEL_W(LEVEL_W),
-      .START_W(START_W),
-      .BODY_W (BODY_W),
-      .UW_W   (UW_W)
+      .DEPTH      (QUEUE_DEPTH),
+      .PTR_W      (PTR_W),
+      .LEVEL_W    (LEVEL_W),
+      .WORDS      (DESC_WORDS),
+      .WORD_ADDR_W(WORD_ADDR_W),
+      .WORD_W     (32),
+      .START_W    (START_W)
   ) u_queue (
       .clk       (clk),
       .rst_n     (rst_n),
       .flush     (soft_rst),
       .push      (push),
-      .push_start(push_start),
-      .push_body (push_body),
-      .push_uw   (push_uw),
+      .push_words(push_desc),
       .pop       (queue_pop),
       .level     (queue_level),
-      .head_start(head_start),
-      .next_start(next_start),
-      .head_body (head_body),
-      .head_uw   (head_uw)
+      .store_busy(store_busy),
+      .store_word(store_word),
+      .head_ready(head_ready),
+      .next_ready(next_ready),
+      .head_words(head_words),
+      .next_start(next_start)
   );
 
   hhb_ctl_issue #(
-      .LEVEL_W(LEVEL_W),
-      .BODY_W (BODY_W)
+      .LEVEL_W (LEVEL_W),
+      .RECORD_W(RECORD_W)
   ) u_issue (
       .clk          (clk),
       .rst_n        (rst_n),
@@ -164,10 +160,10 @@ module hhb_ctl #(
       .sync_value   (sync_value),
       .counter      (counter),
       .queue_level  (queue_level),
-      .head_start   (head_start),
+      .head_ready   (head_ready),
+      .next_ready   (next_ready),
+      .head_words   (head_words),
       .next_start   (next_start),
-      .head_body    (head_body),
-      .head_uw      (head_uw),
       .pop          (queue_pop),
       .tim_k1       (tim_k1),
       .tim_k2       (tim_k2),

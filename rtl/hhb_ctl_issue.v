@@ -1,8 +1,8 @@
 `include "hhb_defs.vh"
 
 module hhb_ctl_issue #(
-    parameter integer LEVEL_W = 5,
-    parameter integer BODY_W  = 126
+    parameter integer LEVEL_W  = 5,
+    parameter integer RECORD_W = 320
 ) (
     input  wire                  clk,
     input  wire                  rst_n,
@@ -13,10 +13,10 @@ module hhb_ctl_issue #(
     input  wire [          47:0] sync_value,
     output wire [          47:0] counter,
     input  wire [   LEVEL_W-1:0] queue_level,
-    input  wire [          47:0] head_start,
+    input  wire                  head_ready,
+    input  wire                  next_ready,
+    input  wire [  RECORD_W-1:0] head_words,
     input  wire [          47:0] next_start,
-    input  wire [    BODY_W-1:0] head_body,
-    input  wire [         127:0] head_uw,
     output wire                  pop,
     input  wire [          15:0] tim_k1,
     input  wire [          15:0] tim_k2,
@@ -46,13 +46,6 @@ module hhb_ctl_issue #(
   localparam integer IQ_W = `HHB_IQ_W;
   localparam [LEVEL_W-1:0] LEVEL_TWO = 2;
   localparam [LEN_W-1:0] LEN_ONE = 1;
-
-  // descriptor body layout
-  localparam integer BODY_TAG = 0;
-  localparam integer BODY_DESC2 = 16;
-  localparam integer BODY_DESC3 = 46;
-  localparam integer BODY_DESC4 = 78;
-  localparam integer BODY_LEN = 94;
 
   // stage A: input register and sample count
   reg a_valid_reg;
@@ -86,6 +79,18 @@ module hhb_ctl_issue #(
   reg prev_offer_reg;
   reg prev_in_burst_reg;
 
+  // descriptor words of the head
+  // DESC1 [31:16] is the tag, DESC2 [7] and [31:30] and DESC4 [31:16] are zero
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [31:0] desc1 = head_words[63:32];
+  wire [31:0] desc2 = head_words[95:64];
+  wire [31:0] desc4 = head_words[159:128];
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [31:0] desc3 = head_words[127:96];
+  wire [LEN_W-1:0] burst_len = head_words[191:160];
+  wire [127:0] head_uw = head_words[319:192];
+  wire [47:0] head_start = {desc1[15:0], head_words[31:0]};
+
   wire [COUNT_W-1:0] head_diff = counter_reg - head_start;
   wire [COUNT_W-1:0] next_diff = counter_reg - next_start;
   wire head_zero = (counter_reg == head_start);
@@ -112,20 +117,11 @@ module hhb_ctl_issue #(
   wire               late_next = b_valid_reg && !last_offer && head_valid && head_is_late &&
       !still_active && !last_in_burst;
 
-  wire [BODY_W-1:0] body = head_body;
-  // DESC2 [7] is a gap between HB and MOD
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire [29:0] desc2 = body[BODY_DESC3-1:BODY_DESC2];
-  /* verilator lint_on UNUSEDSIGNAL */
-  wire [31:0] desc3 = body[BODY_DESC4-1:BODY_DESC3];
-  wire [15:0] desc4 = body[BODY_LEN-1:BODY_DESC4];
-  wire [LEN_W-1:0] burst_len = body[BODY_W-1:BODY_LEN];
-
   // job record of the head
   reg [JOB_W-1:0] job_next;
   always @(*) begin
     job_next = {JOB_W{1'b0}};
-    job_next[`HHB_JOB_TAG] = body[BODY_DESC2-1:BODY_TAG];
+    job_next[`HHB_JOB_TAG] = desc1[31:16];
     job_next[`HHB_JOB_CIC_R] = desc2[4:0];
     job_next[`HHB_JOB_HB] = desc2[6:5];
     job_next[`HHB_JOB_STEP] = desc3[23:0];
@@ -198,10 +194,10 @@ module hhb_ctl_issue #(
     end else begin
       b_valid_reg      <= a_valid_reg && !flush;
       b_data_reg       <= a_data_reg;
-      b_head_valid_reg <= (queue_level != {LEVEL_W{1'b0}});
+      b_head_valid_reg <= (queue_level != {LEVEL_W{1'b0}}) && head_ready;
       b_head_zero_reg  <= head_zero;
       b_head_late_reg  <= !head_zero && !head_diff[COUNT_W-1];
-      b_next_valid_reg <= (queue_level >= LEVEL_TWO);
+      b_next_valid_reg <= (queue_level >= LEVEL_TWO) && next_ready;
       b_next_zero_reg  <= next_zero;
       b_next_late_reg  <= !next_zero && !next_diff[COUNT_W-1];
       b_shifted_reg    <= taken;

@@ -32,6 +32,8 @@ module hhb_ctl_regs #(
     output wire               soft_rst,
     output wire               push,
     output wire [      319:0] push_desc,
+    input  wire               store_busy,
+    input  wire [        3:0] store_word,
     output wire [       47:0] sync_value,
     output wire [       31:0] tim_loop,
     output wire [       31:0] pll_loop,
@@ -151,41 +153,47 @@ module hhb_ctl_regs #(
     end
   endfunction
 
-  reg  [ WORD_W-1:0] desc_reg                                         [0:DESC_WORDS-1];
-  reg  [ WORD_W-1:0] prdata_reg;
-  reg  [EVENT_W-1:0] events_reg;
-  reg  [ WORD_W-1:0] irq_enable_reg;
-  reg                irq_reg;
-  reg  [       15:0] count_hi_reg;
-  reg  [ WORD_W-1:0] sync_lo_reg;
-  reg  [ WORD_W-1:0] sync_hi_reg;
-  reg  [ WORD_W-1:0] tim_loop_reg;
-  reg  [ WORD_W-1:0] pll_loop_reg;
-  reg  [ WORD_W-1:0] agc_loop_reg;
-  reg  [ WORD_W-1:0] agc_level_reg;
-  reg  [ WORD_W-1:0] uw_threshold_reg;
-  reg  [ WORD_W-1:0] apsk_ring_reg;
-  reg  [ WORD_W-1:0] decoder_reg;
-  reg  [ WORD_W-1:0] cnt_bursts_reg;
-  reg  [ WORD_W-1:0] cnt_late_reg;
-  reg  [ WORD_W-1:0] cnt_no_uw_reg;
-  reg  [ WORD_W-1:0] cnt_cw_fail_reg;
-  reg  [ WORD_W-1:0] cnt_ovf_reg;
-  reg  [ SOFT_W-1:0] soft_count_reg;
-  reg                soft_rst_reg;
-  reg                legal_reg;
-  reg                idle_reg;
-  reg                gain_start_reg;
+  reg [WORD_W-1:0] desc_reg[0:DESC_WORDS-1];
+  reg [WORD_W-1:0] prdata_reg;
+  reg [EVENT_W-1:0] events_reg;
+  reg [WORD_W-1:0] irq_enable_reg;
+  reg irq_reg;
+  reg [15:0] count_hi_reg;
+  reg [WORD_W-1:0] sync_lo_reg;
+  reg [WORD_W-1:0] sync_hi_reg;
+  reg [WORD_W-1:0] tim_loop_reg;
+  reg [WORD_W-1:0] pll_loop_reg;
+  reg [WORD_W-1:0] agc_loop_reg;
+  reg [WORD_W-1:0] agc_level_reg;
+  reg [WORD_W-1:0] uw_threshold_reg;
+  reg [WORD_W-1:0] apsk_ring_reg;
+  reg [WORD_W-1:0] decoder_reg;
+  reg [WORD_W-1:0] cnt_bursts_reg;
+  reg [WORD_W-1:0] cnt_late_reg;
+  reg [WORD_W-1:0] cnt_no_uw_reg;
+  reg [WORD_W-1:0] cnt_cw_fail_reg;
+  reg [WORD_W-1:0] cnt_ovf_reg;
+  reg [SOFT_W-1:0] soft_count_reg;
+  reg soft_rst_reg;
+  reg legal_reg;
+  reg idle_reg;
+  reg gain_start_reg;
 
-  wire [ ADDR_W-1:0] addr = s_apb_paddr[11:2];
-  wire               setup = s_apb_psel && !s_apb_penable;
-  wire               access = s_apb_psel && s_apb_penable && rst_n;
-  wire               write = access && s_apb_pwrite;
-  wire               in_desc = (addr >= A_DESC0) && (addr <= A_DESC9);
-  wire [        3:0] desc_index = addr[3:0];
+  wire [ADDR_W-1:0] addr = s_apb_paddr[11:2];
+  wire in_desc = (addr >= A_DESC0) && (addr <= A_DESC9);
+  wire [3:0] desc_index = addr[3:0];
+  wire setup = s_apb_psel && !s_apb_penable;
+
+  // A staging word waits until the queue has stored it from the last push, and a push
+  // waits for the whole descriptor, because the store reads the staging words.
+  wire store_wait = s_apb_psel && s_apb_penable && s_apb_pwrite && store_busy &&
+      ((addr == A_PUSH) || (in_desc && (store_word <= desc_index)));
+  wire ready = rst_n && !store_wait;
+  wire access = s_apb_psel && s_apb_penable && ready;
+  wire write = access && s_apb_pwrite;
 
   // address decode
-  reg                mapped;
+  reg mapped;
   always @(*) begin
     case (addr)
       A_ID, A_CTRL, A_STATUS, A_EVENTS, A_IRQ_ENABLE, A_COUNT_LO, A_COUNT_HI, A_SYNC_LO,
@@ -281,7 +289,7 @@ module hhb_ctl_regs #(
   wire [EVENT_W-1:0] event_clear = (write && addr == A_EVENTS) ?
       (s_apb_pwdata[EVENT_W-1:0] & event_lanes) : {EVENT_W{1'b0}};
 
-  assign s_apb_pready = rst_n;
+  assign s_apb_pready = ready;
   assign s_apb_prdata = prdata_reg;
   assign s_apb_pslverr = access && (!mapped || push_no_room || push_illegal);
 

@@ -32,8 +32,26 @@ module hhb_ctl_chk #(
   // APB4 slave
   a_pready_in_reset :
   assert property (@(posedge clk) !rst_n |-> !s_apb_pready);
+  // only a write to a staging word or PUSH waits, and for at most ten cycles
+  logic store_target;
+  int wait_cycles;
+  assign store_target = s_apb_paddr[11:2] == 10'h01F ||
+      (s_apb_paddr[11:2] >= 10'h010 && s_apb_paddr[11:2] <= 10'h019);
+
   a_pready_out_of_reset :
-  assert property (@(posedge clk) rst_n |-> s_apb_pready);
+  assert property (@(posedge clk)
+      rst_n && !(s_apb_psel && s_apb_penable && s_apb_pwrite && store_target) |-> s_apb_pready);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || !(s_apb_psel && s_apb_penable) || s_apb_pready) begin
+      wait_cycles <= 0;
+    end else begin
+      wait_cycles <= wait_cycles + 1;
+    end
+  end
+
+  a_wait_bounded :
+  assert property (@(posedge clk) wait_cycles <= 10);
   a_setup_then_access :
   assert property (@(posedge clk) disable iff (!rst_n)
       s_apb_psel && !s_apb_penable |=> s_apb_psel && s_apb_penable);
@@ -145,28 +163,32 @@ endmodule
 /* verilator lint_off DECLFILENAME */
 module hhb_ctl_queue_chk #(
     parameter int DEPTH = 16,
+    parameter int WORDS = 10,
+    parameter int WORD_ADDR_W = 4,
+    parameter int WORD_W = 32,
     parameter int START_W = 48,
-    parameter int BODY_W = 126,
-    parameter int UW_W = 128
+    parameter int LOAD_CYCLES = 24
 ) (
     input logic clk,
     input logic rst_n,
     input logic flush,
     input logic push_ok,
     input logic pop_ok,
-    input logic [START_W-1:0] push_start,
-    input logic [BODY_W-1:0] push_body,
-    input logic [UW_W-1:0] push_uw,
+    input logic [WORDS*WORD_W-1:0] push_words,
     input logic [4:0] level,
-    input logic [START_W-1:0] head_start,
-    input logic [START_W-1:0] next_start,
-    input logic [BODY_W-1:0] head_body,
-    input logic [UW_W-1:0] head_uw
+    input logic store_busy,
+    input logic [WORD_ADDR_W-1:0] store_word,
+    input logic head_ready,
+    input logic next_ready,
+    input logic [WORDS*WORD_W-1:0] head_words,
+    input logic [START_W-1:0] next_start
 );
 
-  localparam int ENTRY_W = START_W + BODY_W + UW_W;
+  localparam int RECORD_W = WORDS * WORD_W;
 
-  logic [ENTRY_W-1:0] shadow[$];
+  logic [RECORD_W-1:0] shadow[$];
+  logic [RECORD_W-1:0] words_last;
+  int unloaded_cycles;
 
   always_ff @(posedge clk) begin
     if (!rst_n || flush) begin
@@ -176,24 +198,50 @@ module hhb_ctl_queue_chk #(
         void'(shadow.pop_front());
       end
       if (push_ok) begin
-        shadow.push_back({push_start, push_body, push_uw});
+        shadow.push_back(push_words);
       end
     end
   end
 
-  // compare the queue outputs with the shadow every cycle
+  // compare the loaded records with the shadow every cycle
   always_ff @(posedge clk) begin
     if (rst_n && !flush) begin
       a_level_matches : assert (level == 5'(shadow.size()));
-      if (shadow.size() > 0) begin
-        a_head_start : assert (head_start == shadow[0][ENTRY_W-1-:START_W]);
-        a_head_body : assert (head_body == shadow[0][UW_W+:BODY_W]);
-        a_head_uw : assert (head_uw == shadow[0][UW_W-1:0]);
+      if (head_ready) begin
+        a_head_exists : assert (shadow.size() > 0);
+        if (shadow.size() > 0) begin
+          a_head_words : assert (head_words == shadow[0]);
+        end
       end
-      if (shadow.size() > 1) begin
-        a_next_start : assert (next_start == shadow[1][ENTRY_W-1-:START_W]);
+      if (next_ready) begin
+        a_next_exists : assert (shadow.size() > 1 && head_ready);
+        if (shadow.size() > 1) begin
+          a_next_start : assert (next_start == shadow[1][START_W-1:0]);
+        end
       end
     end
+  end
+
+  // a staging word is stored before it changes
+  always_ff @(posedge clk) begin
+    words_last <= push_words;
+    if (rst_n && !flush && store_busy) begin
+      for (int k = 0; k < WORDS; k++) begin
+        if (WORD_ADDR_W'(k) >= store_word) begin
+          a_staging_held : assert (push_words[k*WORD_W+:WORD_W] == words_last[k*WORD_W+:WORD_W]);
+        end
+      end
+    end
+  end
+
+  // the head is loaded within a bounded time
+  always_ff @(posedge clk) begin
+    if (!rst_n || flush || level == 0 || head_ready) begin
+      unloaded_cycles <= 0;
+    end else begin
+      unloaded_cycles <= unloaded_cycles + 1;
+    end
+    a_head_loaded : assert (unloaded_cycles <= LOAD_CYCLES);
   end
 
   a_no_overflow :
@@ -201,6 +249,11 @@ module hhb_ctl_queue_chk #(
       push_ok && !pop_ok |-> level < 5'(DEPTH));
   a_no_underflow :
   assert property (@(posedge clk) disable iff (!rst_n || flush) pop_ok |-> level != 0);
+  a_pop_loaded :
+  assert property (@(posedge clk) disable iff (!rst_n || flush) pop_ok |-> head_ready);
+
+  c_next_loading :
+  cover property (@(posedge clk) disable iff (!rst_n || flush) pop_ok && level > 2 && !next_ready);
 
 endmodule
 /* verilator lint_on DECLFILENAME */
@@ -230,22 +283,23 @@ bind hhb_ctl hhb_ctl_chk u_hhb_ctl_chk (
 );
 
 bind hhb_ctl_queue hhb_ctl_queue_chk #(
-    .DEPTH  (DEPTH),
-    .START_W(START_W),
-    .BODY_W (BODY_W),
-    .UW_W   (UW_W)
+    .DEPTH      (DEPTH),
+    .WORDS      (WORDS),
+    .WORD_ADDR_W(WORD_ADDR_W),
+    .WORD_W     (WORD_W),
+    .START_W    (START_W)
 ) u_hhb_ctl_queue_chk (
-    .clk       (clk),
-    .rst_n     (rst_n),
-    .flush     (flush),
-    .push_ok   (push_ok),
-    .pop_ok    (pop_ok),
-    .push_start(push_start),
-    .push_body (push_body),
-    .push_uw   (push_uw),
-    .level     (level),
-    .head_start(head_start),
-    .next_start(next_start),
-    .head_body (head_body),
-    .head_uw   (head_uw)
+    .clk        (clk),
+    .rst_n      (rst_n),
+    .flush      (flush),
+    .push_ok    (push_ok),
+    .pop_ok     (pop_ok),
+    .push_words (push_words),
+    .level      (level),
+    .store_busy (store_busy),
+    .store_word (store_word),
+    .head_ready (head_ready),
+    .next_ready (next_ready),
+    .head_words (head_words),
+    .next_start (next_start)
 );

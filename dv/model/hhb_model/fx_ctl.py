@@ -15,6 +15,7 @@ COUNTER_MASK = (1 << 48) - 1
 HALF_RANGE = 1 << 47
 ISSUE_DELAY = 3
 QUEUE_DEPTH = 16
+DESC_WORDS = 10
 SOFT_RESET_CYCLES = 64
 U16_MAX = 65535
 
@@ -216,6 +217,8 @@ def run(cycles, pushes, regs, soft_resets=()):
     queued.
     """
     queue = []
+    ready_at = []
+    load_free = 0
     pending = sorted(enumerate(pushes), key=lambda item: (item[1][0], item[0]))
     jobs = []
     epochs = []
@@ -234,11 +237,27 @@ def run(cycles, pushes, regs, soft_resets=()):
     prev_in_burst = False
     sample = 0
 
+    def pop_head(cycle, free):
+        """Pop the head and load the entry that moves up behind the new head.
+
+        The pop is in the cycle of the offer. The load reads one word per cycle
+        from the next cycle on, or from the last read of the load before it, and
+        the entry is seen from the sample that arrives in the cycle after its
+        last read.
+        """
+        queue.pop(0)
+        ready_at.pop(0)
+        if len(queue) >= 2 and ready_at[1] is None:
+            first_read = max(cycle + ISSUE_DELAY + 1, free)
+            ready_at[1] = first_read + DESC_WORDS
+            free = first_read + DESC_WORDS
+        return free
+
     def event(cycle):
         return events.setdefault(cycle, {"valid": 0, "sob": 0, "eob": 0, "data": 0})
 
     def flush(threshold):
-        nonlocal active, prev_offered, prev_in_burst, epoch
+        nonlocal active, prev_offered, prev_in_burst, epoch, load_free
         for cycle in [c for c in events if c >= threshold]:
             if events[cycle]["eob"] and cycle in eob_bursts:
                 cut.add(eob_bursts[cycle])
@@ -250,6 +269,8 @@ def run(cycles, pushes, regs, soft_resets=()):
         prev_offered = False
         prev_in_burst = False
         del queue[:]
+        del ready_at[:]
+        load_free = 0
         while pending and pending[0][1][0] <= sample:
             pending.pop(0)
         epoch += 1
@@ -272,17 +293,19 @@ def run(cycles, pushes, regs, soft_resets=()):
             continue
         counter = counter_after[cycle]
         while pending and pending[0][1][0] <= sample:
+            # the head and the entry behind it are loaded from the staging words
+            ready_at.append(0 if len(queue) <= 1 else None)
             queue.append(pending.pop(0)[1][1])
         out = cycle + ISSUE_DELAY
         beat = event(out)
         beat["valid"] = 1
         beat["data"] = data
-        head = queue[0] if queue else None
+        head = queue[0] if queue and ready_at[0] is not None and ready_at[0] <= cycle else None
         delta = (counter - head["start"]) & COUNTER_MASK if head else None
         offered = False
         if not prev_offered and head is not None:
             if delta == 0:
-                queue.pop(0)
+                load_free = pop_head(cycle, load_free)
                 if active:
                     beat["eob"] = 1
                     eob_bursts[out] = len(jobs) - 1
@@ -295,7 +318,7 @@ def run(cycles, pushes, regs, soft_resets=()):
                 active = True
                 left = head["len"]
             elif 0 < delta < HALF_RANGE and not active and not prev_in_burst:
-                queue.pop(0)
+                load_free = pop_head(cycle, load_free)
                 jobs.append(make_job(head, regs, True))
                 epochs.append(epoch)
                 offer_cycles.append(cycle)
