@@ -74,11 +74,15 @@ Ports
 APB slave
 ---------
 
-Every access takes two cycles with no wait state. PREADY follows ``rst_n``, so
-it is low while ``rst_n`` is low and high otherwise, including during the soft
-reset. Read data is taken from the registers in the setup cycle and held in
-the access cycle. Every write, push and clear takes effect at the end of the
-access cycle, so the registers show it from the next cycle on.
+A read takes two cycles with no wait state. A write takes two cycles unless
+it meets the store of the last push (`Descriptor queue`_): a write to
+``DESCk`` waits with PREADY low while word k has not been stored, and a write
+to ``PUSH`` waits until all ten words have been. PREADY is low while ``rst_n``
+is low and high in every other access cycle, including during the soft reset.
+Read data is taken from the registers in the setup cycle and held in the
+access cycle. Every write, push and clear takes effect at the end of the
+access cycle in which PREADY is high, so the registers show it from the next
+cycle on.
 
 PSTRB selects the bytes written to the read-write registers (``CTRL``,
 ``EVENTS``, ``IRQ_ENABLE``, ``SYNC_LO``, ``SYNC_HI``, ``DESC0`` to ``DESC9``
@@ -208,8 +212,64 @@ Descriptor queue
 The queue holds up to 16 descriptors in push order. A push stores the ten
 staging words as they are at the access cycle. A descriptor pushed in an access
 cycle is compared with every valid sample that arrives on ``s_axis`` in that
-cycle or later. A push in the cycle that the head is popped sees the level
-after the pop.
+cycle or later, once it has been loaded as described below. A push in the cycle
+that the head is popped sees the level after the pop.
+
+Storage
+~~~~~~~
+
+Each descriptor takes a slot of 16 words in one 2P 256x32 macro, word k of
+slot s at address 16 s + k, with words 10 to 15 unused. The write port copies
+the staging words of a push into its slot, one word per cycle in order, in the
+ten cycles after the access cycle. The register block holds a write to a
+staging word until the copy has passed that word, and a write to ``PUSH``
+until the copy has ended, so that every slot receives the words of its own
+push. Software that rewrites the staging words in order after a push never
+waits, and no write waits longer than ten cycles.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Store
+     - Instance
+     - Words x bits
+     - Built as
+   * - descriptor slots
+     - ``u_queue.u_ram``
+     - 256 x 32 (160 used)
+     - 2P 256x32
+   * - staging words
+     - ``u_regs`` (``desc_reg``)
+     - 10 x 32
+     - flops
+   * - head and next records
+     - ``u_queue`` (``head_reg``, ``next_reg``)
+     - 2 x 320
+     - flops
+
+The slots are written whole, so the wrapper may also use the unmasked
+2P 64x32, but three of those stacked (157,863 um2) are larger than one
+2P 256x32 (96,267 um2), and the wrapper picks the latter.
+
+The head and the entry behind it are also held in two record registers, from
+which the start times are compared and the job is formed. A push that lands at
+the head or behind it (a level of 0 or 1 after any pop in the same cycle) is
+loaded into its record from the staging words at the end of the access cycle.
+Every other entry is read from the macro by the read port when a pop moves it
+behind the head. The load reads one word per cycle, starting in the cycle after
+the pop or in the last read cycle of a load still running, whichever is later.
+Until its last word has arrived, the entry is treated as absent, so a head that
+is not loaded waits whatever its start time.
+
+The issue logic sees a loaded entry from the sample that arrives in the cycle
+after its last read. With the offer three cycles after a sample arrives, an
+entry moved up by the pop of a sample that arrived in cycle a is seen from the
+samples that arrive in cycle a + 14 on, or ten cycles after the previous load
+was seen, whichever is later. A descriptor whose start follows the start or
+late pop of the descriptor two places ahead of it by fewer than 14 cycles is
+therefore popped late, and late pops in a row follow each other every ten
+cycles. Bursts are far longer than that, so only descriptors that software has
+let fall behind the counter meet this rule.
 
 Burst issue
 -----------
@@ -222,7 +282,7 @@ inside the three registers when ``soft_rst`` rises. Dropped samples still
 advance the sample counter.
 
 The issue logic walks the valid samples in order. For each sample n with count
-c(n) it evaluates the head of the queue (if any) as d = (c(n) - START) mod
+c(n) it evaluates the loaded head of the queue (if any) as d = (c(n) - START) mod
 2^48 and keeps this state across samples: whether a burst is active, the
 number r of samples that the active burst can still take, whether sample n - 1
 offered a job, and whether sample n - 1 belonged to a burst. These are the
@@ -445,10 +505,18 @@ Checks
 ------
 
 The bound checker ``dv/checkers/hhb_ctl_chk.sv`` holds the APB protocol, the
-marker and job rules above, the soft reset length and a shadow model of the
-queue, against which the head, the entry behind it and the level are compared
-in every cycle. ``dv/formal/hhb_queue.sby`` proves at a depth of 4 entries, by
-k-induction over 12 steps, that the n-th pop returns the n-th accepted push, so
-that no descriptor is lost or duplicated and pops follow push order. It runs
-from ``dv/formal`` with ``sby -f -d ../../build/formal/hhb_queue hhb_queue.sby``.
+wait states, the marker and job rules above, the soft reset length and a
+shadow model of the queue. The head record and the start time of the entry
+behind it are compared with the shadow whenever they are loaded, every staging
+word is checked to stay unchanged until it has been stored, and a head must be
+loaded within 24 cycles.
 
+``dv/formal/hhb_queue.sby`` proves the queue with the RAM wrapper at a depth of
+4 entries of three 4-bit words, by k-induction over 16 steps. Every accepted
+push carries the next sequence number, and the proof shows that a loaded head
+and the loaded entry behind it always carry the numbers of the n-th and n+1-th
+accepted pushes after n pops, so that no descriptor is lost or duplicated and
+pops follow push order. The harness allows what the register block allows:
+staging words rewritten once stored, a push only after the last store has
+ended, and a pop only of a loaded head. It runs from ``dv/formal`` with
+``sby -f -d ../../build/formal/hhb_queue hhb_queue.sby``.

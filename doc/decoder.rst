@@ -506,7 +506,7 @@ slot's half while the update reads the other's.
      - 4
      - 73,728
      - 9 2P 64x32 each
-     - one read and one write of 288 bits per cycle
+     - one read and one write of 288 bits per cycle, whole words only, so the wrapper's full-word option admits the unmasked shape
    * - job store
      - ``u_job_held.u_ram``
      - 256 x 32

@@ -54,7 +54,7 @@ the files of each build, and the soft list contains no decoder file.
    * - ``s_apb_pready``
      - out
      - 1
-     - low while ``rst_n`` is low, otherwise high in the access phase
+     - low while ``rst_n`` is low, otherwise high in the access phase except while a staging word or ``PUSH`` write waits for the store of the last push (at most ten cycles, `Control`, section APB slave)
    * - ``s_apb_prdata``
      - out
      - 32
@@ -387,6 +387,11 @@ sample as d = (counter - START) mod 2^48. Ordering rules:
   is active and the resampler can take a job, and is then popped as an empty
   burst with the ``LATE`` flag.
 - A head with d in [2^47, 2^48) waits.
+- A descriptor that a pop moves behind the head is read from the queue memory
+  and waits, whatever its d, until it has been read (`Control`, section
+  Descriptor queue). A descriptor whose start comes fewer than 14 cycles after
+  the start or late pop of the descriptor two places ahead of it is therefore
+  popped late.
 
 Statuses leave ``m_axis`` in start order, which is the push order.
 
