@@ -95,7 +95,7 @@ module hhb_ctl_queue #(
   assign head_words = head_reg;
   assign next_start = next_reg[START_W-1:0];
 
-  // write ahead of the read pointer, read behind the store, never the same word in one cycle
+  // a load reads a word only in a cycle after the store has written it
   hhb_ram_2p #(
       .DEPTH    (DEPTH * SLOT_WORDS),
       .WIDTH    (WORD_W),
