@@ -136,18 +136,21 @@ a 4 by 8 integer array.
    * - branch
      - v_p = sat22(rnd(sum_i c[p][i] x[m - 3 + i], 14))
      - LSB 2^-17
-   * - Horner 3
-     - a_2 = sat22(v_2 + rnd(v_3 mu, 16))
-     - LSB 2^-17
-   * - Horner 2
-     - a_1 = sat22(v_1 + rnd(a_2 mu, 16))
-     - LSB 2^-17
-   * - Horner 1
-     - a_0 = sat22(v_0 + rnd(a_1 mu, 16))
-     - LSB 2^-17
+   * - square
+     - mu2 = floor(mu mu, 16)
+     - unsigned, LSB 2^-16
+   * - cube
+     - mu3 = floor(mu2 mu, 16)
+     - unsigned, LSB 2^-16
    * - output
-     - z = sat16(rnd(a_0, 2))
+     - z = sat16(rnd(2^16 v_0 + v_1 mu + v_2 mu2 + v_3 mu3, 18))
      - Q1.15
+
+The polynomial is summed in the power basis with one rounding rather than in
+Horner form, because the powers of mu are formed while the branch filters run
+and the interpolator then takes four clock cycles. Against the exact
+polynomial of the same branch outputs the error stays below 0.8 output LSB,
+which is set by the output rounding.
 
 Matched filter
 --------------

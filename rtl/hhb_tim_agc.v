@@ -186,7 +186,6 @@ module hhb_tim_agc #(
   wire [POWER_W-1:0] input_power = b_ii_reg + b_qq_reg;
   // verilator lint_on UNUSEDSIGNAL
   reg c_valid_reg;
-  reg c_ontime_reg;
   reg c_measure_reg;
   reg c_window_reg;
   reg signed [SMP_W-1:0] c_i_reg;
@@ -200,7 +199,6 @@ module hhb_tim_agc #(
     end else begin
       c_valid_reg <= b_valid_reg;
     end
-    c_ontime_reg <= b_ontime_reg;
     c_measure_reg <= b_measure_reg;
     c_window_reg <= b_window_reg;
     c_i_reg <= sat_scaled(b_i_reg);
@@ -209,10 +207,11 @@ module hhb_tim_agc #(
     c_gain_reg <= b_gain_reg;
   end
 
-  assign m_valid = c_valid_reg;
-  assign m_ontime = c_ontime_reg;
-  assign m_data = {c_q_reg, c_i_reg};
-  assign scale_busy = a_valid_reg || b_valid_reg || c_valid_reg;
+  // the detector takes the scaled products one stage early and saturates them itself
+  assign m_valid = b_valid_reg;
+  assign m_ontime = b_ontime_reg;
+  assign m_data = {sat_scaled(b_q_reg), sat_scaled(b_i_reg)};
+  assign scale_busy = a_valid_reg || b_valid_reg;
 
   // start gain from the unscaled power of the measured symbols
   reg [SUM_W-1:0] level_sum_reg;

@@ -23,8 +23,7 @@ module hhb_tim_mf #(
   localparam integer PROD_W = PAIR_W + MF_COEF_W;
   localparam integer SUM_W = PROD_W + 4;
   localparam integer OUT_SHIFT = 17;
-  localparam integer GROUPS = 4;
-  localparam integer LATENCY = 5;
+  localparam integer LATENCY = 3;
 
   wire [KIND_W-1:0] in_kind = s_side[KIND_LSB+:KIND_W];
   wire shift = s_valid && (in_kind == `HHB_KIND_DATA);
@@ -59,20 +58,24 @@ module hhb_tim_mf #(
     for (part = 0; part < 2; part = part + 1) begin : g_part
       // delay line, index LENGTH-1 is the newest interpolant
       reg signed [SMP_W-1:0] line_reg[0:LENGTH-1];
+      reg signed [SMP_W-1:0] line_next[0:LENGTH-1];
       reg signed [PAIR_W-1:0] pair_reg[0:MF_HALF];
       reg signed [PROD_W-1:0] prod_reg[0:MF_HALF];
-      reg signed [SUM_W-1:0] group_reg[0:GROUPS-1];
-      reg signed [SUM_W-1:0] group_sum[0:GROUPS-1];
+      reg signed [SUM_W-1:0] total;
       reg signed [SMP_W-1:0] out_reg;
-      wire signed [SUM_W-1:0] total = group_reg[0] + group_reg[1] + group_reg[2] + group_reg[3];
       wire [SUM_W-OUT_SHIFT-SMP_W:0] total_top = total[SUM_W-1:OUT_SHIFT+SMP_W-1];
 
       integer line_tap;
       integer pair_tap;
       integer prod_tap;
-      integer group;
-      integer group_tap;
-      integer reg_group;
+      integer sum_tap;
+
+      always @(*) begin
+        for (line_tap = 0; line_tap < LENGTH - 1; line_tap = line_tap + 1) begin
+          line_next[line_tap] = line_reg[line_tap+1];
+        end
+        line_next[LENGTH-1] = s_data[part*SMP_W+:SMP_W];
+      end
 
       always @(posedge clk) begin
         if (rst) begin
@@ -80,19 +83,19 @@ module hhb_tim_mf #(
             line_reg[line_tap] <= {SMP_W{1'b0}};
           end
         end else if (shift) begin
-          for (line_tap = 0; line_tap < LENGTH - 1; line_tap = line_tap + 1) begin
-            line_reg[line_tap] <= line_reg[line_tap+1];
+          for (line_tap = 0; line_tap < LENGTH; line_tap = line_tap + 1) begin
+            line_reg[line_tap] <= line_next[line_tap];
           end
-          line_reg[LENGTH-1] <= s_data[part*SMP_W+:SMP_W];
         end
       end
 
-      // symmetric pre-add, index is the distance from the centre
+      // symmetric pre-add on the shifted line, index is the distance from the centre
+      // only beats that shift are used, so the pairs of other cycles may be stale
       always @(posedge clk) begin
-        pair_reg[0] <= {line_reg[MF_HALF][SMP_W-1], line_reg[MF_HALF]};
+        pair_reg[0] <= {line_next[MF_HALF][SMP_W-1], line_next[MF_HALF]};
         for (pair_tap = 1; pair_tap <= MF_HALF; pair_tap = pair_tap + 1) begin
-          pair_reg[pair_tap] <= {line_reg[MF_HALF-pair_tap][SMP_W-1], line_reg[MF_HALF-pair_tap]} +
-              {line_reg[MF_HALF+pair_tap][SMP_W-1], line_reg[MF_HALF+pair_tap]};
+          pair_reg[pair_tap] <= {line_next[MF_HALF-pair_tap][SMP_W-1], line_next[MF_HALF-pair_tap]} +
+              {line_next[MF_HALF+pair_tap][SMP_W-1], line_next[MF_HALF+pair_tap]};
         end
       end
 
@@ -103,19 +106,11 @@ module hhb_tim_mf #(
         end
       end
 
-      // adder tree, the rounding constant is in group 0
+      // adder tree with the rounding constant, then saturation
       always @(*) begin
-        for (group = 0; group < GROUPS; group = group + 1) begin
-          group_sum[group] = (group == 0) ? $signed(OUT_ROUND) : {SUM_W{1'b0}};
-          for (group_tap = group; group_tap <= MF_HALF; group_tap = group_tap + GROUPS) begin
-            group_sum[group] = group_sum[group] + {{(SUM_W - PROD_W) {prod_reg[group_tap][PROD_W-1]}}, prod_reg[group_tap]};
-          end
-        end
-      end
-
-      always @(posedge clk) begin
-        for (reg_group = 0; reg_group < GROUPS; reg_group = reg_group + 1) begin
-          group_reg[reg_group] <= group_sum[reg_group];
+        total = $signed(OUT_ROUND);
+        for (sum_tap = 0; sum_tap <= MF_HALF; sum_tap = sum_tap + 1) begin
+          total = total + {{(SUM_W - PROD_W) {prod_reg[sum_tap][PROD_W-1]}}, prod_reg[sum_tap]};
         end
       end
 

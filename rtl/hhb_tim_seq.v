@@ -35,10 +35,10 @@ module hhb_tim_seq #(
     input  wire [OUT_LEVEL_W-1:0] out_level,
     input  wire                   out_push,
     input  wire                   loop_idle,
-    output reg                    m_tok_valid,
-    output reg  [          255:0] m_tok_window,
-    output reg  [           15:0] m_tok_mu,
-    output reg  [     SIDE_W-1:0] m_tok_side,
+    output wire                   m_tok_valid,
+    output wire [          255:0] m_tok_window,
+    output wire [           15:0] m_tok_mu,
+    output wire [     SIDE_W-1:0] m_tok_side,
     output wire                   drop_start,
     output wire [           15:0] tim_k1,
     output wire [           15:0] tim_k2,
@@ -204,9 +204,12 @@ module hhb_tim_seq #(
 
   wire base_beyond = window_reg[BASE_TAP][PREFETCH_W-1];
   wire loop_step = pass2_reg && parity_reg && (count_reg >= PASS2_LOOP_STEP);
+  // a loop step that arrives while the engine waits for it is used in the same cycle
+  wire step_direct = loop_step && !next_step_ready_reg;
+  wire [STEP_W-1:0] loop_step_value = next_step_ready_reg ? next_step_reg : s_step_data;
   wire [STEP_W-1:0] step_use = !pass2_reg ? nominal_step :
-      !parity_reg ? symbol_step_reg : loop_step ? next_step_reg : nominal_step;
-  wire step_ok = !loop_step || next_step_ready_reg;
+      !parity_reg ? symbol_step_reg : loop_step ? loop_step_value : nominal_step;
+  wire step_ok = !loop_step || next_step_ready_reg || s_step_valid;
   wire uw_take = s_uw_valid && s_uw_ready;
   wire issue = running && (diff_reg == {DIFF_W{1'b0}}) && credit && step_ok && !uw_take;
   wire [STEP_W-1:0] frac_sum = {2'b00, frac_reg} + step_use;
@@ -238,24 +241,19 @@ module hhb_tim_seq #(
   wire marker_pass1 = (state_reg == ST_EOP);
   wire marker_ovf = (state_reg == ST_EOB) && mark_ovf;
   wire beat_issue = marker_issue || (issue && emit);
-  integer tap;
 
-  always @(posedge clk) begin
-    if (rst) begin
-      m_tok_valid <= 1'b0;
-    end else begin
-      m_tok_valid <= issue || marker_issue;
+  // the interpolator multiplies the window register directly, so a token leaves in its issue cycle
+  genvar tap;
+  generate
+    for (tap = 0; tap < TAPS; tap = tap + 1) begin : g_token
+      assign m_tok_window[tap*32+:32] = window_reg[tap][31:0];
     end
-    for (tap = 0; tap < TAPS; tap = tap + 1) begin
-      m_tok_window[tap*32+:32] <= window_reg[tap][31:0];
-    end
-    m_tok_mu <= frac_reg[FRAC_W-1-:16];
-    if (marker_issue) begin
-      m_tok_side <= {marker_kind, tag_reg, marker_ovf, marker_pass1, 3'b000};
-    end else begin
-      m_tok_side <= {`HHB_KIND_DATA, tag_reg, 1'b0, !pass2_reg, emit, loop_use, !parity_reg};
-    end
-  end
+  endgenerate
+
+  assign m_tok_valid = issue || marker_issue;
+  assign m_tok_mu = frac_reg[FRAC_W-1-:16];
+  assign m_tok_side = marker_issue ? {marker_kind, tag_reg, marker_ovf, marker_pass1, 3'b000} :
+      {`HHB_KIND_DATA, tag_reg, 1'b0, !pass2_reg, emit, loop_use, !parity_reg};
 
   always @(posedge clk) begin
     if (rst) begin
@@ -328,7 +326,7 @@ module hhb_tim_seq #(
       if (fetch_beyond) begin
         past_end_reg <= 1'b1;
       end
-      if (s_step_valid && s_step_ready) begin
+      if (s_step_valid && s_step_ready && !(issue && step_direct)) begin
         next_step_reg <= s_step_data;
         next_step_ready_reg <= 1'b1;
       end else if (issue && loop_step) begin

@@ -240,15 +240,21 @@ module hhb_tim_ted (
     d_int_reg  <= c_error_reg * $signed({1'b0, k2});
   end
 
-  // stage 4: PI output with the rounding constant of the step LSB, the integral alone is clamped
+  // stage 4: PI output clamped at the step LSB, the integral alone is clamped
+  // clamping after the rounding equals clamping before it, because the bound is on the grid
   reg e_valid_reg;
-  // verilator lint_off UNUSEDSIGNAL
-  // the low bits are dropped by the rounding shift
-  reg signed [RATE_W-1:0] e_sum_reg;
-  // verilator lint_on UNUSEDSIGNAL
+  reg signed [FINE_W-1:0] e_fine_reg;
   reg signed [INT_W-1:0] integral_reg;
   wire signed [GAIN_PROD_W:0] integral_sum = {{(GAIN_PROD_W - INT_W + 1) {integral_reg[INT_W-1]}}, integral_reg} +
       {d_int_reg[GAIN_PROD_W-1], d_int_reg};
+  // verilator lint_off UNUSEDSIGNAL
+  // the low bits are dropped by the rounding shift, and the clamped value fits the correction width
+  wire signed [RATE_W-1:0] rate_sum = {d_prop_reg[GAIN_PROD_W-1], d_prop_reg, {PROP_SHIFT{1'b0}}} +
+      {{(RATE_W - INT_W) {integral_reg[INT_W-1]}}, integral_reg} + RATE_ROUND;
+  wire signed [RATE_W-RATE_SHIFT-1:0] rate_shifted = rate_sum[RATE_W-1:RATE_SHIFT];
+  wire signed [RATE_W-RATE_SHIFT-1:0] rate_clamped = (rate_shifted > FINE_HI) ? FINE_HI :
+      (rate_shifted < FINE_LO) ? FINE_LO : rate_shifted;
+  // verilator lint_on UNUSEDSIGNAL
 
   always @(posedge clk) begin
     if (rst || clear) begin
@@ -266,19 +272,12 @@ module hhb_tim_ted (
         end
       end
     end
-    e_sum_reg <= {d_prop_reg[GAIN_PROD_W-1], d_prop_reg, {PROP_SHIFT{1'b0}}} + {{(RATE_W - INT_W) {integral_reg[INT_W-1]}}, integral_reg} +
-        RATE_ROUND;
+    e_fine_reg <= rate_clamped[FINE_W-1:0];
   end
 
-  // stage 5: clamp at the step LSB, equal to clamping before the rounding because the bound is on the grid
+  // stage 5: ratio times correction
   reg f_valid_reg;
-  reg signed [FINE_W-1:0] f_fine_reg;
-  wire signed [RATE_W-RATE_SHIFT-1:0] rate_shifted = e_sum_reg[RATE_W-1:RATE_SHIFT];
-  // verilator lint_off UNUSEDSIGNAL
-  // the clamped value fits in the step correction width
-  wire signed [RATE_W-RATE_SHIFT-1:0] rate_clamped = (rate_shifted > FINE_HI) ? FINE_HI :
-      (rate_shifted < FINE_LO) ? FINE_LO : rate_shifted;
-  // verilator lint_on UNUSEDSIGNAL
+  reg signed [CORR_W-1:0] f_corr_reg;
 
   always @(posedge clk) begin
     if (rst || clear) begin
@@ -286,26 +285,13 @@ module hhb_tim_ted (
     end else begin
       f_valid_reg <= e_valid_reg;
     end
-    f_fine_reg <= rate_clamped[FINE_W-1:0];
+    f_corr_reg <= e_fine_reg * $signed({1'b0, ratio});
   end
 
-  // stage 6: ratio times correction
-  reg g_valid_reg;
-  reg signed [CORR_W-1:0] g_corr_reg;
-
-  always @(posedge clk) begin
-    if (rst || clear) begin
-      g_valid_reg <= 1'b0;
-    end else begin
-      g_valid_reg <= f_valid_reg;
-    end
-    g_corr_reg <= f_fine_reg * $signed({1'b0, ratio});
-  end
-
-  // stage 7: step
+  // stage 6: step
   // verilator lint_off UNUSEDSIGNAL
   // the correction is below half the step, and the low bits are dropped by the rounding shift
-  wire [CORR_W-1:0] corr_sum = g_corr_reg + CORR_ROUND;
+  wire [CORR_W-1:0] corr_sum = f_corr_reg + CORR_ROUND;
   // verilator lint_on UNUSEDSIGNAL
   wire [STEP_W-1:0] step_sum = {ratio, 2'b00} + corr_sum[CORR_SHIFT+STEP_W-1:CORR_SHIFT];
   // verilator lint_off UNUSEDSIGNAL
@@ -315,7 +301,7 @@ module hhb_tim_ted (
   // verilator lint_on UNUSEDSIGNAL
   wire queued_valid;
   wire [STEP_W-1:0] queued_data;
-  wire bypass = g_valid_reg && !queued_valid && m_step_ready;
+  wire bypass = f_valid_reg && !queued_valid && m_step_ready;
 
   // a step goes straight to the read engine when nothing is queued
   hhb_fifo #(
@@ -325,7 +311,7 @@ module hhb_tim_ted (
   ) u_step_fifo (
       .clk    (clk),
       .rst    (rst || clear),
-      .s_valid(g_valid_reg && !bypass),
+      .s_valid(f_valid_reg && !bypass),
       .s_ready(step_in_ready),
       .s_data (step_sum),
       .m_valid(queued_valid),
@@ -334,7 +320,7 @@ module hhb_tim_ted (
       .level  (step_level)
   );
 
-  assign m_step_valid = queued_valid || g_valid_reg;
+  assign m_step_valid = queued_valid || f_valid_reg;
   assign m_step_data  = queued_valid ? queued_data : step_sum;
 
   // rate offset of the burst

@@ -256,6 +256,6 @@ bind hhb_tim hhb_tim_chk u_hhb_tim_chk (
     .agc_change_valid   (u_agc.step_valid),
     .agc_change_push    (u_agc.step_push),
     .agc_change_in_ready(u_agc.step_in_ready),
-    .ted_push           (u_ted.g_valid_reg && !u_ted.bypass),
+    .ted_push           (u_ted.f_valid_reg && !u_ted.bypass),
     .ted_in_ready       (u_ted.step_in_ready)
 );

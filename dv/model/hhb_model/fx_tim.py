@@ -125,6 +125,19 @@ def pack(i_value, q_value):
 # interpolator, vectorized over positions
 
 
+def mu_powers(mu):
+    """mu^2 and mu^3 truncated to 16 fractional bits."""
+    square = (mu * mu) >> 16
+    return square, (square * mu) >> 16
+
+
+def farrow_sum(branch, mu):
+    """Interpolant from the four branch outputs, one rounding in the power basis."""
+    square, cube = mu_powers(mu)
+    total = (branch[0] << 16) + branch[1] * mu + branch[2] * square + branch[3] * cube
+    return sat(rnd(total, 18), 16)
+
+
 def interpolate(x, q):
     """Interpolants of one component at positions q (24 fractional bits)."""
     x = np.asarray(x, dtype=np.int64)
@@ -140,10 +153,7 @@ def interpolate(x, q):
         window[:, tap] = np.where(inside, x[np.clip(index, 0, max(length - 1, 0))]
                                   if length else 0, 0)
     branch = [sat(rnd(window @ coef[p], 14), 22) for p in range(4)]
-    acc = sat(branch[2] + rnd(branch[3] * mu, 16), 22)
-    acc = sat(branch[1] + rnd(acc * mu, 16), 22)
-    acc = sat(branch[0] + rnd(acc * mu, 16), 22)
-    return sat(rnd(acc, 2), 16)
+    return farrow_sum(branch, mu)
 
 
 def matched_filter(z):
@@ -189,10 +199,7 @@ class _Interpolator:
             for c, value in zip(row, values):
                 total += c * value
             branch.append(sat(rnd(total, 14), 22))
-        acc = sat(branch[2] + rnd(branch[3] * mu, 16), 22)
-        acc = sat(branch[1] + rnd(acc * mu, 16), 22)
-        acc = sat(branch[0] + rnd(acc * mu, 16), 22)
-        return sat(rnd(acc, 2), 16)
+        return farrow_sum(branch, mu)
 
     def at(self, q):
         base = q >> FRAC_BITS
