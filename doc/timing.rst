@@ -435,7 +435,7 @@ within -5243 to 5243, so the saturation never acts. It is known only at the
 end of pass 2, after the job has left (see `Jobs`_), and leaves on the result
 port instead. Because the EOB clears the loop, the read engine issues the EOB
 of a pass 2 only after the last symbol's detector output has reached the
-integral, which delays the EOB by about 20 clocks.
+integral, which delays the EOB by about 15 clocks.
 
 Flush and burst boundaries
 --------------------------
@@ -513,29 +513,68 @@ Throughput
 
 Pass 1 requests up to one interpolant per clock and pass 2 reads up to one
 buffered sample per clock. In pass 2 the step of symbol s needs v_{s-D-7},
-which needs interpolant 2(s - D - 7) + 14, so the read engine waits for the
-loop when its pipeline latency (28 clocks from interpolant request to step)
-exceeds the 15 interpolants in between. Pass 2 therefore requests at most
-about 0.54 interpolants per clock, which is 0.54 buffered samples per clock at
-rf = 1 (against 0.5 arriving at 20 Msym/s) and 1.0 at rf of 1.9 and above. The waiting changes no value. ``m_mf``
+which needs interpolant 2(s - D - 7) + 14 = 2s - 16, and the step is taken
+when interpolant 2s is requested. The read engine therefore waits for the loop
+when the pipeline latency from an interpolant request to its step exceeds the
+16 interpolants in between. The latency is 17 clocks.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Stage
+     - Clocks
+   * - interpolator (branch products, branch outputs, power terms, sum)
+     - 4
+   * - matched filter (pre-add, products, sum)
+     - 3
+   * - AGC (capture, scaling)
+     - 2
+   * - prefilter (saturation and pre-add, products, sum)
+     - 3
+   * - detector and loop filter (products, error, gains, PI output, ratio)
+     - 5
+
+A step that arrives while the read engine waits for it is used in the same
+clock. Pass 2 thus requests at most 16 interpolants in 18 clocks (0.89 per
+clock), which is 0.89 buffered samples per clock at rf = 1 and one sample per
+clock at rf of 1.13 and above. The waiting changes no value. ``m_mf``
 backpressure stops the read engine through a 64-beat output FIFO, and the
 buffer keeps accepting input.
 
-Back-to-back bursts need more. The shortest burst at 20 Msym/s, where rf = 1 and
-0.5 samples arrive per clock, carries one codeword at Z = 32 in 16APSK rate 5/6
-(192 data symbols, no pilots), a 128-symbol unique word at the start of its
-search window and half the 8-symbol guard at each end, so it lasts 328 symbols
-or 1,312 clocks. Its answer comes about 755 clocks after its first sample, when
-pass 1 has read about 308 samples. Pass 2 then reads about 694 buffered samples,
-and the read engine spends about 32 clocks of every burst outside the passes (5
-from the answer to pass 2 and 27 from the last interpolant to the next SOB). The
-next burst's pass 1 catches up with the input before its own answer only when it
-starts at most about 308 clocks late. Pass 2 must therefore read at least 694 /
-(1312 - 755 - 32 + 308) = 0.83 buffered samples per clock, or the backlog grows
-by every burst until the buffer overflows. It reads 0.54 (698 interpolants in
-1,283 clocks), so such a sequence overflows the buffer within a few bursts. The
-figures were measured on the top-level case ``throughput`` (make test), which
-fails for this reason.
+Back-to-back bursts need this rate. The shortest burst at 20 Msym/s, where
+rf = 1 and 0.5 samples arrive per clock, carries one codeword at Z = 32 in
+16APSK rate 5/6 (192 data symbols, no pilots), a 128-symbol unique word at the
+start of its search window and half the 8-symbol guard at each end, so it
+lasts 328 symbols or 1,312 clocks. Its answer comes about 755 clocks after its
+first sample, when pass 1 has read about 308 samples. Pass 2 then reads about
+694 buffered samples, and the read engine spends about 33 clocks of every
+burst outside the passes (6 from the answer to pass 2 and 27 from the last
+interpolant to the next SOB). The next burst's pass 1 catches up with the input
+before its own answer only when it starts at most about 308 clocks late. Pass
+2 must therefore read at least 694 / (1312 - 755 - 32 + 308) = 0.83 buffered
+samples per clock, or the backlog grows by every burst until the buffer
+overflows.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - Required
+     - Measured
+     - Make target
+   * - pass-2 rate of the fastest burst, one codeword at 20 Msym/s
+     - 0.83 samples per clock
+     - 0.88 (699 interpolants in 791 clocks)
+     - ``make test`` (case ``throughput``)
+   * - burst buffer peak in the same case
+     - 1,024 samples
+     - 390 samples
+     - ``make test`` (case ``throughput``)
+
+The case prints both figures, which the timing checker collects when the
+plusarg ``tim_figures`` is given. The peak falls in the first burst, whose
+three codewords leave the longest search backlog, and the one-codeword bursts
+that follow never reach it.
 
 Resets
 ------

@@ -1,40 +1,42 @@
 module hhb_tim_chk (
-    input logic         clk,
-    input logic         rst_n,
-    input logic         soft_rst,
-    input logic         s_smp_tvalid,
-    input logic [  2:0] s_smp_tkind,
-    input logic         s_job_ready,
-    input logic         m_job_valid,
-    input logic         m_job_ready,
+    input logic                  clk,
+    input logic                  rst_n,
+    input logic                  soft_rst,
+    input logic                  s_smp_tvalid,
+    input logic [           2:0] s_smp_tkind,
+    input logic                  s_job_ready,
+    input logic                  m_job_valid,
+    input logic                  m_job_ready,
     input logic [`HHB_JOB_W-1:0] m_job_data,
-    input logic         m_mf_tvalid,
-    input logic         m_mf_tready,
-    input logic [ 31:0] m_mf_tdata,
-    input logic [  2:0] m_mf_tkind,
-    input logic         m_res_valid,
-    input logic         m_res_ready,
-    input logic [ 16:0] m_res_data,
-    input logic         s_uw_valid,
-    input logic         s_uw_ready,
-    input logic         busy,
-    input logic         mark_in_ready,
-    input logic [ 10:0] held,
-    input logic         job_take,
-    input logic [ 15:0] job_tag,
-    input logic [ 15:0] mark_tag,
-    input logic         out_push,
-    input logic         out_in_ready,
-    input logic         fetch_push,
-    input logic         prefetch_in_ready,
-    input logic         agc_due,
-    input logic         agc_start_due,
-    input logic         agc_level_add,
-    input logic         agc_change_valid,
-    input logic         agc_change_push,
-    input logic         agc_change_in_ready,
-    input logic         ted_push,
-    input logic         ted_in_ready
+    input logic                  m_mf_tvalid,
+    input logic                  m_mf_tready,
+    input logic [          31:0] m_mf_tdata,
+    input logic [           2:0] m_mf_tkind,
+    input logic                  m_res_valid,
+    input logic                  m_res_ready,
+    input logic [          16:0] m_res_data,
+    input logic                  s_uw_valid,
+    input logic                  s_uw_ready,
+    input logic                  busy,
+    input logic                  mark_in_ready,
+    input logic [          10:0] held,
+    input logic                  job_take,
+    input logic [          15:0] job_tag,
+    input logic [          15:0] mark_tag,
+    input logic                  out_push,
+    input logic                  out_in_ready,
+    input logic                  fetch_push,
+    input logic                  prefetch_in_ready,
+    input logic                  agc_due,
+    input logic                  agc_start_due,
+    input logic                  agc_level_add,
+    input logic                  agc_change_valid,
+    input logic                  agc_change_push,
+    input logic                  agc_change_in_ready,
+    input logic                  ted_push,
+    input logic                  ted_in_ready,
+    input logic                  replay_running,
+    input logic                  token_issue
 );
 
   localparam logic [2:0] KIND_DATA = 3'd0;
@@ -210,6 +212,49 @@ module hhb_tim_chk (
   busy_covers :
   assert property (!busy |-> !m_mf_tvalid && !m_job_valid && !m_res_valid);
 
+  // pass-2 rate of the fastest burst and buffer peak, printed for cases that ask for them
+  integer replay_clocks;
+  integer replay_tokens;
+  integer best_clocks;
+  integer best_tokens;
+  integer held_peak;
+  logic   replay_was_reg;
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      replay_clocks  <= 0;
+      replay_tokens  <= 0;
+      replay_was_reg <= 1'b0;
+      best_clocks    <= 0;
+      best_tokens    <= 0;
+      held_peak      <= 0;
+    end else begin
+      replay_was_reg <= replay_running;
+      if (replay_running) begin
+        replay_clocks <= replay_clocks + 1;
+        replay_tokens <= replay_tokens + (token_issue ? 1 : 0);
+      end else if (replay_was_reg) begin
+        if (replay_tokens * best_clocks > best_tokens * replay_clocks || best_clocks == 0) begin
+          best_clocks <= replay_clocks;
+          best_tokens <= replay_tokens;
+        end
+        replay_clocks <= 0;
+        replay_tokens <= 0;
+      end
+      if (held > held_peak) begin
+        held_peak <= held;
+      end
+    end
+  end
+
+  final begin
+    if ($test$plusargs("tim_figures")) begin
+      $display(
+          "figure: pass 2 of the fastest burst %0d interpolants in %0d clocks, buffer peak %0d samples",
+          best_tokens, best_clocks, held_peak);
+    end
+  end
+
   cover_replay :
   cover property (m_mf_tvalid && m_mf_tready && (m_mf_tkind == KIND_SOR));
   cover_stall :
@@ -257,5 +302,7 @@ bind hhb_tim hhb_tim_chk u_hhb_tim_chk (
     .agc_change_push    (u_agc.step_push),
     .agc_change_in_ready(u_agc.step_in_ready),
     .ted_push           (u_ted.f_valid_reg && !u_ted.bypass),
-    .ted_in_ready       (u_ted.step_in_ready)
+    .ted_in_ready       (u_ted.step_in_ready),
+    .replay_running     (u_seq.running && u_seq.pass2_reg),
+    .token_issue        (u_seq.issue)
 );
