@@ -572,9 +572,8 @@ overflows.
      - ``make test`` (case ``throughput``)
 
 The case prints both figures, which the timing checker collects when the
-plusarg ``tim_figures`` is given. The peak falls in the first burst, whose
-three codewords leave the longest search backlog, and the one-codeword bursts
-that follow never reach it.
+plusarg ``tim_figures`` is given. The peak is reached during the first burst,
+and the one-codeword bursts that follow stay below it.
 
 Resets
 ------

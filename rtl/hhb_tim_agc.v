@@ -207,7 +207,7 @@ module hhb_tim_agc #(
     c_gain_reg <= b_gain_reg;
   end
 
-  // the detector takes the scaled products one stage early and saturates them itself
+  // the detector input leaves from stage 2, stage 3 only feeds the power path
   assign m_valid = b_valid_reg;
   assign m_ontime = b_ontime_reg;
   assign m_data = {sat_scaled(b_q_reg), sat_scaled(b_i_reg)};

@@ -127,16 +127,13 @@ module hhb_tim_farrow #(
       end
 
       // one rounding for the whole polynomial
-      wire signed [TOTAL_W-1:0] total = {{(TOTAL_W - BRANCH_W - MU_W) {v0_reg[BRANCH_W-1]}}, v0_reg, {MU_W{1'b0}}} +
-          wide(
-          term1_reg
-      ) + wide(
-          term2_reg
-      ) + wide(
-          term3_reg
-      ) + $signed(
-          OUT_ROUND
-      );
+      wire signed [TOTAL_W-1:0] term0 = {
+        {(TOTAL_W - BRANCH_W - MU_W) {v0_reg[BRANCH_W-1]}}, v0_reg, {MU_W{1'b0}}
+      };
+      wire signed [TOTAL_W-1:0] term1 = {{(TOTAL_W - TERM_W) {term1_reg[TERM_W-1]}}, term1_reg};
+      wire signed [TOTAL_W-1:0] term2 = {{(TOTAL_W - TERM_W) {term2_reg[TERM_W-1]}}, term2_reg};
+      wire signed [TOTAL_W-1:0] term3 = {{(TOTAL_W - TERM_W) {term3_reg[TERM_W-1]}}, term3_reg};
+      wire signed [TOTAL_W-1:0] total = term0 + term1 + term2 + term3 + $signed(OUT_ROUND);
 
       always @(posedge clk) begin
         out_reg <= sat_out(total);
@@ -163,13 +160,6 @@ module hhb_tim_farrow #(
     end
   endfunction
   // verilator lint_on UNUSEDSIGNAL
-
-  function automatic signed [TOTAL_W-1:0] wide;
-    input signed [TERM_W-1:0] value;
-    begin
-      wide = {{(TOTAL_W - TERM_W) {value[TERM_W-1]}}, value};
-    end
-  endfunction
 
   // verilator lint_off UNUSEDSIGNAL
   // the low bits are dropped by the rounding shift

@@ -240,7 +240,7 @@ module hhb_tim_ted (
     d_int_reg  <= c_error_reg * $signed({1'b0, k2});
   end
 
-  // stage 4: PI output clamped at the step LSB, the integral alone is clamped
+  // stage 4: PI output rounded to the step LSB and clamped
   // clamping after the rounding equals clamping before it, because the bound is on the grid
   reg e_valid_reg;
   reg signed [FINE_W-1:0] e_fine_reg;
