@@ -435,7 +435,7 @@ within -5243 to 5243, so the saturation never acts. It is known only at the
 end of pass 2, after the job has left (see `Jobs`_), and leaves on the result
 port instead. Because the EOB clears the loop, the read engine issues the EOB
 of a pass 2 only after the last symbol's detector output has reached the
-integral, which delays the EOB by about 15 clocks.
+integral, about 16 clocks after the last interpolant.
 
 Flush and burst boundaries
 --------------------------
@@ -551,7 +551,7 @@ first sample, when pass 1 has read about 308 samples. Pass 2 then reads about
 burst outside the passes (6 from the answer to pass 2 and 27 from the last
 interpolant to the next SOB). The next burst's pass 1 catches up with the input
 before its own answer only when it starts at most about 308 clocks late. Pass
-2 must therefore read at least 694 / (1312 - 755 - 32 + 308) = 0.83 buffered
+2 must therefore read at least 694 / (1312 - 755 - 33 + 308) = 0.83 buffered
 samples per clock, or the backlog grows by every burst until the buffer
 overflows.
 
