@@ -513,10 +513,11 @@ Throughput
 
 Pass 1 requests up to one interpolant per clock and pass 2 reads up to one
 buffered sample per clock. In pass 2 the step of symbol s needs v_{s-D-7},
-which needs interpolant 2(s - D - 7) + 14 = 2s - 16, and the step is taken
-when interpolant 2s is requested. The read engine therefore waits for the loop
-when the pipeline latency from an interpolant request to its step exceeds the
-16 interpolants in between. The latency is 17 clocks.
+which needs interpolant 2(s - D - 7) + 14 = 2s - 16. The step is taken when
+interpolant 2s - 1 is requested, because it sets the position of interpolant
+2s. The latency from the request of interpolant 2s - 16 to the step is 17
+clocks, so the read engine requests at most the 16 interpolants 2s - 16 to
+2s - 1 in 18 clocks and then waits for the loop.
 
 .. list-table::
    :header-rows: 1
@@ -535,9 +536,9 @@ when the pipeline latency from an interpolant request to its step exceeds the
      - 5
 
 A step that arrives while the read engine waits for it is used in the same
-clock. Pass 2 thus requests at most 16 interpolants in 18 clocks (0.89 per
-clock), which is 0.89 buffered samples per clock at rf = 1 and one sample per
-clock at rf of 1.13 and above. The waiting changes no value. ``m_mf``
+clock. Pass 2 thus requests at most 0.89 interpolants per clock, which is 0.89
+buffered samples per clock at rf = 1 and one sample per clock at rf of 1.13
+and above. The waiting changes no value. ``m_mf``
 backpressure stops the read engine through a 64-beat output FIFO, and the
 buffer keeps accepting input.
 
