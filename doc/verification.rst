@@ -487,6 +487,15 @@ and the other top-level cases leave one idle cycle between transfers
    * - ``ldpc_soft_reset``
      - hub
      - decoder bench, a soft reset while the sources offer their first job and beat, no transfer during the reset
+   * - ``ldpc_reset_mid_load_soft``, ``ldpc_reset_mid_load_rst_n``
+     - hub
+     - decoder bench, ``soft_rst`` for 6 cycles or ``rst_n`` for 16 while the second Z = 128 codeword of a burst is loaded and the first decodes, 70 % valid and 80 % ready, then two bursts of other codes
+   * - ``ldpc_reset_mid_decode_soft``, ``ldpc_reset_mid_decode_rst_n``
+     - hub
+     - decoder bench, either reset while eight rate 5/6 Z = 32 codewords at 0 dB decode in both slots of every group, then eight more, all of which must be loaded while the decoded stream is held for 1,500 cycles
+   * - ``ldpc_reset_mid_output_soft``, ``ldpc_reset_mid_output_rst_n``
+     - hub
+     - decoder bench, either reset while a Z = 128 codeword leaves at 30 % ready and the next burst waits for a slot, then three bursts, one of them empty
    * - ``sweep_qpsk``, ``sweep_8psk``, ``sweep_16apsk``
      - hub
      - every rate and Z of one modulation, one codeword per burst, back to back at 20 and 10 Msym/s, depths 1 to 8 in turn, 32-symbol UW, no noise or 25 dB, every codeword decoded below the limit and equal to the sent bits

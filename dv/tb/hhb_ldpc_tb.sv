@@ -275,7 +275,8 @@ module hhb_ldpc_tb;
       s_cw_tdata  <= {CW_W{1'b0}};
       s_cw_tkind  <= KIND_DATA;
     end else if (mid_rst) begin
-      // the first beat after the reset is offered from the second reset cycle on
+      // offer the first beat after the reset while it is still held, so the unit can take it in
+      // the first cycle after
       while (cw_have && cw_burst < mid_bursts) next_cw();
       s_cw_tvalid <= cw_have;
       s_cw_tdata  <= cw_data;
@@ -415,7 +416,7 @@ module hhb_ldpc_tb;
   // expected decoded stream, compared in order, half a cycle ahead of the edge
   always @(negedge clk) begin
     if (mid_rst === 1'b1 && !dec_dropped) begin
-      // what the reset interrupted never leaves
+      // drop the bursts cut by the reset
       while (exp_have && exp_burst < mid_bursts) begin
         next_exp();
         dropped_beats = dropped_beats + 1;
