@@ -46,15 +46,8 @@ measure:
 fer:
 	$(PYTHON) dv/tests/fer.py --build-dir $(BUILD_DIR)/fer
 
-COVERAGE_JOBS ?= 2
-
 coverage:
-	rm -rf $(BUILD_DIR)/coverage/data
-	$(PYTHON) dv/tests/run.py --coverage $(BUILD_DIR)/coverage/data --build-dir $(BUILD_DIR)/coverage \
-	  --jobs $(COVERAGE_JOBS); \
-	  status=$$?; \
-	  $(PYTHON) dv/tests/coverage_report.py --data $(BUILD_DIR)/coverage/data --logs $(BUILD_DIR)/coverage \
-	    --out $(BUILD_DIR)/coverage/report && exit $$status
+	$(PYTHON) dv/tests/coverage_report.py --build-dir $(BUILD_DIR) --out $(BUILD_DIR)/coverage
 
 clean:
 	rm -rf $(BUILD_DIR)

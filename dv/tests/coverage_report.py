@@ -3,6 +3,7 @@
 
 import argparse
 import glob
+import json
 import os
 import re
 import shutil
@@ -119,26 +120,75 @@ def percent(hit, total):
     return 100.0 * hit / total if total else 100.0
 
 
+def expected_tests(build_dir):
+    """Every Verilator run of make test as (test, data file, log, bench)."""
+    tests = []
+    for path in sorted(glob.glob(os.path.join(ROOT, "dv", "tests", "cases", "*.json"))):
+        with open(path) as handle:
+            case = json.load(handle)
+        if "verilator" not in case.get("sims", ["icarus", "verilator"]):
+            continue
+        name = case["name"]
+        suite = case.get("suite", "test")
+        if suite == "test":
+            folder = os.path.join(build_dir, "test")
+            for build in case.get("builds", [1, 0]):
+                test = "%s-verilator-%s" % (name, "hub" if build == 1 else "soft")
+                tests.append((test, os.path.join(folder, "coverage", test + ".dat"),
+                              os.path.join(folder, test + ".log"), case.get("bench", "top")))
+        elif suite == "front":
+            folder = os.path.join(build_dir, "front")
+            for unit in case.get("units", ["acq", "tim"]):
+                test = "%s-%s-verilator" % (name, unit)
+                tests.append((test, os.path.join(folder, unit + "-verilator", test + ".dat"),
+                              os.path.join(folder, test + ".log"), unit))
+        elif suite == "dil":
+            folder = os.path.join(build_dir, "dil")
+            test = "%s-verilator" % name
+            tests.append((test, os.path.join(folder, "dil-verilator", test + ".dat"),
+                          os.path.join(folder, test + ".log"), "dil"))
+    return tests
+
+
+def newest_source():
+    """Time and name of the newest file whose change makes coverage data stale."""
+    paths = []
+    for pattern in ("rtl/*.v", "rtl/*.vh", "rtl/gen/*", "dv/checkers/*.sv", "dv/tb/*.sv",
+                    "dv/models/*.v", "dv/tests/hhb_cov_file.sv"):
+        paths += glob.glob(os.path.join(ROOT, pattern))
+    newest = max(paths, key=os.path.getmtime)
+    return os.path.getmtime(newest), os.path.relpath(newest, ROOT)
+
+
 def main():
     parser = argparse.ArgumentParser()
-    parser.add_argument("--data", required=True, help="folder of the per-test data files")
-    parser.add_argument("--logs", required=True, nargs="+", help="folders of the per-test logs")
+    parser.add_argument("--build-dir", required=True,
+                        help="build folder of make test, with its test, front and dil folders")
     parser.add_argument("--out", required=True, help="folder for the merged results")
     args = parser.parse_args()
 
     if shutil.which("verilator_coverage") is None:
         fail("verilator_coverage not found")
-    data = sorted(glob.glob(os.path.join(os.path.abspath(args.data), "*.dat")))
-    if not data:
-        fail("no data files in %s" % args.data)
+    build_dir = os.path.abspath(args.build_dir)
     tests = {}
-    for path in data:
-        test = os.path.basename(path)[:-4]
-        found = [os.path.join(folder, test + ".log") for folder in args.logs
-                 if os.path.exists(os.path.join(folder, test + ".log"))]
-        if not found:
-            fail("no log of %s in %s" % (test, " ".join(args.logs)))
-        tests[test] = found[0]
+    data = []
+    problems = []
+    changed, source = newest_source()
+    for test, path, log, bench in expected_tests(build_dir):
+        if not os.path.exists(log):
+            problems.append("%s: no log %s" % (test, log))
+        elif not os.path.exists(path) or os.path.getsize(path) == 0:
+            problems.append("%s: no data file %s" % (test, path))
+        elif os.path.getmtime(path) < changed:
+            problems.append("%s: data file older than %s" % (test, source))
+        else:
+            tests[test] = (log, bench)
+            data.append(path)
+    if problems:
+        for problem in problems[:20]:
+            print("coverage: ERROR %s" % problem)
+        fail("%d of %d runs of make test have no current data, run make test first"
+             % (len(problems), len(problems) + len(data)))
     out = os.path.abspath(args.out)
     os.makedirs(out, exist_ok=True)
 
@@ -231,11 +281,11 @@ def main():
 
     # test plan
     passed = set()
-    for test, log in tests.items():
+    for test, (log, bench) in tests.items():
         with open(log) as handle:
-            if ("PASS %s\n" % test) in handle.read():
+            if bench in ("top", "ldpc") and ("PASS %s\n" % test) in handle.read():
                 passed.add(test.rsplit("-", 2)[0])
-    top = {test.rsplit("-", 2)[0] for test in tests if not test.startswith("ldpc")}
+    top = {test.rsplit("-", 2)[0] for test, (_, bench) in tests.items() if bench == "top"}
     errors = []
     plan = read_plan()
     for point in PLAN_PROPERTIES:

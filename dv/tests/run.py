@@ -69,9 +69,8 @@ def compile_bench(sim, build, bench, out_dir):
         exe = os.path.join(out_dir, "obj", top)
         cmd = ["verilator", "--binary", "--timing", "--assert", "--timescale", "1ns/1ps",
                "-Wno-fatal", "-j", "0", "--top-module", top, "-GBUILD=%d" % build,
+               "--coverage-line", "--coverage-user",
                "-Mdir", os.path.join(out_dir, "obj"), "-o", top]
-        if COVERAGE["dir"]:
-            cmd += ["--coverage-line", "--coverage-user"]
         cmd += include_dirs(build) + sources + checkers
     with open(log, "w") as handle:
         result = subprocess.run(cmd, cwd=ROOT, stdout=handle, stderr=subprocess.STDOUT)
@@ -80,8 +79,6 @@ def compile_bench(sim, build, bench, out_dir):
         return None
     return ["vvp", "-n", exe] if sim == "icarus" else [exe]
 
-
-COVERAGE = {"dir": None}
 
 GENERATED = {}
 GENERATE_LOCK = threading.Lock()
@@ -140,8 +137,10 @@ def run_case(case, sim, build, exe, out_dir):
         return False, ["FAIL %s: no simulator build" % name]
     plusargs = ["+vec=%s" % vec_dir, "+test=%s" % name]
     plusargs += ["+%s=%s" % item for item in sorted(case.get("plusargs", {}).items())]
-    if COVERAGE["dir"]:
-        data = os.path.join(COVERAGE["dir"], "%s.dat" % name)
+    data = None
+    if sim == "verilator":
+        data = os.path.join(out_dir, "coverage", "%s.dat" % name)
+        os.makedirs(os.path.dirname(data), exist_ok=True)
         if os.path.exists(data):
             os.remove(data)
         plusargs.append("+verilator+coverage+file+%s" % data)
@@ -156,7 +155,7 @@ def run_case(case, sim, build, exe, out_dir):
             handle.write("ERROR runner: no result after %d seconds\n"
                          % case.get("wall_seconds", 1800))
             returncode = 1
-        if COVERAGE["dir"] and not os.path.exists(data):
+        if data and not os.path.exists(data):
             handle.write("ERROR runner: no coverage data in %s\n" % data)
         for line in checks:
             handle.write("ERROR check: %s\n" % line)
@@ -191,17 +190,9 @@ def main():
     parser.add_argument("--build-dir", default=os.path.join(ROOT, "build", "test"))
     parser.add_argument("--jobs", type=int, default=1,
                         help="simulations run at once; vectors are still written one at a time")
-    parser.add_argument("--coverage", metavar="DIR",
-                        help="Verilator only, with line and user coverage, one data file per test in DIR")
     args = parser.parse_args()
 
     out_dir = os.path.abspath(args.build_dir)
-    if args.coverage:
-        if args.sim == "icarus":
-            parser.error("coverage runs in Verilator only")
-        args.sim = "verilator"
-        COVERAGE["dir"] = os.path.abspath(args.coverage)
-        os.makedirs(COVERAGE["dir"], exist_ok=True)
     patterns = args.case.split(",")
     cases = []
     for path in sorted(glob.glob(os.path.join(ROOT, "dv", "tests", "cases", "*.json"))):
