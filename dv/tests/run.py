@@ -69,7 +69,7 @@ def compile_bench(sim, build, bench, out_dir):
         exe = os.path.join(out_dir, "obj", top)
         cmd = ["verilator", "--binary", "--timing", "--assert", "--timescale", "1ns/1ps",
                "-Wno-fatal", "-j", "0", "--top-module", top, "-GBUILD=%d" % build,
-               "--coverage-line", "--coverage-user",
+               "--coverage-line", "--coverage-user", "-MAKEFLAGS", "OPT_FAST=-O1",
                "-Mdir", os.path.join(out_dir, "obj"), "-o", top]
         cmd += include_dirs(build) + sources + checkers
     with open(log, "w") as handle:
