@@ -251,6 +251,9 @@ def main():
         unit[offset + 1] += count > 0
     total = [sum(unit[index] for unit in figures.values()) for index in range(4)]
 
+    print("%d runs merged. A line is a statement block and a branch one arm of an if, ?: or"
+          % len(data))
+    print("case, counted once over instances, builds and runs, in files under rtl/ less waivers.\n")
     print("%-10s %22s %22s" % ("unit", "lines", "branches"))
     for unit in UNITS + ("wrappers",):
         if unit in figures:
@@ -277,14 +280,18 @@ def main():
         fail("no user cover points in %s" % merged)
     print("\ncover points of the checkers")
     for name in sorted(covers):
-        print("  %-26s %-40s %d" % (name, covers[name][0], covers[name][1]))
+        print("  %-26s %-40s %d%s" % (name, covers[name][0], covers[name][1],
+                                      "" if covers[name][1] else ", not hit"))
 
     # test plan
     passed = set()
     for test, (log, bench) in tests.items():
         with open(log) as handle:
-            if bench in ("top", "ldpc") and ("PASS %s\n" % test) in handle.read():
-                passed.add(test.rsplit("-", 2)[0])
+            text = handle.read()
+        # the runner's own rule, so a known issue that failed its checks is not a pass
+        failed = "ERROR" in text or "%Error" in text or "Assertion failed" in text
+        if bench in ("top", "ldpc") and ("PASS %s\n" % test) in text and not failed:
+            passed.add(test.rsplit("-", 2)[0])
     top = {test.rsplit("-", 2)[0] for test, (_, bench) in tests.items() if bench == "top"}
     errors = []
     plan = read_plan()
