@@ -687,30 +687,52 @@ Cover points
 Coverage
 --------
 
-``make coverage`` runs every case of ``make test`` in Verilator, in each of its
-builds, with ``run.py --coverage DIR``. The benches are then built with
-``--coverage-line`` and ``--coverage-user``, so every statement block, both arms
-of every ``if`` and ``?:``, every case item and every ``cover property`` of the
-bound checkers is counted, and each test writes its own data file into ``DIR``.
-Icarus has no coverage and is not run. ``dv/tests/coverage_report.py`` merges the data
-files with ``verilator_coverage`` and writes ``merged.dat``, the annotated
-sources, an lcov ``coverage.info`` and a list of the points never hit
-(``uncovered.txt``) into ``coverage/report`` of the build folder.
+Every Verilator bench of ``make test`` is built with ``--coverage-line`` and
+``--coverage-user``: the top-level and decoder benches of ``run.py`` and the
+timing, acquisition and deinterleaver unit benches. Each Verilator run writes
+its own data file, ``test/coverage/<test>.dat`` for ``run.py`` and
+``<test>.dat`` beside the bench build (``front/acq-verilator`` for example) for
+the unit benches. The unit scripts pass no coverage plusarg, so the small
+module ``dv/tests/hhb_cov_file.sv`` is bound into their benches and names the
+file from ``+test``. It removes an old file of that name at the start of the
+run, so a run that ends early leaves no data behind. Icarus runs are not
+instrumented, and neither are the benches that the FER script and the mutant
+runner build through ``run.py``. The timing measurement builds its bench
+through ``unit_front.py``, so it is instrumented, but its data is not merged.
 
-Only points in files under ``rtl/`` count. A line is a statement block
-(Verilator type ``line``) and a branch an arm of an ``if``, ``?:`` or ``case``
-(type ``branch``). Each point is counted once, as hit when any instance in any
-build and test hit it. The script prints lines and branches per unit, with
-``hhb_fifo``, the RAM models and ``hhb_top`` as wrappers, the totals, and the
-hit count of every cover property of the checkers.
+The instrumented C++ is compiled at ``-O1`` (``OPT_FAST``) instead of the
+default ``-Os``, because GCC at ``-Os`` spent more than six CPU minutes on
+single files of the hub bench once the coverage counters were added. At
+``-O1`` the same file took 21 s. The unit scripts leave ``OPT_FAST`` alone when
+``MAKEFLAGS`` already sets it, as the mutant runner does.
+
+``make coverage`` runs no simulation. ``dv/tests/coverage_report.py`` lists,
+from the case files, every Verilator run that ``make test`` makes and fails
+unless each one has its log and a data file newer than every file of
+``rtl/``, ``rtl/gen/``, ``dv/checkers/``, ``dv/tb/`` and ``dv/models/``. So
+``make test`` must run first, in the same build folder, and a run with
+``--case`` or ``--sim icarus`` alone does not produce a complete set. The
+script merges the data files with ``verilator_coverage`` and writes
+``merged.dat``, the annotated sources, an lcov ``coverage.info`` and the list
+of points never hit (``uncovered.txt``) into ``coverage`` of the build folder.
+
+Only points in files under ``rtl/`` count, including the included tables. A
+line is a statement block (Verilator type ``line``) and a branch an arm of an
+``if``, ``?:`` or ``case`` (type ``branch``). Each point is counted once, as hit
+when any instance in either build and any run hit it. The script prints lines
+and branches per unit, with ``hhb_fifo``, the RAM wrappers and ``hhb_top`` as
+wrappers, the totals, and the hit count of every cover property of the
+checkers.
 
 The target fails when either total is below 90 %, when a cover point of the
-test plan is not hit, and when a step cannot run: a missing tool, data file or
-log, an unparsed line in a data file, a coverage point of another type, or a
-waiver that no longer matches its line or any point. A cover point of the test
-plan is hit when at least one of its cases passed in the coverage run and every
-cover property listed for it below counted at least once. The other points are
-scenarios, which the case's own checks decide.
+test plan is not hit, and when a step cannot run: a missing tool, log or data
+file, a data file older than the sources, an unparsed line in a data file, a
+coverage point of another type, or a waiver that no longer matches its line or
+any point. A cover point of the test plan is hit when at least one of its cases
+passed (a ``PASS`` line and no error in its log) and every cover property
+listed for it below counted at least once. The other points are scenarios,
+which the case's own checks decide. Cover properties of the checkers outside
+this table are printed with their counts and do not fail the target.
 
 .. list-table::
    :header-rows: 1
@@ -738,23 +760,38 @@ scenarios, which the case's own checks decide.
 
 Waivers are kept in ``dv/tests/coverage_waivers.txt``, one per line as
 ``file | lines | text | reason``, where the text must still stand on the first
-line. A point is waived only when no legal input can reach it, such as the
-default of a case whose selector the design never drives outside its listed
-values, or a branch for a stream kind that the stream does not carry. Code that
-is merely hard to reach is not waived, and neither is logic of a feature that
-the tests do not use.
+line. A point is waived only when no legal input can reach it. The waivers are
+of four kinds: the default arm of a table whose items already list every value
+its callers can give, a table entry for a setting that the specification never
+lets through (a one-symbol unique word is never found), the default of a state
+machine whose register only takes named states, and constant functions of the
+RAM wrappers that run only during elaboration. Code that is merely hard to
+reach is not waived, and neither is logic of a feature that the tests do not
+use.
 
-The figures below are from the commands of ``make coverage``, run in four
-parts (the hub and soft top-level benches, and the decoder bench in two runs)
-with the same options, and merged by ``coverage_report.py`` into one report. The
-target itself was not run in one piece. They were measured before the cases
-``ctl_registers``, ``ctl_sync_late``, ``ctl_resets``, the random-initial-state
-and further decoder cases and the latest deinterleaver, decoder and timing RTL
-were added, so they must be measured again. All 40 tests of ``make test`` in
-Verilator at that point wrote a data file. ``apsk_levels_evm``,
-``sweep_8psk_r34`` and ``throughput`` failed as listed under Runs, and their
-coverage is counted. Every cover point of the test plan at that point was hit.
-Two points are waived.
+Two cases exist for coverage. They are short and run in Verilator only.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Bench
+     - Covers
+   * - ``cov_uw_lengths``
+     - acquisition
+     - one 20 Msym/s burst for each unique-word length from 1 to 128 that no other case uses, each cut a few symbols past its window, with random ready and valid
+   * - ``cov_cic_ratios``
+     - top level, hub
+     - one burst at each CIC ratio that no other case uses (3, 5, 6, 7 and 9 to 14), every modulation, ``UW_THRESHOLD`` of 0.4375 and a write to ``CNT_OVF``, every codeword decoded
+
+The figures below come from one run of ``make test`` with ``JOBS=3``
+followed by ``make coverage``, on an 8-core machine shared with other builds.
+After that run ``cov_uw_lengths`` gained the 63-symbol word and
+``cov_cic_ratios`` its register writes, and both were run again on their own
+against the same RTL before the report. All 72 Verilator runs wrote a data file.
+``throughput`` and ``apsk_levels_evm`` failed as known issues, and their
+coverage is counted. Every cover point of the test plan was hit. The 16
+waivers take out 25 lines and 62 branches.
 
 .. list-table::
    :header-rows: 1
@@ -763,52 +800,78 @@ Two points are waived.
      - Lines
      - Branches
    * - ``hhb_ctl``
-     - 99 of 126, 78.6 %
-     - 114 of 124, 91.9 %
+     - 126 of 126, 100 %
+     - 121 of 124, 97.6 %
    * - ``hhb_rsmp``
-     - 130 of 202, 64.4 %
-     - 128 of 131, 97.7 %
+     - 198 of 201, 98.5 %
+     - 129 of 131, 98.5 %
    * - ``hhb_tim``
-     - 120 of 127, 94.5 %
-     - 166 of 180, 92.2 %
+     - 128 of 133, 96.2 %
+     - 188 of 195, 96.4 %
    * - ``hhb_acq``
-     - 473 of 609, 77.7 %
-     - 303 of 314, 96.5 %
+     - 603 of 604, 99.8 %
+     - 312 of 314, 99.4 %
    * - ``hhb_trk``
-     - 395 of 403, 98.0 %
-     - 153 of 155, 98.7 %
+     - 399 of 399, 100 %
+     - 154 of 155, 99.4 %
    * - ``hhb_dil``
-     - 46 of 46, 100 %
-     - 87 of 88, 98.9 %
+     - 48 of 48, 100 %
+     - 111 of 111, 100 %
    * - ``hhb_ldpc``
-     - 460 of 460, 100 %
-     - 167 of 169, 98.8 %
+     - 464 of 464, 100 %
+     - 179 of 181, 98.9 %
    * - ``hhb_out``
-     - 34 of 38, 89.5 %
+     - 36 of 38, 94.7 %
      - 62 of 63, 98.4 %
    * - wrappers
-     - 5 of 5, 100 %
-     - 18 of 18, 100 %
+     - 3 of 3, 100 %
+     - 14 of 14, 100 %
    * - total
-     - 1,762 of 2,016, 87.4 %
-     - 1,198 of 1,242, 96.5 %
+     - 2,005 of 2,016, 99.5 %
+     - 1,270 of 1,288, 98.6 %
 
-Line coverage fails the 90 % target. Most of the lines never hit are entries
-of tables indexed by configuration, which the cases set to a few values only:
-the amplitude scale of ``hhb_acq`` per unique-word length (130 entries) and
-the CIC shift, fine gain and droop coefficients of ``hhb_rsmp`` per ratio R
-(67 entries). The register file follows with 31 points, the readback and
-writes of the loop, AGC, threshold, ring and decoder registers, the counter
-clears and the soft reset. The remaining points are saturation arms of the
-loop integrators, the gain stages and the PLL rounding, and single branches of
-the timing sequencer and the estimators.
+The 29 points that were not hit and are not waived are listed below.
 
-Building the benches with coverage dominates the run time. On this machine,
-shared by other jobs at a load average of 40 to 54 on 8 cores, the hub
-top-level bench took 52 minutes to build, the soft bench 28 minutes and the
-decoder bench 35 minutes. The 40 simulations took about 8 minutes together,
-one or two at a time, so the whole target takes about two hours under that
-load.
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Points not hit
+   * - ``hhb_acq``
+     - saturation of the coarse frequency above +32767 and of the amplitude above 65535, and a peak at the first sample of the window with a negative correction
+   * - ``hhb_ctl``
+     - a push in the same cycle as a pop at queue levels 1 and 2, and the saturation of the event counters, which takes 2^32 events
+   * - ``hhb_ldpc``
+     - saturation of a burst's iteration total at 65535 and of its codeword count at 255. Neither can occur, because a burst holds at most 255 codewords of at most 32 iterations, but a waiver would also take out the arm of the same line that is hit
+   * - ``hhb_out``
+     - a soft reset while the output waits for a result record, and a flush of the LLR packer in the soft build
+   * - ``hhb_rsmp``
+     - an end of burst flushed in place, an end token left pending, and the sequencer waiting at an SOB
+   * - ``hhb_tim``
+     - saturation of the loop integrator and of the AGC gain at its minimum, and in the sequencer a first pass-2 fetch inside the buffer, an end marker without a start, an answer that arrives in the EOP state, and a wait for marker credit at the SOB and the SOR
+   * - ``hhb_trk``
+     - a result record held by ``m_res_ready``
+
+These cover properties of the checkers had no hits either: ``c_eop_found`` and
+``c_fifo_full`` (``hhb_acq_chk``), ``c_push_and_pop`` (``hhb_ctl_chk``),
+``c_back_to_back_status``, ``c_tres_full``, ``c_kres_full`` and
+``c_wait_for_record`` (``hhb_out_chk``), ``c_flush_in_place``, ``c_job_held`` and
+``c_sob_waits`` (``hhb_rsmp_chk``), and three unlabelled properties of
+``hhb_trk_chk`` (job output held, result output held, end of burst held).
+
+Coverage costs little in ``make test``. The hub top-level bench built and
+ran ``short_qpsk``, ``cut_burst`` and ``ctl_registers`` in 649 s and 487 CPU
+seconds instrumented against 721 s and 425 CPU seconds plain, with both builds
+started together on the same machine. The instrumented build is faster in wall
+time because of ``-O1``. A simulation takes about four times the CPU time of a
+plain one plus about 0.6 s of start-up (1.05 s against 0.21 s for
+``short_qpsk``). The 72 instrumented Verilator runs of ``make test`` took 265
+CPU seconds together, the longest ``throughput`` with 22 s. The whole
+``make test`` with ``JOBS=3`` took 49 minutes (3,058 CPU seconds) at a load
+average between 6 and 45 on 8 cores, and ``make coverage`` takes 10 s. The two
+coverage cases add about two minutes, most of it vector generation
+(``cov_cic_ratios`` simulates for 12 CPU seconds, ``cov_uw_lengths`` for
+0.7 s).
 
 Mutants
 -------

@@ -204,6 +204,7 @@ def main():
     used = [0] * len(waivers)
     kept = []
     blocks = {}
+    waived = {}
     for keys, count, text in points:
         path = os.path.relpath(os.path.join(ROOT, keys["f"]), ROOT)
         if not path.startswith("rtl" + os.sep) or keys["page"].startswith("v_user"):
@@ -216,10 +217,11 @@ def main():
                    if name == path and first <= line <= last]
         for index in matches:
             used[index] += 1
+        identity = (path, line, keys["t"], keys.get("o", ""), keys.get("S", ""))
         if matches:
+            waived[identity] = waived.get(identity, 0) + count
             continue
         kept.append(text)
-        identity = (path, line, keys["t"], keys.get("o", ""), keys.get("S", ""))
         blocks[identity] = blocks.get(identity, 0) + count
     for index, waiver in enumerate(waivers):
         if not used[index]:
@@ -266,7 +268,9 @@ def main():
     print("%-10s %6d/%-6d %6.1f %% %6d/%-6d %6.1f %%"
           % ("total", total[1], total[0], percent(total[1], total[0]),
              total[3], total[2], percent(total[3], total[2])))
-    print("waived points: %d, in %d waivers" % (sum(used), len(waivers)))
+    kinds = [kind for _, _, kind, _, _ in waived]
+    print("waived: %d lines and %d branches, in %d waivers"
+          % (kinds.count("line"), kinds.count("branch"), len(waivers)))
 
     # user cover points, summed over builds and instances
     covers = {}

@@ -69,8 +69,9 @@ def compile_bench(sim, build, bench, out_dir):
         exe = os.path.join(out_dir, "obj", top)
         cmd = ["verilator", "--binary", "--timing", "--assert", "--timescale", "1ns/1ps",
                "-Wno-fatal", "-j", "0", "--top-module", top, "-GBUILD=%d" % build,
-               "--coverage-line", "--coverage-user", "-MAKEFLAGS", "OPT_FAST=-O1",
                "-Mdir", os.path.join(out_dir, "obj"), "-o", top]
+        if COVERAGE["on"]:
+            cmd += ["--coverage-line", "--coverage-user", "-MAKEFLAGS", "OPT_FAST=-O1"]
         cmd += include_dirs(build) + sources + checkers
     with open(log, "w") as handle:
         result = subprocess.run(cmd, cwd=ROOT, stdout=handle, stderr=subprocess.STDOUT)
@@ -79,6 +80,9 @@ def compile_bench(sim, build, bench, out_dir):
         return None
     return ["vvp", "-n", exe] if sim == "icarus" else [exe]
 
+
+# only the runner's own runs collect coverage, not the FER and mutant scripts that import it
+COVERAGE = {"on": False}
 
 GENERATED = {}
 GENERATE_LOCK = threading.Lock()
@@ -138,7 +142,7 @@ def run_case(case, sim, build, exe, out_dir):
     plusargs = ["+vec=%s" % vec_dir, "+test=%s" % name]
     plusargs += ["+%s=%s" % item for item in sorted(case.get("plusargs", {}).items())]
     data = None
-    if sim == "verilator":
+    if sim == "verilator" and COVERAGE["on"]:
         data = os.path.join(out_dir, "coverage", "%s.dat" % name)
         os.makedirs(os.path.dirname(data), exist_ok=True)
         if os.path.exists(data):
@@ -193,6 +197,7 @@ def main():
     args = parser.parse_args()
 
     out_dir = os.path.abspath(args.build_dir)
+    COVERAGE["on"] = True
     patterns = args.case.split(",")
     cases = []
     for path in sorted(glob.glob(os.path.join(ROOT, "dv", "tests", "cases", "*.json"))):

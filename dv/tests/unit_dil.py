@@ -138,10 +138,11 @@ def compile_bench(sim, out_dir):
         exe = os.path.join(out_dir, "obj", TOP)
         cmd = ["verilator", "--binary", "--timing", "--assert", "--timescale", "1ns/1ps",
                "-Wno-fatal", "-Irtl", "-j", "0", "--top-module", TOP,
-               "--coverage-line", "--coverage-user", "-MAKEFLAGS", "OPT_FAST=-O1",
-               "-DHHB_COV_TOP=" + TOP,
+               "--coverage-line", "--coverage-user", "-DHHB_COV_TOP=" + TOP,
                "-DHHB_COV_DIR=\"%s\"" % out_dir, "-Mdir", os.path.join(out_dir, "obj"),
                "-o", TOP] + sources() + ["dv/checkers/hhb_dil_chk.sv", "dv/tests/hhb_cov_file.sv"]
+        if "OPT_FAST" not in os.environ.get("MAKEFLAGS", ""):
+            cmd += ["-MAKEFLAGS", "OPT_FAST=-O1"]
     with open(log, "w") as handle:
         status = subprocess.run(cmd, cwd=ROOT, stdout=handle, stderr=subprocess.STDOUT)
     if status.returncode != 0 or not os.path.exists(exe):

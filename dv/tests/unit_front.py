@@ -256,10 +256,12 @@ def compile_bench(sim, unit, out_dir):
         exe = os.path.join(out_dir, "obj", top)
         cmd = ["verilator", "--binary", "--timing", "--assert", "--timescale", "1ns/1ps",
                "-Wno-fatal", "-Irtl", "-Irtl/gen", "-j", "0", "--top-module", top,
-               "--coverage-line", "--coverage-user", "-MAKEFLAGS", "OPT_FAST=-O1",
-               "-DHHB_COV_TOP=" + top,
+               "--coverage-line", "--coverage-user", "-DHHB_COV_TOP=" + top,
                "-DHHB_COV_DIR=\"%s\"" % out_dir, "-Mdir", os.path.join(out_dir, "obj"),
                "-o", top] + sources(unit) + checkers + ["dv/tests/hhb_cov_file.sv"]
+        # mutant builds set their own optimization in MAKEFLAGS
+        if "OPT_FAST" not in os.environ.get("MAKEFLAGS", ""):
+            cmd += ["-MAKEFLAGS", "OPT_FAST=-O1"]
     with open(log, "w") as handle:
         status = subprocess.run(cmd, cwd=ROOT, stdout=handle, stderr=subprocess.STDOUT)
     if status.returncode != 0 or not os.path.exists(exe):
