@@ -36,7 +36,7 @@ slang, SymbiYosys, Python 3 with numpy, scipy and galois. `make synth` also
 needs OpenROAD and the IHP SG13G2 PDK in `$PDK_ROOT`.
 
 ```
-make lint elab test formal
+make lint elab test coverage formal
 make mutants
 ```
 
