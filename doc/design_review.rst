@@ -182,3 +182,33 @@ the faults below.
      - The master takes the response 1 ns into the access phase.
      - ``sweep_8psk_r34`` (16 pushes before the first sample) and ``ctl_registers``
      - passes
+   * - A 16-symbol unique word at 12 dB Es/N0: 17.5 % of QPSK bursts slipped the PLL, because every lag of the frequency estimate dropped the first N symbols of the word.
+     - medium
+     - Lags m and N+1-m sum over equal symbol ranges starting at max(m, N+1-m), so short words use nearly all their symbol pairs (`Acquisition`, section Frequency).
+     - ``front_estimates`` bit for bit, ``make measure`` (``--measure-acq frequency``)
+     - passes, 5 % of bursts still slip (listed known issue)
+   * - An 8-symbol unique word after 6 random symbols: 45 % of the answers landed on the random symbols ahead of the word.
+     - medium
+     - The peak confirmation span is at least 32 samples, so a crossing ahead of a short word gives way to the word's own peak.
+     - ``front_short``, ``front_edges``, ``modcods``, ``make measure`` (``--measure-acq detection``)
+     - passes, 0 of 40
+   * - The timing bias table was built from the squared pulse shape only, so 128-symbol words read 0.0076 symbol rms and the model's worst burst at 0.3125 Msym/s gave -33.7 dB.
+     - low
+     - The table is built from the mean correlation shape, which includes the term of the neighbouring symbols.
+     - ``make measure`` (``--measure-acq timing`` and the EVM bursts)
+     - 0.0046 symbol at 128 symbols, worst model burst -35.0 dB
+   * - 16APSK at 10 Msym/s, timing phase 0.5, no noise (``apsk_levels_evm``): the first timing-detector outputs after the AGC start mix zero-gain and gained samples in the prefilter window (one output of 66,093 against about 3,000 in tracking), which moves the timing by 0.05 symbol for about 200 symbols and gives -29.6 dB EVM. QPSK at seven rates and both clock offsets (``ver_evm_rates``) shows the same kick.
+     - high
+     - FIX_AGC_START
+     - ``apsk_levels_evm``, ``apsk_evm_phases``, ``ver_evm_rates``
+     - STATUS_AGC_START
+   * - 8PSK rate 3/4 at 18 dB with a frequency step of 0.002 cycles per symbol at the reset PLL bandwidth: the codeword fails although the tracked frequency ends correct. The peak phase error of the step response is about 19 degrees against the 22.5-degree decision boundary.
+     - medium
+     - None in the loop. The tracking chapter states that the step pull-in holds for QPSK and 16APSK only.
+     - ``ver_pll_step_8psk``
+     - fails, known issue
+   * - The missing-word case compared streams only: the NO_UW status, the absence of forwarded symbols and the decoding of the next burst were never checked.
+     - medium
+     - Checks ``no_uw`` and ``status`` compare the status record and the stream with the specification.
+     - ``ver_no_uw``, ``ver_trunc``
+     - passes

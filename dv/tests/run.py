@@ -11,7 +11,7 @@ import shutil
 import subprocess
 import sys
 import threading
-from concurrent.futures import ThreadPoolExecutor
+from concurrent.futures import ProcessPoolExecutor, ThreadPoolExecutor
 
 ROOT = os.path.abspath(os.path.join(os.path.dirname(__file__), "..", ".."))
 sys.path.insert(0, os.path.join(ROOT, "dv", "model"))
@@ -88,20 +88,30 @@ GENERATED = {}
 GENERATE_LOCK = threading.Lock()
 
 
-def generate(case, build, out_dir):
-    """Vectors of a case and build, written once, and the failures of its checks."""
+def vector_dir(case, build, out_dir):
+    return os.path.join(out_dir, "vec", "%s-%s" % (case["name"], BUILDS[build]))
+
+
+def write_vectors(item):
+    """None, or the reason the vectors of one case and build could not be written."""
     from hhb_model import vectors
 
-    vec_dir = os.path.join(out_dir, "vec", "%s-%s" % (case["name"], BUILDS[build]))
+    case, build, vec_dir = item
+    shutil.rmtree(vec_dir, ignore_errors=True)
+    try:
+        vectors.write(case, vec_dir, build)
+        return None
+    except Exception as error:
+        shutil.rmtree(vec_dir, ignore_errors=True)
+        return "vector generation: %s: %s" % (type(error).__name__, error)
+
+
+def generate(case, build, out_dir):
+    """Vectors of a case and build, written once, and the failures of its checks."""
+    vec_dir = vector_dir(case, build, out_dir)
     with GENERATE_LOCK:
         if vec_dir not in GENERATED:
-            shutil.rmtree(vec_dir, ignore_errors=True)
-            try:
-                vectors.write(case, vec_dir, build)
-                GENERATED[vec_dir] = None
-            except Exception as error:
-                shutil.rmtree(vec_dir, ignore_errors=True)
-                GENERATED[vec_dir] = "vector generation: %s: %s" % (type(error).__name__, error)
+            GENERATED[vec_dir] = write_vectors((case, build, vec_dir))
     checks = []
     if GENERATED[vec_dir] is None and "checks" in case:
         path = os.path.join(vec_dir, "checks.txt")
@@ -221,6 +231,19 @@ def main():
     elif not cases:
         print("no case matches %s" % args.case)
         failed += 1
+    # vectors are written by worker processes while the benches compile
+    items = {}
+    for case in cases:
+        listed = list(SIMS) if args.all_sims else case.get("sims", list(SIMS))
+        if args.sim is not None and args.sim not in listed:
+            continue
+        for build in case.get("builds", [1, 0]):
+            if args.build is None or BUILDS[build] == args.build:
+                vec_dir = vector_dir(case, build, out_dir)
+                items.setdefault(vec_dir, (case, build, vec_dir))
+    writers = ProcessPoolExecutor(max_workers=max(1, args.jobs))
+    written = writers.map(write_vectors, list(items.values()))
+
     executables = {}
     runs = []
     for case in cases:
@@ -241,6 +264,10 @@ def main():
                             sim, build, bench,
                             os.path.join(out_dir, "%s-%s-%s" % (bench, sim, BUILDS[build])))
                 runs.append((case, sim, build, executables[key]))
+
+    for vec_dir, error in zip(list(items), written):
+        GENERATED[vec_dir] = error
+    writers.shutdown()
 
     print_lock = threading.Lock()
 
