@@ -33,6 +33,10 @@ module hhb_tb_apb (
   localparam integer POLL_LIMIT = 100000;
   localparam integer POLL_GAP = 8;
   localparam real SAMPLE_DELAY = 1.0;
+  localparam integer WAIT_LIMIT = 10;
+  localparam integer DESC_WORDS = 10;
+  localparam integer DESC0_WORD = 16;
+  localparam integer PUSH_WORD = 31;
 
   string         dir;
   integer        fd;
@@ -48,11 +52,26 @@ module hhb_tb_apb (
   reg            err;
   reg     [31:0] read_data;
   reg            read_err;
+  integer        edge_count;
+  integer        first_edge;
+  integer        last_edge;
+  integer        push_edge;
+  reg            push_stored;
+  reg            held;
+  integer        writes;
+  integer        waited_writes;
+  integer        longest_wait;
+
+  always @(posedge clk) begin
+    edge_count <= edge_count + 1;
+    if (rst_n !== 1'b1) push_stored = 1'b0;
+  end
 
   // every APB signal changes at a falling edge, half a cycle away from the design's sampling
   // edge, and a transfer that follows another at once starts at the falling edge that ends it;
-  // the response is taken 1 ns into the access phase, ahead of the edge that completes the
-  // transfer, because PSLVERR of a push depends on the queue level that this edge changes
+  // PREADY and the response are taken 1 ns after the falling edge of every access cycle, ahead
+  // of the rising edge that would complete the transfer, because PSLVERR of a push depends on
+  // the queue level that this edge changes
   task automatic access (input reg write, input reg [11:0] address, input reg [31:0] wdata,
                          input reg [3:0] strobe);
     begin
@@ -66,17 +85,64 @@ module hhb_tb_apb (
       @(negedge clk);
       penable = 1'b1;
       #(SAMPLE_DELAY);
+      first_edge = edge_count + 1;
+      held = rst_n !== 1'b1;
       while (pready !== 1'b1) begin
         @(negedge clk);
         #(SAMPLE_DELAY);
+        held = held || rst_n !== 1'b1;
       end
+      last_edge = edge_count + 1;
       read_data = prdata;
       read_err  = pslverr;
+      check_wait(write, address);
       @(negedge clk);
       psel    = 1'b0;
       penable = 1'b0;
       pwrite  = 1'b0;
       repeat (gap) @(negedge clk);
+    end
+  endtask
+
+  // a write to staging word k is held until the copy of the last accepted push stores word k,
+  // in the (k + 1)th cycle after that push, and PUSH until all ten words are stored. Either the
+  // cycle of the store or the cycle after it may complete the access, both are accepted.
+  task automatic check_wait(input reg write, input reg [11:0] address);
+    integer word;
+    integer earliest;
+    integer latest;
+    integer index;
+    begin
+      index    = {22'd0, address[11:2]};
+      earliest = first_edge;
+      latest   = first_edge;
+      word     = -1;
+      if (write && index == PUSH_WORD) word = DESC_WORDS - 1;
+      else if (write && index >= DESC0_WORD && index < DESC0_WORD + DESC_WORDS)
+        word = index - DESC0_WORD;
+      if (word >= 0 && push_stored) begin
+        if (push_edge + 1 + word > earliest) earliest = push_edge + 1 + word;
+        if (push_edge + 2 + word > latest) latest = push_edge + 2 + word;
+      end
+      if (held) begin
+        push_stored = 1'b0;
+      end else begin
+        if (write) begin
+          writes = writes + 1;
+          if (last_edge > first_edge) waited_writes = waited_writes + 1;
+          if (last_edge - first_edge > longest_wait) longest_wait = last_edge - first_edge;
+        end
+        if (last_edge - first_edge > WAIT_LIMIT || last_edge < earliest || last_edge > latest) begin
+          $display("ERROR apb: command %0d %s 0x%h waited %0d cycles, expected %0d to %0d", line,
+                   write ? "write" : "read", address, last_edge - first_edge,
+                   earliest - first_edge, latest - first_edge);
+          errors = errors + 1;
+        end
+        if (write && index == PUSH_WORD && read_err === 1'b0) begin
+          push_edge   = last_edge;
+          push_stored = 1'b1;
+        end
+      end
     end
   endtask
 
@@ -91,17 +157,23 @@ module hhb_tb_apb (
   endtask
 
   initial begin
-    psel    = 1'b0;
-    penable = 1'b0;
-    pwrite  = 1'b0;
-    paddr   = 12'd0;
-    pwdata  = 32'd0;
-    pstrb   = 4'h0;
-    pprot   = 3'd0;
-    go      = 1'b0;
-    done    = 1'b0;
-    errors  = 0;
-    line    = 0;
+    psel          = 1'b0;
+    penable       = 1'b0;
+    pwrite        = 1'b0;
+    paddr         = 12'd0;
+    pwdata        = 32'd0;
+    pstrb         = 4'h0;
+    pprot         = 3'd0;
+    go            = 1'b0;
+    done          = 1'b0;
+    errors        = 0;
+    line          = 0;
+    edge_count    = 0;
+    push_edge     = 0;
+    push_stored   = 1'b0;
+    writes        = 0;
+    waited_writes = 0;
+    longest_wait  = 0;
     if (!$value$plusargs("vec=%s", dir)) dir = ".";
     if (!$value$plusargs("apb_verbose=%d", verbose)) verbose = 0;
     if (!$value$plusargs("apb_gap=%d", gap)) gap = 0;
@@ -185,6 +257,8 @@ module hhb_tb_apb (
         endcase
         count = $fscanf(fd, "%h %h %h %h %h\n", op, addr, value, mask, err);
       end
+      $display("figure: %0d APB writes, %0d with wait states, longest wait %0d cycles", writes,
+               waited_writes, longest_wait);
       go   <= 1'b1;
       done <= 1'b1;
     end
