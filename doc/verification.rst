@@ -83,6 +83,19 @@ any mismatch, on a missing or extra beat, on an APB response that differs from
 its command, on a watchdog time-out, and on a failed assertion of a bound
 checker. It ends with one line, ``PASS <test>`` or ``FAIL <test>``.
 
+The APB master holds the access phase for as long as PREADY is low and takes
+PRDATA and PSLVERR in the cycle that completes the transfer. It counts the wait
+cycles of every access and fails the test when a read or a write to a register
+other than a staging word or ``PUSH`` waits, or when a write waits more than
+ten cycles. A write to ``DESCk`` after an accepted push must complete in the
+cycle in which the copy stores word k (k + 1 cycles after the push's access
+cycle) or in the cycle after it, and a write to ``PUSH`` likewise for word 9.
+The specification does not say which of the two cycles, so both are accepted,
+and an access that finds the copy already past its word must not wait at all.
+Accesses made while ``rst_n`` is low are left out of the count, and ``rst_n``
+forgets the last push. The log gives the number of writes, those that waited
+and the longest wait on a ``figure:`` line.
+
 .. list-table::
    :header-rows: 1
 
@@ -324,6 +337,19 @@ above that of a fast one, so without the window it would bury the first
 symbols of a fast burst that follows at a short guard. Later tests add case
 files only.
 
+``apb_shape`` rearranges the staging writes of the command file so that they
+meet the store of the last push. With ``sparse`` a write that leaves its
+staging word unchanged is dropped, so two pushes of one descriptor follow each
+other at once and a descriptor that differs in its start and tag is staged by
+two writes. ``descending`` writes each run of staging words from the highest
+down, so ``DESC9`` follows the push, and ``read_after_push`` reads ``ID`` after
+every accepted push while the copy runs. The staged values at every push are
+unchanged, and the option is refused in a case with events. ``expect_late``
+lists the bursts, by push order, that the late-detection rule of `Control`
+(section Descriptor queue) makes late. It is checked against the model's jobs
+and needs a ``checks`` section, because the result is written with the other
+checks.
+
 Checks
 ~~~~~~
 
@@ -442,10 +468,11 @@ printed below the ``PASS`` line.
 
 Icarus runs the full design at a few hundred cycles per second, so only
 ``short_qpsk`` (one short burst through the whole chain, about 6,300 cycles and
-half a minute per build) and the decoder bench run in both simulators.
-``main_qpsk`` and the other top-level cases list Verilator alone. ``main_qpsk`` makes every APB transfer back to back,
-and the other top-level cases leave one idle cycle between transfers
-(``apb_gap`` 1), so a fault in back-to-back transfers fails the main path only.
+half a minute per build), ``apb_wait_push`` and the decoder bench run in both
+simulators. ``main_qpsk`` and the other top-level cases list Verilator alone.
+``main_qpsk`` and the ``apb_wait_*`` cases make every APB transfer back to
+back, and the other top-level cases leave one idle cycle between transfers
+(``apb_gap`` 1), so a fault in back-to-back transfers fails only those cases.
 
 .. list-table::
    :header-rows: 1
@@ -495,6 +522,18 @@ and the other top-level cases leave one idle cycle between transfers
    * - ``ctl_resets``
      - hub, soft
      - ``rst_n`` with a descriptor queued, a soft reset with a descriptor queued, a soft reset in the middle of a three-codeword burst with 70 % ready, ``rst_n`` in the middle of another, an access in the first cycle after each, samples dropped without ``OVF``, register values and gains after each reset with a gain calculation running when it starts, a push refused during the soft reset
+   * - ``apb_wait_push``
+     - hub, soft
+     - two pushes of one descriptor back to back (the second waits, starts at the same time and is late), then a push after rewriting ``DESC0`` and ``DESC1`` in order (``DESC0`` in the cycle after the push, the ``PUSH`` waits), in Icarus and Verilator
+   * - ``apb_wait_desc9``
+     - hub, soft
+     - two bursts with 128-symbol unique words, the staging words rewritten from ``DESC9`` down, so ``DESC9`` waits in the cycle after the push
+   * - ``apb_wait_full``
+     - hub, soft
+     - the 16 pushes, illegal pushes and refused 17th push of ``ctl_registers``, each push staged by two writes so that every push waits, with ``STATUS`` and ``ID`` read while the copy runs, 14 empty bursts between two normal ones
+   * - ``apb_wait_late``
+     - hub, soft
+     - four groups of a one-sample burst, a descriptor already late and a third descriptor: the third starts 14 cycles after the first (on time) or 13 cycles after it (late), then two late pops 10 cycles apart, and a burst that starts 10 cycles after a late pop, just in time, ``CNT_LATE`` 8. Moving any of these starts by one cycle changes its outcome in the model
    * - ``backpressure_hold``
      - hub, soft
      - ``m_axis`` held low for 9,000 cycles, longer than a burst's output, while the output of one burst waits and two more bursts arrive, then 40 % ready, four bursts with QPSK and 8PSK
@@ -745,6 +784,8 @@ Cover points
      - ``ctl_sync_late``
    * - soft reset and ``rst_n`` with a burst active, ABORT record
      - ``ctl_resets``
+   * - APB wait states and queue load latency
+     - ``apb_wait_push``, ``apb_wait_desc9``, ``apb_wait_full``, ``apb_wait_late``
 
 Coverage
 --------

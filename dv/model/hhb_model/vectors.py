@@ -597,6 +597,92 @@ def evaluate(case, sent, streams, jobs, build):
     return failures, notes
 
 
+# wait states of the descriptor store
+APB_SHAPE_KEY = "apb_shape"
+EXPECT_LATE_KEY = "expect_late"
+APB_WRITE = 0
+APB_WRITE_STROBE = 7
+ID_ADDR = 0x000
+DESC0_ADDR = 0x040
+PUSH_ADDR = 0x07C
+DESC_WORDS = 10
+
+
+def shape_apb(case, path, build):
+    """Staging writes of the command file rearranged to meet the store of the last push.
+
+    ``sparse`` leaves out a staging write that does not change its word, so two
+    pushes of one descriptor follow each other at once. ``descending`` writes
+    every run of staging words from the highest word down, so that DESC9 follows
+    a push. ``read_after_push`` reads ``ID`` after every accepted push, while
+    the store is running. The staged values at each push are those of the
+    original file, so the model's descriptors stay valid.
+    """
+    from . import top
+
+    options = case[APB_SHAPE_KEY]
+    unknown = set(options) - {"sparse", "descending", "read_after_push"}
+    if unknown:
+        raise ValueError("unknown %s options %s" % (APB_SHAPE_KEY, sorted(unknown)))
+    if case.get("events"):
+        raise ValueError("%s does not follow the staging words across resets" % APB_SHAPE_KEY)
+    with open(path) as handle:
+        lines = [tuple(int(field, 16) for field in text.split()) for text in handle if text.strip()]
+
+    def staging(line):
+        return line[0] == APB_WRITE and DESC0_ADDR <= line[1] < DESC0_ADDR + 4 * DESC_WORDS
+
+    runs = []
+    for line in lines:
+        if staging(line) and runs and isinstance(runs[-1], list):
+            runs[-1].append(line)
+        elif staging(line):
+            runs.append([line])
+        else:
+            runs.append(line)
+    staged = [0] * DESC_WORDS
+    shaped = []
+    for item in runs:
+        if not isinstance(item, list):
+            op, addr, value, mask, error = item
+            if op == APB_WRITE_STROBE and DESC0_ADDR <= addr < DESC0_ADDR + 4 * DESC_WORDS:
+                word = (addr - DESC0_ADDR) // 4
+                bytes_mask = sum(0xFF << (8 * i) for i in range(4) if mask >> i & 1)
+                staged[word] = (staged[word] & ~bytes_mask | value & bytes_mask) & 0xFFFFFFFF
+            shaped.append(item)
+            if (options.get("read_after_push") and op == APB_WRITE and addr == PUSH_ADDR
+                    and not error):
+                shaped.append((APB_READ, ID_ADDR, top.ID_VALUE | build, 0xFFFFFFFF, 0))
+            continue
+        final = {}
+        for line in item:
+            final[(line[1] - DESC0_ADDR) // 4] = line
+        if len(final) != len(item):
+            raise ValueError("a staging word is written twice between two other accesses")
+        order = sorted(final, reverse=bool(options.get("descending")))
+        for word in order:
+            line = final[word]
+            if options.get("sparse") and staged[word] == line[2]:
+                continue
+            staged[word] = line[2]
+            shaped.append(line)
+    with open(path, "w") as handle:
+        for line in shaped:
+            handle.write("%x %x %x %x %x\n" % line)
+
+
+def check_late(case, jobs):
+    """LATE of every burst against the list that the late-detection rule gives."""
+    expected = sorted(case[EXPECT_LATE_KEY])
+    if len(jobs) != len(case["bursts"]):
+        return ["%d jobs issued for %d bursts" % (len(jobs), len(case["bursts"]))], []
+    late = [index for index, job in enumerate(jobs) if job["late"]]
+    note = "late bursts %s, expected %s" % (late, expected)
+    if late != expected:
+        return ["model: %s" % note], [note]
+    return [], [note]
+
+
 def write_top(case, out_dir, build):
     """Top-level vectors, then the checks of the case on them."""
     from . import top
@@ -635,6 +721,8 @@ def write_top(case, out_dir, build):
         lines = top.write(case, out_dir, build)
     finally:
         top.on_air = original
+    if APB_SHAPE_KEY in case:
+        shape_apb(case, os.path.join(out_dir, "apb.txt"), build)
 
     # beats without the reset group markers, and the job records of the job streams
     streams = {name: [(kind, data) for kind, data, _flags in stream if kind != top.KIND_GROUP]
@@ -642,8 +730,14 @@ def write_top(case, out_dir, build):
     jobs = {name: [unpack_job(data) for _kind, data in beats]
             for name, beats in streams.items() if name.endswith("_job")}
     if "checks" not in case:
+        if EXPECT_LATE_KEY in case:
+            raise ValueError("%s needs a checks section to be evaluated" % EXPECT_LATE_KEY)
         return streams, jobs
     failures, notes = evaluate(case, sent, streams, jobs, build)
+    if EXPECT_LATE_KEY in case:
+        result = check_late(case, jobs["ctl_job"])
+        failures += result[0]
+        notes += result[1]
     if case["checks"].get("no_ovf"):
         with open(os.path.join(out_dir, "apb.txt"), "a") as handle:
             handle.write("%x %x %x %x %x\n" % (APB_READ, EVENTS_ADDR, 0, EVENT_OVF, 0))
