@@ -530,10 +530,13 @@ back, and the other top-level cases leave one idle cycle between transfers
      - two bursts with 128-symbol unique words, the staging words rewritten from ``DESC9`` down, so ``DESC9`` waits in the cycle after the push
    * - ``apb_wait_full``
      - hub, soft
-     - the 16 pushes, illegal pushes and refused 17th push of ``ctl_registers``, each push staged by two writes so that every push waits, with ``STATUS`` and ``ID`` read while the copy runs, 14 empty bursts between two normal ones
+     - the 16 pushes, illegal pushes and refused 17th push of ``ctl_registers`` with only the changed staging words rewritten (start and tag), so each push meets the end of the copy of the push before it, with ``STATUS`` and ``ID`` read while the copy runs, 14 empty bursts between two normal ones
    * - ``apb_wait_late``
      - hub, soft
-     - four groups of a one-sample burst, a descriptor already late and a third descriptor: the third starts 14 cycles after the first (on time) or 13 cycles after it (late), then two late pops 10 cycles apart, and a burst that starts 10 cycles after a late pop, just in time, ``CNT_LATE`` 8. Moving any of these starts by one cycle changes its outcome in the model
+     - four groups of a one-sample burst, a descriptor already late and a third descriptor: the third starts 14 cycles after the first (on time) or 13 cycles after it (late), then two late pops 10 cycles apart, and a burst that starts 10 cycles after a late pop, just in time, ``CNT_LATE`` 8. In the model, each of the four boundary starts moved by one cycle toward the other outcome takes that outcome
+   * - ``apb_wait_close_starts``
+     - hub, soft
+     - the groups of ``apb_wait_late`` with a second burst that starts two samples after the first instead of a late descriptor, a known issue (see Runs)
    * - ``backpressure_hold``
      - hub, soft
      - ``m_axis`` held low for 9,000 cycles, longer than a burst's output, while the output of one burst waits and two more bursts arrive, then 40 % ready, four bursts with QPSK and 8PSK
@@ -1246,6 +1249,12 @@ or more, passes. ``apsk_levels_evm`` fails the -35 dB EVM target at -32.1 to
 sixteenth push completes with PSLVERR, although ``STATUS`` then shows a queue
 level of 16, ``EVENTS`` stays clear and the burst is processed. Every codeword
 of both 8PSK rate 3/4 cases decodes.
+
+``apb_wait_close_starts`` is marked as a known issue. The model takes every
+offered job, whereas ``hhb_rsmp`` keeps ``s_job_ready`` low for at least two
+cycles after a start (`Front end`, section Jobs). A descriptor that starts two
+samples after another start is therefore refused and popped late by the
+design, as specified, while the model starts it.
 
 The main path ``main_qpsk`` in the hub build also passed once in Icarus, outside
 the suite, with ``run.py --case main_qpsk --sim icarus --build hub --all-sims``.
