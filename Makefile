@@ -31,13 +31,17 @@ test:
 	$(PYTHON) dv/tests/fer.py --bursts 200 --build-dir $(BUILD_DIR)/fer_short
 
 # hub build on the slow corner at 80 MHz, outside the per-landing CI
+# SYNTH_TOP=<unit> synthesizes one unit on its own into synth_<unit>
+SYNTH_TOP ?= hhb_top
+SYNTH_DIR := $(BUILD_DIR)/synth$(if $(filter-out hhb_top,$(SYNTH_TOP)),_$(SYNTH_TOP))
+
 synth:
-	mkdir -p $(BUILD_DIR)/synth
-	yosys -c syn/synth.tcl -- 1 $(HUB_F) $(BUILD_DIR)/synth > $(BUILD_DIR)/synth/yosys.log 2>&1 \
-	  || { grep -m 5 ERROR $(BUILD_DIR)/synth/yosys.log; echo "synth: yosys failed, see $(BUILD_DIR)/synth/yosys.log"; exit 1; }
-	SYNTH_DIR=$(BUILD_DIR)/synth openroad -no_splash -exit syn/sta.tcl > $(BUILD_DIR)/synth/sta.log 2>&1 \
-	  || { tail -5 $(BUILD_DIR)/synth/sta.log; echo "synth: timing failed, see $(BUILD_DIR)/synth/sta.log"; exit 1; }
-	$(PYTHON) syn/summary.py $(BUILD_DIR)/synth
+	mkdir -p $(SYNTH_DIR)
+	yosys -c syn/synth.tcl -- 1 $(HUB_F) $(SYNTH_DIR) $(SYNTH_TOP) > $(SYNTH_DIR)/yosys.log 2>&1 \
+	  || { grep -m 5 ERROR $(SYNTH_DIR)/yosys.log; echo "synth: yosys failed, see $(SYNTH_DIR)/yosys.log"; exit 1; }
+	SYNTH_DIR=$(SYNTH_DIR) SYNTH_TOP=$(SYNTH_TOP) openroad -no_splash -exit syn/sta.tcl > $(SYNTH_DIR)/sta.log 2>&1 \
+	  || { tail -5 $(SYNTH_DIR)/sta.log; echo "synth: timing failed, see $(SYNTH_DIR)/sta.log"; exit 1; }
+	$(PYTHON) syn/summary.py $(SYNTH_DIR) $(SYNTH_TOP)
 
 measure:
 	$(PYTHON) dv/tests/unit_front.py --measure control --bnts 0.01 --bursts 4 --amplitude 32

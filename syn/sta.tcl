@@ -16,11 +16,11 @@ read_verilog $out/$top.v
 link_design $top
 read_sdc [file join [file dirname [info script]] hhb_top.sdc]
 
-# nets of high fanout or slow slew are buffered as the flow does before
-# placement, with no wires yet
+# gain-based buffering, because without cell locations the plain repair
+# leaves flop outputs with several hundred loads
 set_max_fanout 16 [current_design]
 set_max_transition 1.0 [current_design]
-repair_design
+repair_design -pre_placement
 
 report_checks -path_delay max -group_path_count 30 -endpoint_path_count 1 \
   -format end > $out/sta_endpoints.txt
@@ -32,7 +32,7 @@ set slack [worst_slack -max]
 set tns [total_negative_slack -max]
 set failing [llength [find_timing_paths -path_delay max -group_path_count 100000 \
   -endpoint_path_count 1 -slack_max 0]]
-set soft_reset [llength [get_cells -hierarchical *soft_rst_reg*]]
+set soft_reset [llength [get_cells -quiet -hierarchical *soft_rst_reg*]]
 set report [open $out/sta_slack.txt w]
 puts $report "worst_slack [format %.3f $slack]"
 puts $report "total_negative_slack [format %.3f $tns]"

@@ -9,7 +9,7 @@ import sys
 
 UNITS = ("hhb_ctl", "hhb_rsmp", "hhb_tim", "hhb_acq", "hhb_trk", "hhb_dil", "hhb_ldpc", "hhb_out")
 FLOP = re.compile(r"^sg13g2_(s?dfrbp|sdfbbp)")
-MACRO = re.compile(r"^(RM_IHPSG13_\w+)")
+PATH = re.compile(r"^(\S+) \(\S+\)\s+(\S+) \(\S+\)\s+(-?[0-9.]+)$")
 
 
 def need(path):
@@ -33,44 +33,61 @@ def macro_areas():
     return areas
 
 
+def pin_name(pin):
+    return re.sub(r"\\+sg13g2_\w+/", "/", pin)
+
+
+def unit_of(pin):
+    instance = pin.split("/")[0]
+    for unit in UNITS:
+        if instance.split(".")[-1] == "u_" + unit[len("hhb_"):]:
+            return unit
+    return "hhb_top"
+
+
 def main():
     out = sys.argv[1]
+    top = sys.argv[2] if len(sys.argv) > 2 else "hhb_top"
+    units = ("hhb_top",) + UNITS if top == "hhb_top" else (top,)
     stat = json.loads(need(os.path.join(out, "stat.json")))
-    netlist = need(os.path.join(out, "hhb_top.v"))
+    netlist = need(os.path.join(out, top + ".v"))
     need(os.path.join(out, "memories.txt"))
     slack_text = need(os.path.join(out, "sta_slack.txt"))
     paths_text = need(os.path.join(out, "sta_paths.txt"))
     lines = []
 
-    # cells and flops per unit
+    # cells, flops and macros per unit
     modules = stat.get("modules")
     if not modules:
         sys.exit("synth: no module statistics in stat.json")
-    lines.append("%-10s %9s %8s %12s" % ("unit", "cells", "flops", "area um2"))
-    total_cells = 0
-    for unit in ("hhb_top",) + UNITS:
+    areas = macro_areas()
+    lines.append("%-10s %9s %8s %7s %14s %14s" % ("unit", "cells", "flops", "macros", "cell area um2",
+                                                "macro area um2"))
+    totals = [0, 0, 0, 0.0, 0.0]
+    for unit in units:
         names = [n for n in modules if re.match(r"^\\?%s(\$|$)" % unit, n)]
         if not names:
-            if unit == "hhb_ldpc":
-                continue
             sys.exit("synth: no statistics for %s" % unit)
-        cells = flops = 0
-        area = 0.0
+        row = [0, 0, 0, 0.0, 0.0]
         for name in names:
             entry = modules[name]
-            by_type = entry.get("num_cells_by_type", {})
-            cells += sum(count for kind, count in by_type.items() if not kind.startswith("hhb_"))
-            flops += sum(count for kind, count in by_type.items() if FLOP.match(kind))
-            area += float(entry.get("area", 0.0))
-        total_cells += cells
-        lines.append("%-10s %9d %8d %12.0f" % (unit, cells, flops, area))
+            for kind, count in entry.get("num_cells_by_type", {}).items():
+                if kind in areas:
+                    row[2] += count
+                    row[4] += count * areas[kind]
+                elif not kind.startswith("hhb_"):
+                    row[0] += count
+                    row[1] += count if FLOP.match(kind) else 0
+            row[3] += float(entry.get("area", 0.0))
+        row[3] -= row[4]
+        totals = [total + value for total, value in zip(totals, row)]
+        lines.append("%-10s %9d %8d %7d %14.0f %14.0f" % tuple([unit] + row))
+    lines.append("%-10s %9d %8d %7d %14.0f %14.0f" % tuple(["total"] + totals))
     design_area = float(stat.get("design", {}).get("area", 0.0))
-    if design_area <= 0.0:
-        sys.exit("synth: no design area in stat.json")
-    lines.append("%-10s %9d %8s %12.0f" % ("total", total_cells, "", design_area))
+    if abs(design_area - totals[3] - totals[4]) > 1.0:
+        sys.exit("synth: the unit areas do not add up to the design area %.0f um2" % design_area)
 
     # macros
-    areas = macro_areas()
     instances = re.findall(r"^\s*(RM_IHPSG13_\w+)\s+(\S+)\s*\(", netlist, re.M)
     lines.append("")
     lines.append("macros: %d" % len(instances))
@@ -89,23 +106,28 @@ def main():
 
     # timing
     values = dict(line.split()[:2] for line in slack_text.splitlines() if len(line.split()) >= 2)
-    if "worst_slack" not in values:
-        sys.exit("synth: no worst slack in sta_slack.txt")
+    for key in ("worst_slack", "total_negative_slack", "failing_endpoints", "soft_reset_flops"):
+        if key not in values:
+            sys.exit("synth: no %s in sta_slack.txt" % key)
     slack = float(values["worst_slack"])
-    if int(values.get("soft_reset_flops", "0")) < 1:
+    if top == "hhb_top" and int(values["soft_reset_flops"]) < 1:
         sys.exit("synth: the soft reset flop of the timing exception is not in the netlist")
     rows = []
-    for line in paths_text.splitlines():
-        fields = line.split()
-        if len(fields) >= 3 and re.match(r"^-?[0-9.]+$", fields[-1]) and not line.startswith("-"):
-            rows.append((fields[0], fields[1], float(fields[-1])))
+    for line in paths_text.splitlines()[2:]:
+        if not line.strip() or line.startswith("max_delay/setup group"):
+            continue
+        found = PATH.match(line)
+        if found is None:
+            sys.exit("synth: unparsed line in sta_paths.txt: %s" % line)
+        rows.append((pin_name(found.group(1)), pin_name(found.group(2)), float(found.group(3))))
     if not rows:
         sys.exit("synth: no paths in sta_paths.txt")
     lines.append("")
     lines.append("worst setup slack %.3f ns at 12.5 ns, total negative slack %s ns, failing endpoints %s"
-                 % (slack, values.get("total_negative_slack", "?"), values.get("failing_endpoints", "?")))
+                 % (slack, values["total_negative_slack"], values["failing_endpoints"]))
     for start, end, path_slack in rows[:10]:
-        lines.append("  %8.3f  %s -> %s" % (path_slack, start, end))
+        unit = unit_of(end) if top == "hhb_top" else top
+        lines.append("  %8.3f  %-9s %s -> %s" % (path_slack, unit, start, end))
 
     text = "\n".join(lines) + "\n"
     with open(os.path.join(out, "summary.txt"), "w") as handle:

@@ -1,10 +1,10 @@
-# usage: yosys -c syn/synth.tcl -- <build> <file list> <output folder>
+# usage: yosys -c syn/synth.tcl -- <build> <file list> <output folder> [top]
 yosys -import
 
 set build [lindex $argv 0]
 set flist [lindex $argv 1]
 set out [lindex $argv 2]
-set top hhb_top
+set top [expr {[llength $argv] > 3 ? [lindex $argv 3] : "hhb_top"}]
 set units {hhb_ctl hhb_rsmp hhb_tim hhb_acq hhb_trk hhb_dil hhb_ldpc hhb_out}
 set flop_bits 4096
 set period_ps 12500
@@ -62,15 +62,20 @@ if {$oversized} {
   error "memories over $flop_bits bits left for flops, see $out/memories.txt"
 }
 
-# memories to flops and generic gates, one light optimization pass per step
-# to keep the run time of the flop-built stores short
+# memories to flops and generic gates
 opt -fast -full
 memory_map
 opt -fast
 techmap -map +/techmap.v -map $::env(FLOW_HOME)/platforms/common/lcu_kogge_stone.v
-opt -fast -purge
+
+# one cleanup pass on the gates, because the opt loop removes only a few flop
+# bits per round on about 900,000 cells and ABC does the rest
+opt_expr
+opt_merge
+opt_dff
+opt_clean -purge
 dfflibmap -liberty $cell_lib {*}$dont_use
-opt -fast
+opt_clean
 yosys rename -wire t:sg13g2_*df*
 setundef -zero
 
