@@ -16,9 +16,7 @@ set_load 0.006 [all_outputs]
 
 # rst_n and the soft reset drive every unit unbuffered until placement, so
 # only data paths are timed here. Their own timing is closed after buffering.
+# The soft reset flop is renamed after the port it drives, so the exception
+# goes through the soft_rst net instead.
 set_false_path -from [get_ports rst_n]
-if {[llength [get_cells -quiet -hierarchical *soft_rst_reg*]]} {
-  set_false_path -from [get_cells -hierarchical *soft_rst_reg*]
-} else {
-  set_false_path -from [get_ports soft_rst]
-}
+set_false_path -through [get_nets soft_rst]

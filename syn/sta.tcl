@@ -15,6 +15,8 @@ foreach lib [lsort [glob $libs/sg13g2_sram/lib/*_slow_1p08V_125C.lib]] {
 read_verilog $out/$top.v
 link_design $top
 read_sdc [file join [file dirname [info script]] hhb_top.sdc]
+set soft_reset_driver [get_pins -quiet -of_objects [get_nets -quiet soft_rst] -filter "direction == output"]
+set soft_reset [llength [get_cells -quiet -of_objects $soft_reset_driver -filter "ref_name =~ sg13g2_*df*"]]
 
 # gain-based buffering, because without cell locations the plain repair
 # leaves flop outputs with several hundred loads
@@ -32,7 +34,6 @@ set slack [worst_slack -max]
 set tns [total_negative_slack -max]
 set failing [llength [find_timing_paths -path_delay max -group_path_count 100000 \
   -endpoint_path_count 1 -slack_max 0]]
-set soft_reset [llength [get_cells -quiet -hierarchical *soft_rst_reg*]]
 set report [open $out/sta_slack.txt w]
 puts $report "worst_slack [format %.3f $slack]"
 puts $report "total_negative_slack [format %.3f $tns]"

@@ -64,6 +64,7 @@ def main():
     lines.append("%-10s %9s %8s %7s %14s %14s" % ("unit", "cells", "flops", "macros", "cell area um2",
                                                 "macro area um2"))
     totals = [0, 0, 0, 0.0, 0.0]
+    table = []
     for unit in units:
         names = [n for n in modules if re.match(r"^\\?%s(\$|$)" % unit, n)]
         if not names:
@@ -80,11 +81,16 @@ def main():
                     row[1] += count if FLOP.match(kind) else 0
             row[3] += float(entry.get("area", 0.0))
         row[3] -= row[4]
-        totals = [total + value for total, value in zip(totals, row)]
-        lines.append("%-10s %9d %8d %7d %14.0f %14.0f" % tuple([unit] + row))
+        table.append([unit] + row)
+    # the area of the top module includes its units
+    if top == "hhb_top":
+        table[0][4] -= sum(row[4] + row[5] for row in table[1:])
+    for row in table:
+        totals = [total + value for total, value in zip(totals, row[1:])]
+        lines.append("%-10s %9d %8d %7d %14.0f %14.0f" % tuple(row))
     lines.append("%-10s %9d %8d %7d %14.0f %14.0f" % tuple(["total"] + totals))
     design_area = float(stat.get("design", {}).get("area", 0.0))
-    if abs(design_area - totals[3] - totals[4]) > 1.0:
+    if min(row[4] for row in table) < -1.0 or abs(design_area - totals[3] - totals[4]) > 1.0:
         sys.exit("synth: the unit areas do not add up to the design area %.0f um2" % design_area)
 
     # macros
@@ -110,8 +116,8 @@ def main():
         if key not in values:
             sys.exit("synth: no %s in sta_slack.txt" % key)
     slack = float(values["worst_slack"])
-    if top == "hhb_top" and int(values["soft_reset_flops"]) < 1:
-        sys.exit("synth: the soft reset flop of the timing exception is not in the netlist")
+    if top in ("hhb_top", "hhb_ctl") and int(values["soft_reset_flops"]) != 1:
+        sys.exit("synth: the soft reset net of the timing exception is not driven by one flop")
     rows = []
     for line in paths_text.splitlines()[2:]:
         if not line.strip() or line.startswith("max_delay/setup group"):

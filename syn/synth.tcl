@@ -80,8 +80,9 @@ yosys rename -wire t:sg13g2_*df*
 setundef -zero
 
 # delay mapping without the SAT sweeps of the default script, which are slow
-# on the carry trees, then buffering that includes the flop outputs
-set abc_script "+strash;dc2;&get -n;&dch -f;&nf {D};&put;buffer -p -c"
+# on the carry trees. ABC does no buffering, because its buffer pass puts a
+# large buffer on about half the nets here and OpenROAD buffers by gain instead.
+set abc_script "+strash;dc2;&get -n;&dch -f;&nf {D};&put"
 abc -script $abc_script -liberty $cell_lib {*}$dont_use -D $period_ps
 opt_clean -purge
 hilomap -singleton -hicell sg13g2_tiehi L_HI -locell sg13g2_tielo L_LO
