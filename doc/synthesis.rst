@@ -17,19 +17,30 @@ given per unit, and everything below a unit is flattened. Generic synthesis
 runs without ABC, then every memory that is left is listed. A writable memory
 over 4,096 bits stops the run, because such a store must be built from macros
 by its wrapper. Tables that elaborate into read-only memories become logic.
-Adders are mapped to Kogge-Stone carry trees (the map of the OpenROAD flow),
-flip-flops from the liberty file, and ABC maps the logic for a 12.5 ns delay
-target. The ABC script is the default one without its SAT sweeps, which are
-slow on the carry trees. The run fails if a memory, a latch or an unmapped
-cell is left in the netlist.
+Adders are mapped to Kogge-Stone carry trees (the map of the OpenROAD flow)
+and flip-flops from the liberty file. Only one cleanup pass runs on the gates
+before ABC, because the full optimization loop removes a few flop bits per
+round on about 900,000 gates and takes longer than the rest of the run. ABC
+maps the logic for a 12.5 ns delay target with the default script less its SAT
+sweeps, which are slow on the carry trees. The run fails if a memory, a latch
+or an unmapped cell is left in the netlist.
 
 The netlist is timed with the OpenSTA engine of OpenROAD. OpenROAD reads the LEF
 and slow-corner liberty views of the standard cells and macros, the netlist and
-``syn/hhb_top.sdc``, and ``repair_design`` buffers the nets of high fanout as
-the flow does before placement. There are no wires yet. ``syn/summary.py``
-then checks that every report is there and prints the cells and flops per
-unit, the macro list, the area and the worst paths. It fails on negative
-setup slack.
+``syn/hhb_top.sdc``. ``repair_design -pre_placement`` then buffers every net to
+a fanout of 16 and a transition of 1 ns by gain, because the plain repair needs
+cell locations and leaves flop outputs with several hundred loads before
+placement. There are no wires. ``syn/summary.py`` checks that every report
+and value is there and prints the cells, flops and macros per unit, the macro
+list, the area and the worst paths with the unit of their endpoint. It fails
+on a missing report, an unparsed path line, unit areas that do not add up to
+the design area, and negative setup slack, after printing the paths.
+
+``make synth SYNTH_TOP=hhb_rsmp`` runs the same flow on one unit as the top,
+with the hub build's parameters, and writes its reports into
+``$(BUILD_DIR)/synth_hhb_rsmp``. The port delays of the SDC then apply to the
+unit's ports, so a path between two units is timed with 3.75 ns at each end
+and is pessimistic. The figures given below come from the full run.
 
 .. list-table::
    :header-rows: 1
@@ -68,7 +79,7 @@ Constraints
    * - input drive, output load
      - ``sg13g2_buf_4``, 6 fF
      - a buffered port and about two cell inputs
-   * - false path from ``rst_n`` and from ``soft_rst_reg``
+   * - false path from ``rst_n`` and from ``soft_rst_reg`` (from the ``soft_rst`` input in a run of one unit)
      - none
      - both resets reach every unit unbuffered until placement, so only data paths are timed before placement
 
@@ -124,17 +135,134 @@ and acquisition pass through the macro models.
 Results
 -------
 
-No complete run of ``make synth`` is recorded for this revision, so cell
-counts, area and slack are not given yet. Earlier runs spent most of their time
-on the flop-built stores of the decoder and the deinterleaver (about 450,000
-bits), which are now macros. The stores below come from the chapters of the
-units and from the elaboration part of the run, which completes.
+The figures below were measured by ``make synth`` on the hub build at the slow
+corner. The run takes 28 minutes on one core (Yosys 21 minutes, OpenROAD 7
+minutes). Cells and area are counted in the Yosys netlist, before the buffers
+of ``repair_design``, which adds 76,230. A unit's figures include its
+flop-built stores.
 
-Timing before placement is limited by the buffering. ABC buffers the nets it
-maps, flop outputs included, and ``repair_design`` buffers to a fanout of 16.
-Without placement, ``repair_design`` leaves some flop outputs with several
-hundred loads, and those nets set the worst slack until the layout flow
-buffers them.
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Cells
+     - Flops
+     - Macros
+     - Cell area (um²)
+     - Macro area (um²)
+   * - ``hhb_ctl``
+     - 39,290
+     - 8,482
+     - 0
+     - 765,134
+     - 0
+   * - ``hhb_rsmp``
+     - 52,890
+     - 6,282
+     - 2
+     - 791,630
+     - 192,533
+   * - ``hhb_tim``
+     - 153,214
+     - 15,251
+     - 1
+     - 2,213,567
+     - 264,167
+   * - ``hhb_acq``
+     - 231,159
+     - 24,523
+     - 5
+     - 3,175,055
+     - 438,728
+   * - ``hhb_trk``
+     - 71,018
+     - 6,972
+     - 0
+     - 1,003,981
+     - 0
+   * - ``hhb_dil``
+     - 8,041
+     - 2,420
+     - 4
+     - 192,369
+     - 283,400
+   * - ``hhb_ldpc``
+     - 130,880
+     - 24,613
+     - 81
+     - 2,406,642
+     - 6,332,717
+   * - ``hhb_out``
+     - 3,945
+     - 1,033
+     - 0
+     - 85,969
+     - 0
+   * - total
+     - 690,437
+     - 89,576
+     - 93
+     - 10,634,348
+     - 7,511,545
+
+The top module holds no cells of its own, because the RAM wrappers and FIFOs
+are all inside the units. The total area is 18.15 mm², of which the macros
+take 7.51 mm².
+
+.. list-table::
+   :header-rows: 1
+
+   * - Macro
+     - Count
+     - Area (um²)
+   * - 1P 256 x 48
+     - 4
+     - 283,400
+   * - 1P 64 x 64
+     - 32
+     - 1,615,652
+   * - 2P 1024 x 32
+     - 1
+     - 264,167
+   * - 2P 256 x 32
+     - 53
+     - 5,102,131
+   * - 2P 256 x 8
+     - 1
+     - 38,148
+   * - 2P 512 x 32
+     - 1
+     - 150,650
+   * - 2P 512 x 8
+     - 1
+     - 57,397
+
+The worst setup slack is +1.386 ns, with no failing endpoint. The 30 worst
+endpoints are all in ``hhb_acq``, between +1.39 ns and +2.54 ns, and all start
+at the correlator's delay-line macro.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Startpoint
+     - Endpoint
+     - Unit
+     - Slack (ns)
+   * - ``u_acq.u_corr.u_delay`` macro, ``B_DOUT[1]``
+     - ``u_corr.even_sum_reg[31]``, ``u_corr.odd_sum_reg[31]``, ``corr_energy[31]``
+     - ``hhb_acq``
+     - +1.39
+   * - ``u_acq.u_corr.u_delay`` macro, ``B_DOUT[1]``
+     - ``u_corr.even_sum_reg[27]``, ``u_corr.odd_sum_reg[27]``
+     - ``hhb_acq``
+     - +1.71
+
+The worst path has 31 gates after a macro clock-to-output time of 5.26 ns, so
+wires can take much of its slack. It is the first path to check after
+placement.
+
+The run does not cover placement, routing, wire parasitics, the clock tree,
+hold timing, the fast corner or the timing of the two resets.
 
 Stores
 ------
