@@ -76,7 +76,10 @@ module hhb_ctl_gain (
       .k2     (pll_k2_calc)
   );
 
-  hhb_ctl_gain_agc u_agc (
+  hhb_ctl_gain_agc #(
+      .ENTRIES   (ENTRIES),
+      .CORRECTION(AGC_CORRECTION)
+  ) u_agc (
       .clk   (clk),
       .rst_n (rst_n),
       .start (start),
@@ -96,14 +99,16 @@ module hhb_ctl_gain (
   assign pll_k2 = pll_k2_reg;
 
   // publish all five gains in one cycle
+  // The gains reset to those of the reset settings, because a job can be offered before the
+  // calculation started by rst_n has ended.
   always @(posedge clk) begin
     if (!rst_n) begin
       running_reg <= 1'b0;
-      tim_k1_reg  <= 16'd0;
-      tim_k2_reg  <= 16'd0;
-      agc_k_reg   <= 16'd0;
-      pll_k1_reg  <= 16'd0;
-      pll_k2_reg  <= 16'd0;
+      tim_k1_reg  <= RESET_TIM_K1;
+      tim_k2_reg  <= RESET_TIM_K2;
+      agc_k_reg   <= RESET_AGC_K;
+      pll_k1_reg  <= RESET_PLL_K1;
+      pll_k2_reg  <= RESET_PLL_K2;
     end else if (start) begin
       running_reg <= 1'b1;
     end else if (running_reg && !engines_busy) begin

@@ -1,4 +1,7 @@
-module hhb_ctl_gain_agc (
+module hhb_ctl_gain_agc #(
+    parameter integer                  ENTRIES    = 32,
+    parameter         [ENTRIES*16-1:0] CORRECTION = {(ENTRIES * 16) {1'b0}}
+) (
     input  wire        clk,
     input  wire        rst_n,
     input  wire        start,
@@ -15,15 +18,22 @@ module hhb_ctl_gain_agc (
   localparam integer D_W = 48;
   localparam integer COUNT_W = 5;
 
+  localparam integer INDEX_SHIFT = 7;
+  localparam integer INDEX_W = 5;
+  localparam [31:0] LAST = ENTRIES - 1;
+  localparam [15:0] LAST_INDEX = LAST[15:0];
+
   localparam [1:0] ST_IDLE = 2'd0;
-  localparam [1:0] ST_DEN = 2'd1;
-  localparam [1:0] ST_GAIN = 2'd2;
+  localparam [1:0] ST_NUM = 2'd1;
+  localparam [1:0] ST_DEN = 2'd2;
+  localparam [1:0] ST_GAIN = 2'd3;
 
   localparam [COUNT_W-1:0] STEPS_MUL16 = 5'd8;
   localparam [COUNT_W-1:0] STEPS_DIV16 = 5'd16;
 
   reg  [        1:0] state_reg;
   reg                issued_reg;
+  reg  [       31:0] num_reg;
   reg  [       33:0] den_reg;
   reg  [ GAIN_W-1:0] gain_reg;
 
@@ -35,6 +45,11 @@ module hhb_ctl_gain_agc (
 
   // 1 + 2 BnTs, LSB 2^-16
   wire [       17:0] one_plus = (18'd1 << 16) + {1'b0, bnts, 1'b0};
+
+  // delay correction, LSB 2^-15
+  wire [       15:0] column = bnts >> INDEX_SHIFT;
+  wire [INDEX_W-1:0] index = (column > LAST_INDEX) ? LAST_INDEX[INDEX_W-1:0] : column[INDEX_W-1:0];
+  wire [       15:0] factor = CORRECTION[index*16+:16];
 
   reg                op_divide;
   reg  [COUNT_W-1:0] op_steps;
@@ -50,6 +65,10 @@ module hhb_ctl_gain_agc (
     op_n      = {N_W{1'b0}};
     op_d      = {D_W{1'b0}};
     case (state_reg)
+      ST_NUM: begin
+        op_a = {12'd0, bnts};
+        op_b = {8'd0, factor};
+      end
       ST_DEN: begin
         op_a = {10'd0, one_plus};
         op_b = {8'd0, target};
@@ -58,7 +77,7 @@ module hhb_ctl_gain_agc (
         // round to nearest as floor((2 N + D) / (2 D))
         op_divide = 1'b1;
         op_steps  = STEPS_DIV16;
-        op_n      = {16'd0, bnts, 32'd0} + {30'd0, den_reg};
+        op_n      = {15'd0, num_reg, 17'd0} + {30'd0, den_reg};
         op_d      = {13'd0, den_reg, 1'b0};
       end
       default: begin
@@ -97,10 +116,11 @@ module hhb_ctl_gain_agc (
     if (!rst_n) begin
       state_reg  <= ST_IDLE;
       issued_reg <= 1'b0;
+      num_reg    <= 32'd0;
       den_reg    <= 34'd0;
       gain_reg   <= {GAIN_W{1'b0}};
     end else if (start) begin
-      state_reg  <= ST_DEN;
+      state_reg  <= ST_NUM;
       issued_reg <= 1'b0;
     end else if (state_reg != ST_IDLE) begin
       if (op_start) begin
@@ -109,6 +129,10 @@ module hhb_ctl_gain_agc (
       if (op_done && issued_reg) begin
         issued_reg <= 1'b0;
         case (state_reg)
+          ST_NUM: begin
+            num_reg   <= op_result[31:0];
+            state_reg <= ST_DEN;
+          end
           ST_DEN: begin
             den_reg   <= op_result[33:0];
             state_reg <= ST_GAIN;

@@ -1,11 +1,14 @@
 #!/usr/bin/env python3
 """Delay-correction tables of the loop gain calculator in hhb_ctl.
 
-Writes rtl/gen/hhb_ctl_gain_table.vh. The reference model imports
-correction_table() to use the same constants.
+Writes rtl/gen/hhb_ctl_gain_table.vh with the tables and the gains of the
+reset settings, which the gain registers take at rst_n. The reference model
+imports correction_table() to use the same constants, and the reset gains come
+from the model.
 """
 
 import os
+import sys
 
 import numpy as np
 from scipy import optimize
@@ -13,6 +16,8 @@ from scipy import optimize
 # The error of symbol k first moves the estimate of symbol k + 1 + delay.
 TIM_LOOP_DELAY = 14
 PLL_LOOP_DELAY = 1
+# the AGC change of symbol s first moves the gain of symbol s + 1 + AGC_LOOP_DELAY
+AGC_LOOP_DELAY = 8
 ENTRIES = 32
 INDEX_SHIFT = 7
 BNTS_LSB = 2.0**-16
@@ -60,6 +65,48 @@ def correction(bnts, delay, damping):
     return optimize.brentq(excess, LOWEST_FACTOR, 1.0, xtol=1e-9)
 
 
+def agc_noise_bandwidth(alpha, delay):
+    """One-sided noise bandwidth of the first-order loop x[s] = x[s-1] - alpha x[s-1-delay]."""
+    denominator = np.zeros(delay + 3)
+    denominator[0] = 1.0
+    denominator[1] = -1.0
+    denominator[delay + 1] += alpha
+    if np.any(np.abs(np.roots(denominator)) >= 1.0):
+        return np.inf
+    numerator = np.zeros(delay + 3)
+    numerator[delay + 1] = alpha
+    response = np.fft.rfft(numerator, 2 * POINTS)[:POINTS] / np.fft.rfft(denominator, 2 * POINTS)[:POINTS]
+    return np.trapezoid(np.abs(response) ** 2, dx=0.5 / POINTS)
+
+
+def agc_correction(bnts, delay):
+    """Factor on the zero-delay AGC gain that gives the programmed bandwidth with the delay."""
+    alpha = 4.0 * bnts / (1.0 + 2.0 * bnts)
+
+    def excess(factor):
+        return agc_noise_bandwidth(factor * alpha, delay) - bnts
+
+    if excess(LOWEST_FACTOR) > 0.0:
+        return LOWEST_FACTOR
+    if excess(1.0) <= 0.0:
+        return 1.0
+    return optimize.brentq(excess, LOWEST_FACTOR, 1.0, xtol=1e-9)
+
+
+def agc_index(bnts_code):
+    """Entry of the AGC table for the register code of BnTs."""
+    return min(bnts_code >> INDEX_SHIFT, ENTRIES - 1)
+
+
+def agc_correction_table(delay):
+    """Entries, unsigned with LSB 2^-15, at the centres of the BnTs bins."""
+    table = []
+    for index in range(ENTRIES):
+        bnts = ((index << INDEX_SHIFT) + (1 << (INDEX_SHIFT - 1))) * BNTS_LSB
+        table.append(int(round(agc_correction(bnts, delay) * (1 << FACTOR_FRAC))))
+    return table
+
+
 def table_index(bnts_code, damping_code):
     """Entry of the table for the register codes of BnTs and damping."""
     row = min(max(damping_code >> DAMPING_SHIFT, DAMPING_FIRST), DAMPING_FIRST + DAMPING_ENTRIES - 1)
@@ -94,6 +141,21 @@ def main():
         lines.append(",\n".join(entries))
         lines.append("};")
         lines.append("")
+    table = agc_correction_table(AGC_LOOP_DELAY)
+    lines.append("// AGC entry min(BnTs >> 7, 31)")
+    lines.append(f"localparam [{len(table) * 16 - 1}:0] AGC_CORRECTION = {{")
+    lines.append(",\n".join(f"    16'd{value}" for value in reversed(table)))
+    lines.append("};")
+    lines.append("")
+    # the gain registers reset to these, so a job offered before the first calculation ends has them
+    sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "..", "dv", "model"))
+    from hhb_model import fx_ctl
+
+    reset_gains = fx_ctl.gains(fx_ctl.registers())
+    lines.append("// gains of the reset register values")
+    for name in ("tim_k1", "tim_k2", "agc_k", "pll_k1", "pll_k2"):
+        lines.append(f"localparam [15:0] RESET_{name.upper()} = 16'd{reset_gains[name]};")
+    lines.append("")
     with open(path, "w", encoding="ascii") as handle:
         handle.write("\n".join(lines))
 

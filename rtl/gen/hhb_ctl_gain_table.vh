@@ -519,3 +519,46 @@ localparam [4095:0] PLL_CORRECTION = {
     16'd32056,
     16'd32528
 };
+
+// AGC entry min(BnTs >> 7, 31)
+localparam [511:0] AGC_CORRECTION = {
+    16'd14450,
+    16'd14655,
+    16'd14867,
+    16'd15088,
+    16'd15319,
+    16'd15559,
+    16'd15809,
+    16'd16070,
+    16'd16343,
+    16'd16629,
+    16'd16929,
+    16'd17244,
+    16'd17575,
+    16'd17923,
+    16'd18291,
+    16'd18680,
+    16'd19092,
+    16'd19530,
+    16'd19996,
+    16'd20493,
+    16'd21026,
+    16'd21599,
+    16'd22218,
+    16'd22888,
+    16'd23619,
+    16'd24419,
+    16'd25302,
+    16'd26285,
+    16'd27389,
+    16'd28643,
+    16'd30091,
+    16'd31793
+};
+
+// gains of the reset register values
+localparam [15:0] RESET_TIM_K1 = 16'd6185;
+localparam [15:0] RESET_TIM_K2 = 16'd5273;
+localparam [15:0] RESET_AGC_K = 16'd568;
+localparam [15:0] RESET_PLL_K1 = 16'd1621;
+localparam [15:0] RESET_PLL_K2 = 16'd1382;

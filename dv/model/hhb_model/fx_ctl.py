@@ -56,6 +56,11 @@ def correction_table(delay):
     return tuple(gen_gain_table.correction_table(delay))
 
 
+@functools.lru_cache(maxsize=None)
+def agc_correction_table():
+    return tuple(gen_gain_table.agc_correction_table(gen_gain_table.AGC_LOOP_DELAY))
+
+
 def _sat16(value):
     return min(value, U16_MAX)
 
@@ -93,7 +98,8 @@ def gains(regs):
     pll_k1, pll_k2 = second_order_gains(regs["PLL_LOOP"], PLL_KD,
                                         correction_table(gen_gain_table.PLL_LOOP_DELAY))
     b = regs["AGC_LOOP"] & 0xFFFF
-    agc_k = _sat16(_round(b << 31, ((1 << 16) + 2 * b) * target))
+    c = agc_correction_table()[gen_gain_table.agc_index(b)]
+    agc_k = _sat16(_round(b * c << 16, ((1 << 16) + 2 * b) * target))
     return {"tim_k1": tim_k1, "tim_k2": tim_k2, "agc_k": agc_k,
             "pll_k1": pll_k1, "pll_k2": pll_k2}
 
