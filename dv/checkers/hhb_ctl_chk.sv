@@ -23,7 +23,9 @@ module hhb_ctl_chk #(
     input logic push,
     input logic pop,
     input logic [4:0] queue_level,
-    input logic burst_active
+    input logic burst_active,
+    input logic gain_start,
+    input logic [79:0] gains
 );
 
   logic access;
@@ -34,7 +36,7 @@ module hhb_ctl_chk #(
   assert property (@(posedge clk) !rst_n |-> !s_apb_pready);
   // only a write to a staging word or PUSH waits, and for at most ten cycles
   logic store_target;
-  int wait_cycles;
+  int   wait_cycles;
   assign store_target = s_apb_paddr[11:2] == 10'h01F ||
       (s_apb_paddr[11:2] >= 10'h010 && s_apb_paddr[11:2] <= 10'h019);
 
@@ -50,6 +52,11 @@ module hhb_ctl_chk #(
     end
   end
 
+  // the soft reset abandons the store in its first cycle
+  a_no_wait_in_soft_reset :
+  assert property (@(posedge clk) disable iff (!rst_n) soft_rst && $past(
+      soft_rst
+  ) |-> s_apb_pready);
   a_wait_bounded :
   assert property (@(posedge clk) wait_cycles <= 10);
   a_setup_then_access :
@@ -128,6 +135,21 @@ module hhb_ctl_chk #(
       soft_rst
   ) |-> soft_rst [* SOFT_RESET_CYCLES]);
 
+  // The gain registers reset to the gains of the reset settings, so the calculation that rst_n
+  // starts must leave them unchanged. A loop write ends the check until the next rst_n.
+  logic rst_n_last;
+  logic loop_written;
+  always_ff @(posedge clk) begin
+    rst_n_last <= rst_n;
+    if (!rst_n) begin
+      loop_written <= 1'b0;
+    end else if (gain_start && rst_n_last) begin
+      loop_written <= 1'b1;
+    end
+  end
+  a_reset_gains_kept :
+  assert property (@(posedge clk) rst_n && rst_n_last && !loop_written |-> $stable(gains));
+
   // every SOB is closed by exactly one EOB, unless a soft reset comes first
   logic open_reg;
   always_ff @(posedge clk) begin
@@ -167,7 +189,10 @@ module hhb_ctl_queue_chk #(
     parameter int WORD_ADDR_W = 4,
     parameter int WORD_W = 32,
     parameter int START_W = 48,
-    parameter int LOAD_CYCLES = 24
+    parameter int LOAD_CYCLES = 24,
+    parameter int DIRECT_READY = 1,
+    parameter int POP_READY = 12,
+    parameter int LOAD_SPACING = 10
 ) (
     input logic clk,
     input logic rst_n,
@@ -190,6 +215,11 @@ module hhb_ctl_queue_chk #(
   logic [RECORD_W-1:0] words_last;
   int unloaded_cycles;
 
+  // first cycle in which each entry's record is loaded, -1 while no load has been started
+  longint ready_at[$];
+  longint last_load;
+  longint now;
+
   always_ff @(posedge clk) begin
     if (!rst_n || flush) begin
       shadow.delete();
@@ -199,6 +229,33 @@ module hhb_ctl_queue_chk #(
       end
       if (push_ok) begin
         shadow.push_back(push_words);
+      end
+    end
+  end
+
+  // predicted load times: a push at level 0 or 1 after the pop is loaded at once, and the entry
+  // that a pop moves behind the head is read from the macro after the load before it
+  always_ff @(posedge clk) begin
+    now <= now + 1;
+    if (!rst_n || flush) begin
+      ready_at.delete();
+      last_load <= -longint'(LOAD_SPACING);
+    end else begin
+      a_head_ready_time :
+      assert (head_ready == (ready_at.size() > 0 && ready_at[0] >= 0 && ready_at[0] <= now));
+      a_next_ready_time :
+      assert (next_ready == (ready_at.size() > 1 && ready_at[1] >= 0 && ready_at[1] <= now));
+
+      if (pop_ok) begin
+        void'(ready_at.pop_front());
+        if (ready_at.size() > 1) begin
+          ready_at[1] = (now + POP_READY > last_load + LOAD_SPACING) ?
+              now + POP_READY : last_load + LOAD_SPACING;
+          last_load <= ready_at[1];
+        end
+      end
+      if (push_ok) begin
+        ready_at.push_back(ready_at.size() < 2 ? now + DIRECT_READY : -1);
       end
     end
   end
@@ -244,6 +301,12 @@ module hhb_ctl_queue_chk #(
     a_head_loaded : assert (unloaded_cycles <= LOAD_CYCLES);
   end
 
+  a_store_after_push :
+  assert property (@(posedge clk) disable iff (!rst_n || flush) $rose(
+      store_busy
+  ) |-> $past(
+      push_ok
+  ));
   a_no_overflow :
   assert property (@(posedge clk) disable iff (!rst_n || flush)
       push_ok && !pop_ok |-> level < 5'(DEPTH));
@@ -279,7 +342,9 @@ bind hhb_ctl hhb_ctl_chk u_hhb_ctl_chk (
     .push         (push),
     .pop          (queue_pop),
     .queue_level  (queue_level),
-    .burst_active (burst_active)
+    .burst_active (burst_active),
+    .gain_start   (gain_start),
+    .gains        ({tim_k1, tim_k2, agc_k, pll_k1, pll_k2})
 );
 
 bind hhb_ctl_queue hhb_ctl_queue_chk #(
@@ -289,17 +354,17 @@ bind hhb_ctl_queue hhb_ctl_queue_chk #(
     .WORD_W     (WORD_W),
     .START_W    (START_W)
 ) u_hhb_ctl_queue_chk (
-    .clk        (clk),
-    .rst_n      (rst_n),
-    .flush      (flush),
-    .push_ok    (push_ok),
-    .pop_ok     (pop_ok),
-    .push_words (push_words),
-    .level      (level),
-    .store_busy (store_busy),
-    .store_word (store_word),
-    .head_ready (head_ready),
-    .next_ready (next_ready),
-    .head_words (head_words),
-    .next_start (next_start)
+    .clk       (clk),
+    .rst_n     (rst_n),
+    .flush     (flush),
+    .push_ok   (push_ok),
+    .pop_ok    (pop_ok),
+    .push_words(push_words),
+    .level     (level),
+    .store_busy(store_busy),
+    .store_word(store_word),
+    .head_ready(head_ready),
+    .next_ready(next_ready),
+    .head_words(head_words),
+    .next_start(next_start)
 );
