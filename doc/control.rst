@@ -75,12 +75,12 @@ APB slave
 ---------
 
 A read takes two cycles with no wait state. A write takes two cycles unless
-it meets the store of the last push (`Descriptor queue`_): a write to
+it meets the store of the last push (`Descriptor queue`_). A write to
 ``DESCk`` waits with PREADY low while word k has not been stored, and a write
-to ``PUSH`` waits until all ten words have been. PREADY is low while ``rst_n``
-is low and high in every other access cycle, including during the soft reset.
-Read data is taken from the registers in the setup cycle and held in the
-access cycle. Every write, push and clear takes effect at the end of the
+to ``PUSH`` waits until all ten words have been. A refused push waits in the
+same way. PREADY is low while ``rst_n`` is low and high in every other access
+cycle that is not such a wait. Read data is taken from the registers in the
+setup cycle and held in the access cycle. Every write, push and clear takes effect at the end of the
 access cycle in which PREADY is high, so the registers show it from the next
 cycle on.
 
@@ -99,13 +99,16 @@ PSLVERR is asserted in the access cycle for these cases only:
      - Event set
    * - address not in the register map
      - ``APB_ERR``
-   * - write to ``PUSH`` while 16 descriptors are pending or the soft reset is active
+   * - write to ``PUSH`` while 16 descriptors are pending and none is popped, or while the soft reset is active
      - ``PUSH_FULL``
    * - write to ``PUSH`` with an illegal staged descriptor
      - ``DESC_ILLEGAL``
 
-A push that is both refused for room and illegal sets both events. The legality
-rules are those of `Interface` (section Descriptor).
+Both cases are judged in the access cycle in which PREADY is high, so a pop
+during the wait of a push to a full queue lets the push succeed. A push that is
+both refused for room and illegal sets both events. A refused push starts no
+store, so the write after it does not wait. The legality rules are those of
+`Interface` (section Descriptor).
 
 Register values
 ---------------
@@ -141,10 +144,30 @@ Register values
      - 0x00000110
      - limit 16, offset 1
 
-Every other register resets to zero. The gain registers hold the gains
-computed from the reset values once the first calculation after ``rst_n`` has
-ended. ``TIM_K1``, ``TIM_K2``, ``AGC_K``, ``PLL_K1`` and ``PLL_K2`` carry their
-16-bit gain in [15:0].
+Every other register resets to zero, except the gain registers. These reset to
+the gains that the calculator computes from the reset values of the loop
+registers, so a job offered before the first calculation after ``rst_n`` has
+ended carries working gains.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Register
+     - Reset value
+   * - ``TIM_K1``
+     - 6185
+   * - ``TIM_K2``
+     - 5273
+   * - ``AGC_K``
+     - 568
+   * - ``PLL_K1``
+     - 1621
+   * - ``PLL_K2``
+     - 1382
+
+``rtl/gen/gen_gain_table.py`` takes these values from the reference model and
+writes them with the correction tables. ``TIM_K1``, ``TIM_K2``, ``AGC_K``,
+``PLL_K1`` and ``PLL_K2`` carry their 16-bit gain in [15:0].
 
 ``CTRL.SOFT_RESET`` reads 1 exactly while ``soft_rst`` is high. ``STATUS`` is
 formed from registered state and is at most one cycle old. ``IDLE`` is set when
@@ -257,19 +280,33 @@ the head or behind it (a level of 0 or 1 after any pop in the same cycle) is
 loaded into its record from the staging words at the end of the access cycle.
 Every other entry is read from the macro by the read port when a pop moves it
 behind the head. The load reads one word per cycle, starting in the cycle after
-the pop or in the last read cycle of a load still running, whichever is later.
-Until its last word has arrived, the entry is treated as absent, so a head that
-is not loaded waits whatever its start time.
+the pop or in the cycle after the last read of a load still running, whichever
+is later. Until its last word has arrived, the entry is treated as absent, so a
+head that is not loaded waits whatever its start time.
 
 The issue logic sees a loaded entry from the sample that arrives in the cycle
-after its last read. With the offer three cycles after a sample arrives, an
-entry moved up by the pop of a sample that arrived in cycle a is seen from the
-samples that arrive in cycle a + 14 on, or ten cycles after the previous load
-was seen, whichever is later. A descriptor whose start follows the start or
-late pop of the descriptor two places ahead of it by fewer than 14 cycles is
-therefore popped late, and late pops in a row follow each other every ten
-cycles. Bursts are far longer than that, so only descriptors that software has
-let fall behind the counter meet this rule.
+after its last read. The pop is made in the offer cycle, three cycles after its
+sample arrived. An entry moved up by the pop of the sample that arrived in
+cycle a is therefore seen from the samples that arrive in cycle
+
+.. code-block:: text
+
+   s = max(a + 14, s_prev + 10)
+
+on, where s_prev is the cycle from which the entry of the previous load from the
+macro was seen. The issue rules of `Burst issue`_ then apply to it
+as to any head, so an entry whose start has passed by cycle s is popped late.
+Because each load waits for the one before it, the delay grows along a run of
+pops in quick succession, and a descriptor whose start was ahead of the counter
+when it was pushed can still be popped late.
+
+For example, let the queue hold L1 to L4 with their starts already past and
+then X, with no burst active and a sample in every cycle. L1 is popped late
+with sample a0 and L2, already loaded behind it, with a0 + 2. L3 is seen from
+a0 + 14 and popped then, L4 from a0 + 24 and X from a0 + 34. X is popped late
+if its start is before the count of the sample of cycle a0 + 34, even though it
+may lie 16 cycles after the pop of L3. Late pops in a row are thus spaced 2, 12
+and then 10 cycles apart.
 
 Burst issue
 -----------
@@ -365,13 +402,15 @@ cycle the job is offered. Every result field and the reserved bits are zero.
 Loop gain calculator
 --------------------
 
-The calculator starts in the cycle after the access cycle of any write with at
-least one strobe to ``TIM_LOOP``, ``PLL_LOOP``, ``AGC_LOOP`` or ``AGC_LEVEL``,
-and once after ``rst_n``. A write while it runs starts it again from the beginning. It
-computes the three loops in parallel and updates the five gain registers
-together in its last cycle, at most 165 cycles after it started.
-``STATUS.GAIN_BUSY`` is high while it runs. A job offered meanwhile takes the
-previous gains.
+The calculator starts in the cycle after the access cycle of a write with at
+least one strobe set to ``TIM_LOOP``, ``PLL_LOOP``, ``AGC_LOOP`` or
+``AGC_LEVEL``, and in the first cycle after ``rst_n``. A write without a strobe
+set does not start it. Such a write while it runs starts it again from the
+beginning. It computes the three loops in parallel and updates the five gain
+registers together in its last cycle, at most 165 cycles after its last start.
+``STATUS.GAIN_BUSY`` is high from the cycle after the start until the gain
+registers have been updated. A job offered meanwhile takes the previous gains,
+which after ``rst_n`` are the reset values of `Register values`_.
 
 Both second-order loops are taken to follow the loop model below, in which the
 error of symbol k first moves the estimate of symbol k + 1 + D. The timing loop
@@ -443,15 +482,26 @@ z (``*_LOOP`` [31:16]), detector gain kd and correction table T:
      - K2 = sat16(round(t2 c 2^21 / dk))
      - LSB 2^-22
 
-The AGC is a first-order loop on the logarithm of its gain. A first-order loop
-with loop gain alpha has Bn Ts = alpha / (2 (2 - alpha)), so alpha = 4 BnTs /
-(1 + 2 BnTs). `Timing recovery` (section AGC) gives the loop gain as
-2 K_agc 2^-30 T for ``AGC_K`` = K_agc and target T = ``AGC_LEVEL`` [15:0]. With
-b = ``AGC_LOOP`` [15:0]:
+The AGC is a first-order loop on the logarithm of its gain. Without delay, a
+first-order loop with loop gain alpha has Bn Ts = alpha / (2 (2 - alpha)), so
+alpha = 4 BnTs / (1 + 2 BnTs). `Timing recovery` (section AGC) gives the loop
+gain as 2 K_agc 2^-30 T for ``AGC_K`` = K_agc and target T = ``AGC_LEVEL``
+[15:0]. The AGC applies the change of symbol s first to symbol s + 9 (delay
+A = 8 symbols), so its linearized error follows
 
 .. code-block:: text
 
-   AGC_K = sat16(round(b 2^31 / ((2^16 + 2 b) T)))
+   x[s] = x[s-1] - alpha x[s-9]
+
+Left uncorrected, this loop has 1.17 times the programmed bandwidth at BnTs
+0.005, 1.38 times at 0.01 and 1.95 times at 0.02, and it is unstable above
+about 0.05. The gain is therefore multiplied by a correction factor c from a
+table of 32 entries on BnTs. With b = ``AGC_LOOP`` [15:0]:
+
+.. code-block:: text
+
+   c     = A[min(b >> 7, 31)]
+   AGC_K = sat16(round(b c 2^16 / ((2^16 + 2 b) T)))
 
 Detector gains
 ~~~~~~~~~~~~~~
@@ -474,23 +524,34 @@ filter and NCO).
 Correction tables
 ~~~~~~~~~~~~~~~~~
 
-Each table has 256 entries, unsigned with LSB 2^-15, in 8 rows of 32. Column i
+Each second-order table has 256 entries, unsigned with LSB 2^-15, in 8 rows of
+32. Column i
 covers the BnTs codes 128 i to 128 i + 127 (about 0.002 wide), and row r covers
 the damping codes from 1024 (r + 8) to 1024 (r + 8) + 1023 (0.0625 wide, from
 0.5). ``rtl/gen/gen_gain_table.py`` computes each entry at the centre of its
 bin as the factor on both zero-delay gains that makes the model above reach the
 programmed bandwidth, rounded to the nearest LSB. A bin in which no factor down
-to 1/64 reaches the bandwidth gets 512 (1/64). The script writes
-``rtl/gen/hhb_ctl_gain_table.vh``. The model imports ``correction_table(delay)``
-from it, which returns a table as a list of integers, and ``table_index(b, z)``,
-which returns the entry used for the register codes b and z.
+to 1/64 reaches the bandwidth gets 512 (1/64).
 
-The supported range is BnTs from 0.002 to 0.02 for the timing loop and from
-0.002 to 0.06 for the PLL and the AGC, with damping from 0.5 to 1.0. Over it the
-model bandwidth of the computed gains is within 6 % of the programmed BnTs for
-the timing loop at damping 0.6 to 1.0 (16 % at damping 0.5) and within 3 % for
-the PLL. Outside it the arithmetic is the
-same, but the bandwidth is not held.
+The AGC table A has one row of 32 entries with the same BnTs columns and the
+same LSB. Each entry is the factor on alpha that gives the delayed first-order
+loop the programmed bandwidth at the centre of its column. It is 0.874 in the
+column of the reset value (BnTs 0.005) and 0.772, 0.659 and 0.583 in the columns
+of BnTs 0.01, 0.02 and 0.03.
+
+The script writes ``rtl/gen/hhb_ctl_gain_table.vh``, with the gains of the reset
+register values at its end. The model imports ``correction_table(delay)`` and
+``agc_correction_table(delay)`` from it, which return a table as a list of
+integers, and ``table_index(b, z)`` and ``agc_index(b)``, which return the entry
+used for the register codes.
+
+The supported range is BnTs from 0.002 to 0.02 for the timing loop, from 0.002
+to 0.06 for the PLL and from 0.002 to 0.03 for the AGC, with damping from 0.5
+to 1.0. Over it the model bandwidth of the computed gains is within 6 % of the
+programmed BnTs for the timing loop at damping 0.6 to 1.0 (16 % at damping
+0.5), within 3 % for the PLL and within 3 % for the AGC at the reset target.
+The AGC range stops at 0.03 to keep a gain margin above 2.5 with the delay.
+Outside the ranges the arithmetic is the same, but the bandwidth is not held.
 
 Soft reset
 ----------
@@ -501,15 +562,31 @@ reset empties the queue, ends the active burst without an EOB, withdraws any
 offered job and drops samples as described in `Burst issue`_. Registers,
 events, counters, the gain calculator and the sample counter keep running.
 
+A store or load still running is abandoned at the end of the first cycle of the
+soft reset. A staging word or ``PUSH`` write whose access falls in that cycle
+can still wait one cycle for it. From the second cycle on no write waits, and
+the staging words can be rewritten at once. For example, with a push in the
+access cycle t and the soft reset written in the access cycle t + 2, ``soft_rst``
+is high from t + 3, and a write to ``DESC9`` accessed in t + 4 completes in
+that cycle. Every push during the soft reset is refused with ``PUSH_FULL``.
+
+The soft reset also clears the issue state of `Burst issue`_. No burst is
+active, and the last sample walked is taken as one that offered no job and
+belonged to no burst. Samples dropped by the soft reset are not walked, so a
+late head pushed after the soft reset is popped with the first sample that
+sees it loaded.
+
 Checks
 ------
 
 The bound checker ``dv/checkers/hhb_ctl_chk.sv`` holds the APB protocol, the
 wait states, the marker and job rules above, the soft reset length and a
 shadow model of the queue. The head record and the start time of the entry
-behind it are compared with the shadow whenever they are loaded, every staging
-word is checked to stay unchanged until it has been stored, and a head must be
-loaded within 24 cycles.
+behind it are compared with the shadow whenever they are loaded. Every staging
+word must stay unchanged until it has been stored, outside the soft reset. The
+queue may hold entries with the head record not loaded for at most 25 cycles in
+a row. The cycle in which an entry loaded from the macro is first seen must
+follow the rule of `Storage`_.
 
 ``dv/formal/hhb_queue.sby`` proves the queue with the RAM wrapper at a depth of
 4 entries of three 4-bit words, by k-induction over 16 steps. Every accepted

@@ -229,13 +229,16 @@ has no effect. Writes to read-only registers are ignored without error.
 Reset values are zero except ``TIM_LOOP`` (BnTs 0.01, damping 0.707),
 ``PLL_LOOP`` (BnTs 0.01, damping 0.707), ``AGC_LOOP`` (BnTs 0.005),
 ``AGC_LEVEL`` (target and floor of `Timing recovery`), ``UW_THRESHOLD`` (0.5),
-``APSK_RING`` (2.85) and ``DECODER`` (limit 16, offset 1). Counters saturate at
-2^32 - 1.
+``APSK_RING`` (2.85) and ``DECODER`` (limit 16, offset 1), and the gain
+registers, which reset to the gains of these settings (`Control`, section
+Register values). Counters saturate at 2^32 - 1.
 
-The gain registers are recomputed after every write to ``TIM_LOOP``,
-``PLL_LOOP``, ``AGC_LOOP`` or ``AGC_LEVEL``. ``STATUS.GAIN_BUSY`` is high while
-the calculation runs, which takes at most 200 cycles. A burst takes the gains,
-thresholds and decoder settings that are valid when it starts.
+The gain registers are recomputed after every write with at least one byte
+strobe set to ``TIM_LOOP``, ``PLL_LOOP``, ``AGC_LOOP`` or ``AGC_LEVEL``, and
+after ``rst_n``. ``STATUS.GAIN_BUSY`` is high while the calculation runs, and
+the gains are updated at most 165 cycles after the last such write (`Control`,
+section Loop gain calculator). A burst takes the gains, thresholds and decoder
+settings that are valid when it starts.
 
 Descriptor
 ----------
@@ -388,10 +391,10 @@ sample as d = (counter - START) mod 2^48. Ordering rules:
   burst with the ``LATE`` flag.
 - A head with d in [2^47, 2^48) waits.
 - A descriptor that a pop moves behind the head is read from the queue memory
-  and waits, whatever its d, until it has been read (`Control`, section
-  Descriptor queue). A descriptor whose start comes fewer than 14 cycles after
-  the start or late pop of the descriptor two places ahead of it is therefore
-  popped late.
+  and waits, whatever its d, until it has been read. Each read waits for the
+  one before it, so after several pops in quick succession a descriptor can be
+  popped late although its start was ahead of the counter when it was pushed.
+  The exact rule is given in `Control`, section Storage.
 
 Statuses leave ``m_axis`` in start order, which is the push order.
 
@@ -645,9 +648,10 @@ output has begun is closed with a status record that carries ``ABORT`` and
 TLAST. Bursts whose output had not begun are dropped without status.
 
 While ``rst_n`` is low, PREADY is low, input samples are dropped without
-setting ``OVF`` and ``m_axis_tvalid`` is low. During a soft reset, APB accesses
-complete normally, input samples are dropped without setting ``OVF``, and a
-push completes with PSLVERR and ``PUSH_FULL``.
+setting ``OVF`` and ``m_axis_tvalid`` is low. During a soft reset, input samples
+are dropped without setting ``OVF`` and a push completes with PSLVERR and
+``PUSH_FULL``. The store of a push still running is abandoned in the first
+cycle of the soft reset, so from the second cycle on no APB access waits.
 
 Errors
 ------
@@ -659,8 +663,8 @@ Errors
      - Outcome
    * - APB access to an unmapped address
      - PSLVERR, no effect, ``APB_ERR``
-   * - Push into a full queue
-     - PSLVERR, not queued, ``PUSH_FULL``
+   * - Push into a full queue, judged in the access cycle with PREADY high
+     - PSLVERR, not queued, ``PUSH_FULL``, no store and so no wait for the next write
    * - Push of an illegal descriptor
      - PSLVERR, not queued, ``DESC_ILLEGAL``
    * - Start time already past, or start not taken
@@ -692,6 +696,10 @@ Requests that meet
      - the push sees the level after the pop
    * - soft reset written while a descriptor push is in the same access
      - not possible, one APB access at a time
+   * - soft reset written while the store of a push runs
+     - the store is abandoned, and staging word writes from the second cycle of the soft reset on complete without waiting
+   * - pop during the wait of a push to a full queue
+     - the push succeeds, because room is judged in the access cycle with PREADY high
    * - two descriptors with the same start time
      - the first starts, the second is late
    * - a start time inside the active burst
