@@ -263,10 +263,13 @@ the start symbol s0 = L + 8 + A = 24, the gain is
    * - above s0 + A
      - g_s = min(max(g_{s-1} + D_{s-1-A}, 2^8), 2^20 - 1)
 
-Because the gain is zero before s0, the detector input is zero and e_s = 0 for
-every s < s0 - 1, so the timing loop holds the replay timing until the start
-gain has taken effect. The first detector output that counts is e_{s0-1},
-because the prefilter reaches two interpolants ahead.
+The timing loop holds the replay timing until the start gain has taken effect
+on every input of the detector. Through the prefilter, e_s reads u_{2s-4} to
+u_{2s+2}, so the outputs e_{s0-1} to e_{s0+1} would combine zero inputs with
+gained ones. Such an error can be twenty times its normal size and would move
+the timing by several hundredths of a symbol for about 200 symbols. The
+detector output is therefore held at zero up to symbol s0 + 1, and the first
+detector output that counts is e_{s0+2}.
 
 The start gain is computed from the unscaled power of the measured symbols.
 
@@ -374,7 +377,8 @@ symbols s - 1 and s and the midpoint between them:
 
   e_s = rnd((fI_{2s-2} - fI_{2s}) fI_{2s-1} + (fQ_{2s-2} - fQ_{2s}) fQ_{2s-1}, 14)
 
-signed 20 bits, LSB 2^-16, never saturated. Because f_{2s} needs u_{2s+2}, e_s
+signed 20 bits, LSB 2^-16, never saturated. For s < s0 + 2 the detector output
+is e_s = 0 (see `AGC`_). Because f_{2s} needs u_{2s+2}, e_s
 is known after matched-filter output 2s + 2. Its mean is Kd eps, where eps is
 the timing error in symbols, positive when the on-time interpolants lie before
 the symbol centres (sampling early). With the detector input at power P on

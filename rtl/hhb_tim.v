@@ -36,6 +36,9 @@ module hhb_tim (
   localparam integer COUNT_W = ADDR_W + 1;
   localparam integer MARK_W = 1 + TAG_W + COUNT_W + 1;
   localparam integer JOB_DEPTH = 4;
+  localparam integer AGC_MEASURE = 8;
+  localparam integer AGC_DELAY = 8;
+  localparam integer AGC_START = `HHB_REPLAY_LEAD + AGC_MEASURE + AGC_DELAY;
 
   // token side fields
   localparam integer SIDE_W = KIND_W + TAG_W + 5;
@@ -239,7 +242,7 @@ module hhb_tim (
   wire ted_busy;
 
   hhb_tim_agc #(
-      .DELAY(8)
+      .DELAY(AGC_DELAY)
   ) u_agc (
       .clk        (clk),
       .rst        (rst),
@@ -256,7 +259,10 @@ module hhb_tim (
       .scale_busy (agc_busy)
   );
 
-  hhb_tim_ted u_ted (
+  // through the prefilter, e_s reads the detector input from symbol s - 2 on
+  hhb_tim_ted #(
+      .FIRST_SYMBOL(AGC_START + 2)
+  ) u_ted (
       .clk         (clk),
       .rst         (rst),
       .clear       (mf_marker),

@@ -93,7 +93,7 @@ module hhb_tim_agc #(
   );
 
   // gain schedule
-  // the gain is zero until the start gain is loaded, so the detector sees zeros and holds the loop
+  // zero gain before the start gain, the detector error is held until its window is all gained
   reg [GAIN_W-1:0] gain_reg;
   reg [COUNT_W-1:0] ontime_count_reg;
   reg [GAIN_W-1:0] start_gain_reg;

@@ -1,4 +1,6 @@
-module hhb_tim_ted (
+module hhb_tim_ted #(
+    parameter integer FIRST_SYMBOL = 26
+) (
     input  wire        clk,
     input  wire        rst,
     input  wire        clear,
@@ -40,6 +42,11 @@ module hhb_tim_ted (
   localparam integer FIFO_DEPTH = 16;
   localparam integer OFFSET_SHIFT = 18;
   localparam [INT_W-1:0] OFFSET_ROUND = 1 << (OFFSET_SHIFT - 1);
+
+  // on-time inputs of the pass, symbol s is on-time input s + 1
+  localparam integer COUNT_W = 6;
+  localparam integer FIRST_COUNT = FIRST_SYMBOL + 1;
+  localparam [COUNT_W-1:0] FIRST_AT = FIRST_COUNT[COUNT_W-1:0];
 
   `include "gen/hhb_tim_prefilter_coef.vh"
 
@@ -151,17 +158,22 @@ module hhb_tim_ted (
   reg signed [SMP_W-1:0] mid_q_reg;
   reg signed [PROD_W-1:0] last_mid_i_reg;
   reg signed [PROD_W-1:0] last_mid_q_reg;
-  reg seen_reg;
+  reg [COUNT_W-1:0] ontime_count_reg;
   wire in_valid = pf_valid_reg;
   wire in_ontime = pf_ontime_reg;
   wire signed [SMP_W-1:0] in_i = pf_i_reg;
   wire signed [SMP_W-1:0] in_q = pf_q_reg;
+  wire seen = (ontime_count_reg != {COUNT_W{1'b0}});
+
+  // the detector output is held at zero until its prefilter window holds only gained inputs,
+  // because a window that straddles the gain start gives an error many times its normal size
+  wire settled = (ontime_count_reg == FIRST_AT);
 
   always @(posedge clk) begin
     if (rst || clear) begin
-      seen_reg <= 1'b0;
-    end else if (in_valid && in_ontime) begin
-      seen_reg <= 1'b1;
+      ontime_count_reg <= {COUNT_W{1'b0}};
+    end else if (in_valid && in_ontime && !settled) begin
+      ontime_count_reg <= ontime_count_reg + 1'b1;
     end
   end
 
@@ -181,6 +193,7 @@ module hhb_tim_ted (
 
   // stage 1: products with the new on-time input
   reg b_valid_reg;
+  reg b_settled_reg;
   reg signed [PROD_W-1:0] b_last_i_reg;
   reg signed [PROD_W-1:0] b_last_q_reg;
   reg signed [PROD_W-1:0] b_new_i_reg;
@@ -190,12 +203,13 @@ module hhb_tim_ted (
     if (rst || clear) begin
       b_valid_reg <= 1'b0;
     end else begin
-      b_valid_reg <= in_valid && in_ontime && seen_reg;
+      b_valid_reg <= in_valid && in_ontime && seen;
     end
-    b_last_i_reg <= last_mid_i_reg;
-    b_last_q_reg <= last_mid_q_reg;
-    b_new_i_reg  <= in_i * mid_i_reg;
-    b_new_q_reg  <= in_q * mid_q_reg;
+    b_settled_reg <= settled;
+    b_last_i_reg  <= last_mid_i_reg;
+    b_last_q_reg  <= last_mid_q_reg;
+    b_new_i_reg   <= in_i * mid_i_reg;
+    b_new_q_reg   <= in_q * mid_q_reg;
   end
 
   // stage 2: detector output
@@ -222,7 +236,7 @@ module hhb_tim_ted (
     end else begin
       c_valid_reg <= b_valid_reg;
     end
-    c_error_reg <= error_sum[ERROR_SHIFT+ERROR_W-1:ERROR_SHIFT];
+    c_error_reg <= b_settled_reg ? error_sum[ERROR_SHIFT+ERROR_W-1:ERROR_SHIFT] : {ERROR_W{1'b0}};
   end
 
   // stage 3: loop gains

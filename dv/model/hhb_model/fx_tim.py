@@ -22,6 +22,7 @@ FRAC_BITS = 24
 MU_SHIFT = 8
 AGC_MEASURE = 8
 AGC_START = REPLAY_LEAD + AGC_MEASURE + AGC_DELAY
+DETECTOR_START = AGC_START + PREFILTER_HALF
 EXP_OFFSET = 560
 GAIN_MIN = 1 << 8
 GAIN_MAX = (1 << 20) - 1
@@ -340,6 +341,9 @@ def pass2(job, xi, xq, pos, frac, uw_len):
             fi, fq = f[middle]
             e = rnd((f[middle - 2][0] - fi) * f[middle - 1][0]
                     + (f[middle - 2][1] - fq) * f[middle - 1][1], 14)
+            # held until the prefilter window of e_s holds gained inputs only
+            if s < DETECTOR_START:
+                e = 0
             error[s] = e
             # the integral is read before its update, in the chapter's order
             v[s] = clamp((k1 * e << 6) + integral, V_BOUND)
