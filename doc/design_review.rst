@@ -39,7 +39,7 @@ and passes today.
      - high
      - Each 32-lane group has its own sequencer, addresses and two slots and decodes codewords independently of burst boundaries.
      - decoder bench cases ``ldpc_rate56_z32``, ``ldpc_rate56_z64`` and ``ldpc_rate56_z128`` (every codeword at 16 iterations), top-level cases ``throughput_long`` and ``throughput``
-     - decoder passes; ``throughput`` fails in the timing unit (see the next table)
+     - passes
    * - A head descriptor at start 1,000,000 while the counter is at 900,000, then a sync loads 2,000,000. Lateness was tested only on arrival at the head, so the head waited about 40 days.
      - high
      - The head is compared with the counter at every valid sample as a modular difference and is late whenever it lies in [1, 2^47).
@@ -134,7 +134,7 @@ reviewed in the same way.
    * - Ports during reset. ``s_job_ready`` followed the job queue's room and ``s_cw_tready`` was high for beats of other kinds, so transfers were taken while ``rst_n`` was low or ``soft_rst`` high.
      - low
      - ``s_cw_tready``, ``s_job_ready``, ``m_dec_tvalid`` and ``m_job_valid`` are forced low while either reset is active, as the reset section states.
-     - decoder unit case ``ldpc_soft_reset`` (soft reset for 40 cycles while a job and a beat are offered); assertion of closed ports in reset
+     - decoder unit cases ``ldpc_soft_reset`` (soft reset for 40 cycles while a job and a beat are offered) and ``ldpc_reset_mid_*`` (each reset while loading, while every slot decodes and while the output is stalled); assertion of closed ports in reset
      - passes
 
 Review of the landed design
@@ -174,9 +174,9 @@ the faults below.
      - passes
    * - One-codeword 16APSK bursts at 20 Msym/s with a 128-symbol unique word, back to back at the 8-symbol guard. Pass 2 reads 0.54 buffered samples per clock because the read engine waits for the timing loop, while 0.83 are needed to clear the search backlog, so the burst buffer fills and drops samples.
      - high
-     - Open. A longer loop delay reaches the rate but fails the EVM and BnTs targets at 0.3125 Msym/s. A detector path with less latency is needed (`Timing recovery`, section Throughput).
-     - top-level case ``throughput``
-     - fails, known issue
+     - The loop latency is 17 clocks (interpolator in power form in 4 clocks, shorter matched-filter, AGC and PI pipelines, the step used in the clock it arrives), so pass 2 reads up to 15 samples in 17 clocks at rf = 1 (`Timing recovery`, section Throughput). The loop delay and gains are unchanged.
+     - top-level cases ``throughput`` and ``throughput_search64`` (the widest search window), ``measure_timing.py``
+     - passes (0.88 samples per clock, buffer peak 390 and 519 samples)
    * - The APB master of the testbench read PSLVERR half a cycle after the edge that completes the transfer, so the 16th push read the queue-full error of the next access.
      - low
      - The master takes the response 1 ns into the access phase.
@@ -199,9 +199,9 @@ the faults below.
      - 0.0046 symbol at 128 symbols, worst model burst -35.0 dB
    * - 16APSK at 10 Msym/s, timing phase 0.5, no noise (``apsk_levels_evm``): the first timing-detector outputs after the AGC start mix zero-gain and gained samples in the prefilter window (one output of 66,093 against about 3,000 in tracking), which moves the timing by 0.05 symbol for about 200 symbols and gives -29.6 dB EVM. QPSK at seven rates and both clock offsets (``ver_evm_rates``) shows the same kick.
      - high
-     - FIX_AGC_START
+     - The detector output is held at zero until symbol s0 + 2, the first whose prefilter window holds only gained samples (`Timing recovery`, section AGC).
      - ``apsk_levels_evm``, ``apsk_evm_phases``, ``ver_evm_rates``
-     - STATUS_AGC_START
+     - passes (worst -38.5, -38.4 and -37.2 dB)
    * - 8PSK rate 3/4 at 18 dB with a frequency step of 0.002 cycles per symbol at the reset PLL bandwidth: the codeword fails although the tracked frequency ends correct. The peak phase error of the step response is about 19 degrees against the 22.5-degree decision boundary.
      - medium
      - None in the loop. The tracking chapter states that the step pull-in holds for QPSK and 16APSK only.
@@ -211,4 +211,79 @@ the faults below.
      - medium
      - Checks ``no_uw`` and ``status`` compare the status record and the stream with the specification.
      - ``ver_no_uw``, ``ver_trunc``
+     - passes
+
+Review of the descriptor queue in a macro
+-----------------------------------------
+
+The move of the descriptor queue from flops into one 2P 256x32 macro, and the rework of the timing loop for pass-2 throughput, were reviewed from the specification alone. The rows of the review, and those of the queue design itself, follow.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 8 30 20 12
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Covering test or run
+     - Status
+   * - Ten staging words are copied into the macro per push, with pushes possible every other cycle, through one 32-bit write port.
+     - high
+     - A PUSH waits until the store of the previous push ends, and a write to DESCk waits until word k of it is stored (`Interface`, section Registers).
+     - checker bounds on the wait, queue proof, ``apb_wait_push``, ``apb_wait_desc9``, ``apb_wait_full`` (every APB access's wait checked against the rule)
+     - passes
+   * - Late pops every other sample need a 320-bit record every two cycles from one 32-bit read port.
+     - high
+     - Head and next records in registers, a 10-cycle load for the entries behind, and an unloaded entry counts as absent (`Control`, section Storage).
+     - ``ctl_registers`` (16 late bursts), ``ctl_sync_late``, ``apb_wait_late``, queue proof
+     - passes
+   * - An entry moved behind the head while its own push is still being stored could read words not yet written.
+     - high
+     - The store writes word j at push + 1 + j and the load reads it at pop + 2 + j at the earliest.
+     - queue proof invariant
+     - passes
+   * - L1 to L4 past their start, then X starting 30 samples later: L4's load waits for L3's, X's for L4's, and X is popped late although its start is 16 cycles after L3's pop, which the stated 14-cycle rule calls on time.
+     - medium
+     - The specification states the full rule: an entry is seen from cycle max(a + 14, start of the previous load + 10). The checker predicts every load cycle.
+     - ``ctl_late_chain``, checker load-time assertions
+     - passes
+   * - The load start was stated as the last read cycle of the running load, which would put two reads on the port in one cycle.
+     - low
+     - The text says the cycle after the last read, as the logic does.
+     - checker load-time assertions
+     - passes
+   * - A push in the first cycles after ``rst_n`` with START = 100 ran with every loop gain at zero, because the gain registers reset to zero until the first calculation ended.
+     - low
+     - The gain registers reset to the gains of the reset settings, from the generator of the correction tables.
+     - checker assertion that the first calculation keeps them, in every Verilator case; ``ctl_gains_after_reset`` (after a soft reset)
+     - passes
+   * - The AGC loop delay of 8 symbols gave 1.17 to 1.95 times the programmed bandwidth from BnTs 0.005 to 0.02 and an unstable loop above about 0.05, within the supported range of 0.06.
+     - medium
+     - A delay correction table on the AGC gain, and the supported AGC range capped at 0.03.
+     - every bit-exact case, ``measure_timing.py``
+     - passes (bandwidth within 3 % in the generator's loop model, no make target measures it)
+   * - Soft reset during a store, a refused PUSH, the issue state after a soft reset, the spacing of late pops and the gain calculation bound were stated differently or not at all.
+     - low
+     - One rule each in the control and interface chapters: the store is abandoned in the first soft-reset cycle, a refused PUSH waits and starts no store, the issue state is cleared, late pops follow 2, 12 and then 10 cycles apart, and the calculation ends at most 165 cycles after its last start.
+     - checker assertions, ``ctl_resets``, ``ctl_registers``, ``ctl_late_chain``
+     - passes
+   * - The timing correction table is computed from a loop in which the whole correction moves the on-time interpolant of symbol k + D and the integral includes the current error, while the specified loop moves it by half and adds the error later. The bandwidth comes out 1 to 3 % high at BnTs 0.01 and damping 0.707, 5 to 9 % at 0.02, and 34 to 42 % at damping 0.5 and BnTs 0.02.
+     - medium
+     - None yet. The table must be generated from the pass-2 equations. The reset setting (BnTs 0.01, damping 0.707) meets the target.
+     - ``measure_timing.py``, ``ver_bnts_*`` (BnTs 0.01 only)
+     - open, listed known issue
+   * - The pass-2 rate was stated as 16 interpolants in 18 clocks, but the windows overlap by 14 interpolants.
+     - low
+     - The text states 15 in 17 clocks (0.88 per clock).
+     - ``throughput`` (699 interpolants in 791 clocks)
+     - passes
+   * - A wide search window at 20 Msym/s could delay the answer of the search enough that the backlog exceeds what 0.88 samples per clock clears.
+     - high if confirmed
+     - Measured, not confirmed: with SEARCH = 64 the back-to-back one-codeword bursts keep the buffer at 519 of 1,024 samples.
+     - ``throughput_search64``
+     - passes
+   * - No top-level case made an APB write wait for the store, so PREADY timing was covered by the checker and the proof only.
+     - medium
+     - The testbench's APB master checks the wait of every access against the store rule.
+     - ``apb_wait_push``, ``apb_wait_desc9``, ``apb_wait_full``, ``apb_wait_late``
      - passes

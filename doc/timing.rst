@@ -331,8 +331,10 @@ Q1.15 being power 1), F_agc is ``AGC_FLOOR`` (unsigned, power LSB 2^-24) and
 K_agc is ``AGC_K`` (unsigned). Linearized at p = T, the AGC is a first-order
 loop on log g with loop gain 2 K_a, where K_a = K_agc 2^-30 T_agc. For a
 programmed AGC bandwidth BnTs the gain calculator therefore sets
-K_agc = round(2^30 K_a / T_agc) with K_a = 2 BnTs / (1 + 2 BnTs). The AGC delay
-changes its bandwidth by less than 2 % for BnTs up to 0.01.
+K_agc = round(2^30 c K_a / T_agc) with K_a = 2 BnTs / (1 + 2 BnTs) and the
+delay correction factor c of the gain calculator (`Control`, section Loop gain
+calculator), which holds the bandwidth of the delayed loop within 3 % of the
+programmed value over the supported AGC range of up to 0.03.
 
 An input of amplitude a LSB RMS gives on-time outputs of power (a / 2048)^2,
 so at the recommended target the start gain is 1024 / a. It is in range from
@@ -520,8 +522,8 @@ buffered sample per clock. In pass 2 the step of symbol s needs v_{s-D-7},
 which needs interpolant 2(s - D - 7) + 14 = 2s - 16. The step is taken when
 interpolant 2s - 1 is requested, because it sets the position of interpolant
 2s. The latency from the request of interpolant 2s - 16 to the step is 17
-clocks, so the read engine requests at most the 16 interpolants 2s - 16 to
-2s - 1 in 18 clocks and then waits for the loop.
+clocks, so interpolant 2s - 1 can be requested no earlier than 17 clocks
+after interpolant 2s - 16, and the read engine then waits for the loop.
 
 .. list-table::
    :header-rows: 1
@@ -540,8 +542,9 @@ clocks, so the read engine requests at most the 16 interpolants 2s - 16 to
      - 5
 
 A step that arrives while the read engine waits for it is used in the same
-clock. Pass 2 thus requests at most 0.89 interpolants per clock, which is 0.89
-buffered samples per clock at rf = 1 and one sample per clock at rf of 1.13
+clock. Because each such window overlaps the next by 14 interpolants, pass 2
+requests at most 15 interpolants in 17 clocks (0.88 per clock), which is 0.88
+buffered samples per clock at rf = 1 and one sample per clock at rf of 1.14
 and above. The waiting changes no value. ``m_mf``
 backpressure stops the read engine through a 64-beat output FIFO, and the
 buffer keeps accepting input.
