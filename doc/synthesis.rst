@@ -94,7 +94,8 @@ port), ``hhb_ram_2p`` (one write port, one read port) and ``hhb_ram_dp`` (two
 read-write ports). A wrapper of 4,096 bits or less is built from flops. A
 larger one is built from SG13G2 SRAM macros, 1P macros for ``hhb_ram_1p`` and
 2P macros for the other two. Every wrapper reads one cycle after the address
-and writes through a bit mask, so only macro shapes with a bit mask are used.
+and writes through a bit mask, so only macro shapes with a bit mask are used
+unless a 2P wrapper sets ``FULL_WORD``.
 
 .. list-table::
    :header-rows: 1
@@ -106,8 +107,10 @@ and writes through a bit mask, so only macro shapes with a bit mask are used.
    * - 1P
      - 64 x 64; 256 x 8, 16, 32, 48, 64; 512 x 8, 16, 32, 64; 1024 x 8, 16, 32, 64; 2048 x 64; 4096 x 8, 16
 
-The 2P shapes 64 x 32 and 64 x 22 and the 1P shape 8192 x 32 have no bit mask
-and are not used. Two 1P 4096 x 16 macros also hold 8192 x 32 in less area.
+The 2P shapes 64 x 32 and 64 x 22 and the 1P shape 8192 x 32 have no bit mask.
+The 2P wrappers admit the two 2P shapes only with the ``FULL_WORD`` parameter,
+for stores that are always written whole (the decoder's q buffers), and the 1P
+shape is not used. Two 1P 4096 x 16 macros also hold 8192 x 32 in less area.
 
 The wrapper chooses the macro depth that gives the least total macro area. At
 that depth the word is split into columns, each the widest shape, and the last
@@ -136,10 +139,9 @@ Results
 -------
 
 The figures below were measured by ``make synth`` on the hub build at the slow
-corner. The run takes 28 minutes on one core (Yosys 21 minutes, OpenROAD 7
-minutes). Cells and area are counted in the Yosys netlist, before the buffers
-of ``repair_design``, which adds 76,230. A unit's figures include its
-flop-built stores.
+corner. The run took 24 minutes on one core. Cells and area are counted in the
+Yosys netlist, before the buffers of ``repair_design``, which adds 74,858. A
+unit's figures include its flop-built stores.
 
 .. list-table::
    :header-rows: 1
@@ -151,11 +153,11 @@ flop-built stores.
      - Cell area (um²)
      - Macro area (um²)
    * - ``hhb_ctl``
-     - 39,290
-     - 8,482
-     - 0
-     - 765,134
-     - 0
+     - 29,599
+     - 4,232
+     - 1
+     - 449,571
+     - 96,267
    * - ``hhb_rsmp``
      - 52,890
      - 6,282
@@ -163,22 +165,22 @@ flop-built stores.
      - 791,630
      - 192,533
    * - ``hhb_tim``
-     - 153,214
-     - 15,251
+     - 151,451
+     - 13,342
      - 1
-     - 2,213,567
+     - 2,126,767
      - 264,167
    * - ``hhb_acq``
-     - 231,159
-     - 24,523
+     - 230,090
+     - 24,481
      - 5
-     - 3,175,055
+     - 3,159,347
      - 438,728
    * - ``hhb_trk``
-     - 71,018
+     - 70,907
      - 6,972
      - 0
-     - 1,003,981
+     - 1,002,736
      - 0
    * - ``hhb_dil``
      - 8,041
@@ -187,11 +189,11 @@ flop-built stores.
      - 192,369
      - 283,400
    * - ``hhb_ldpc``
-     - 130,880
+     - 131,883
      - 24,613
      - 81
-     - 2,406,642
-     - 6,332,717
+     - 2,412,536
+     - 4,761,470
    * - ``hhb_out``
      - 3,945
      - 1,033
@@ -199,15 +201,15 @@ flop-built stores.
      - 85,969
      - 0
    * - total
-     - 690,437
-     - 89,576
-     - 93
-     - 10,634,348
-     - 7,511,545
+     - 678,806
+     - 83,375
+     - 94
+     - 10,220,925
+     - 6,036,565
 
 The top module holds no cells of its own, because the RAM wrappers and FIFOs
-are all inside the units. The total area is 18.15 mm², of which the macros
-take 7.51 mm².
+are all inside the units. The total area is 16.26 mm², of which the macros
+take 6.04 mm².
 
 .. list-table::
    :header-rows: 1
@@ -225,8 +227,8 @@ take 7.51 mm².
      - 1
      - 264,167
    * - 2P 256 x 32
-     - 53
-     - 5,102,131
+     - 18
+     - 1,732,799
    * - 2P 256 x 8
      - 1
      - 38,148
@@ -236,9 +238,12 @@ take 7.51 mm².
    * - 2P 512 x 8
      - 1
      - 57,397
+   * - 2P 64 x 32 (no bit mask)
+     - 36
+     - 1,894,352
 
-The worst setup slack is +1.386 ns, with no failing endpoint. The 30 worst
-endpoints are all in ``hhb_acq``, between +1.39 ns and +2.54 ns, and all start
+The worst setup slack is +1.00 ns, with no failing endpoint. The 10 worst
+endpoints are all in ``hhb_acq``, between +1.00 ns and +1.30 ns, and all start
 at the correlator's delay-line macro.
 
 .. list-table::
@@ -249,17 +254,17 @@ at the correlator's delay-line macro.
      - Unit
      - Slack (ns)
    * - ``u_acq.u_corr.u_delay`` macro, ``B_DOUT[1]``
-     - ``u_corr.even_sum_reg[31]``, ``u_corr.odd_sum_reg[31]``, ``corr_energy[31]``
+     - ``corr_energy[31]``, ``u_corr.even_sum_reg[31]``, ``u_corr.odd_sum_reg[31]``
      - ``hhb_acq``
-     - +1.39
+     - +1.00
    * - ``u_acq.u_corr.u_delay`` macro, ``B_DOUT[1]``
-     - ``u_corr.even_sum_reg[27]``, ``u_corr.odd_sum_reg[27]``
+     - ``u_corr.even_sum_reg[28]``, ``u_corr.odd_sum_reg[28]``
      - ``hhb_acq``
-     - +1.71
+     - +1.30
 
-The worst path has 31 gates after a macro clock-to-output time of 5.26 ns, so
-wires can take much of its slack. It is the first path to check after
-placement.
+The worst path runs through an adder chain after a macro clock-to-output time
+of about 5.3 ns, so wires can take much of its slack. It is the first path to
+check after placement, and a register on the delay-line output would remove it.
 
 The run does not cover placement, routing, wire parasitics, the clock tree,
 hold timing, the fast corner or the timing of the two resets.
@@ -328,13 +333,18 @@ stores and are not listed.
    * - ``u_ldpc.u_core.g_group[*].u_cnu.u_qbuf`` (four)
      - 64 x 288 each (48 used)
      - 73,728 in all
-     - 2P 256 x 32, nine each
-     - over 4,096 bits; the wrapper uses masked shapes only, so the 2P 64 x 32 that the decoder chapter names is not used
+     - 2P 64 x 32, nine each
+     - over 4,096 bits, always written whole, so the wrapper's ``FULL_WORD`` option admits the unmasked shape
    * - ``u_ldpc.u_job_held.u_ram``
      - 256 x 32
      - 8,192
      - 2P 256 x 32
      - over 4,096 bits, job store of 16 words per job
+   * - ``u_ctl.u_queue.u_ram``
+     - 256 x 32 (160 used)
+     - 8,192
+     - 2P 256 x 32
+     - over 4,096 bits, one descriptor word stored and one loaded per cycle; three unmasked 64 x 32 would be larger
    * - ``u_dil.u_drain.u_out_fifo``
      - 4 x 770
      - 3,080
@@ -350,16 +360,6 @@ stores and are not listed.
      - 2,176
      - flops
      - 4,096 bits or less
-   * - ``u_ctl.u_queue`` (``uw_mem``)
-     - 16 x 128
-     - 2,048
-     - flops
-     - 4,096 bits or less
-   * - ``u_ctl.u_queue`` (``body_mem``)
-     - 16 x 126
-     - 2,016
-     - flops
-     - 4,096 bits or less
    * - ``u_acq.u_job_queue``, ``u_trk.u_job_fifo``, ``u_dil`` (``job_slot_reg``), ``u_ldpc.u_job_in``
      - 2 x 544 each
      - 1,088 each
@@ -373,11 +373,6 @@ stores and are not listed.
    * - ``u_ldpc.u_retire_queue``
      - 32 x 25
      - 800
-     - flops
-     - 4,096 bits or less
-   * - ``u_ctl.u_queue`` (``start_mem``)
-     - 16 x 48
-     - 768
      - flops
      - 4,096 bits or less
    * - ``u_ctl.u_regs`` (``desc_reg``)

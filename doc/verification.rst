@@ -714,25 +714,23 @@ The figures of this revision at the reset BnTs of 0.01 follow.
      - EVM, worst and mean of 4 bursts, model (``make measure``, 32 LSB rms)
      - BnTs, model (``make measure``)
    * - 20
-     - -37.3 dB, -37.9 dB
-     - 0.01054 (+5.4 %)
-     - -37.4 dB, -38.7 dB
-     - 0.00945 (-5.5 %)
+     - -38.6 dB, -39.9 dB
+     - 0.01051 (+5.2 %)
+     - -37.9 dB, -38.8 dB
+     - 0.00955 (-4.5 %)
    * - 2.5
-     - -40.3 dB, -41.6 dB
-     - 0.01035 (+3.5 %)
-     - -38.6 dB, -40.6 dB
-     - 0.00941 (-5.9 %)
+     - -40.3 dB, -42.3 dB
+     - 0.01028 (+2.8 %)
+     - -38.3 dB, -40.4 dB
+     - 0.00952 (-4.8 %)
    * - 0.3125
-     - -35.2 dB, -38.1 dB
-     - 0.00959 (-4.0 %)
-     - -33.7 dB, -37.9 dB
-     - 0.00956 (-4.4 %)
+     - -38.9 dB, -41.2 dB
+     - 0.00976 (-2.3 %)
+     - -36.1 dB, -38.7 dB
+     - 0.00960 (-4.0 %)
 
-One model burst at 0.3125 Msym/s misses the EVM target. Its replay preset,
-taken from the fractional timing of the 32-symbol unique word, is far off, and
-the first data symbols keep that error because the loop closes only when the
-AGC start gain has taken effect and acts 15 symbols after each detector output.
+Every burst meets the EVM target. At an input of 600 LSB rms the model gives
+-39.0, -38.7 and -36.2 dB on its worst bursts (``make measure``).
 
 Cover points
 ------------
@@ -899,14 +897,12 @@ Two cases exist for coverage. They are short and run in Verilator only.
      - top level, hub
      - one burst at each CIC ratio that no other case uses (3, 5, 6, 7 and 9 to 14), every modulation, ``UW_THRESHOLD`` of 0.4375 and a write to ``CNT_OVF``, every codeword decoded
 
-The figures below come from one run of ``make test`` with ``JOBS=3``
-followed by ``make coverage``, on an 8-core machine shared with other builds.
-After that run ``cov_uw_lengths`` gained the 63-symbol word and
-``cov_cic_ratios`` its register writes, and both were run again on their own
-against the same RTL before the report. All 72 Verilator runs wrote a data file.
-``throughput`` and ``apsk_levels_evm`` failed as known issues, and their
-coverage is counted. Every cover point of the test plan was hit. The 16
-waivers take out 25 lines and 62 branches.
+The figures below come from one run of ``make test`` with ``JOBS=6``
+followed by ``make coverage`` on an 8-core machine. All 120 Verilator runs
+wrote a data file. The known issues ``apb_wait_close_starts`` and
+``ver_pll_step_8psk`` failed their checks, and their coverage is not counted.
+Every cover point of the test plan was hit. The 16 waivers take out 25 lines
+and 66 branches.
 
 .. list-table::
    :header-rows: 1
@@ -915,17 +911,17 @@ waivers take out 25 lines and 62 branches.
      - Lines
      - Branches
    * - ``hhb_ctl``
-     - 126 of 126, 100 %
-     - 121 of 124, 97.6 %
+     - 136 of 136, 100 %
+     - 132 of 136, 97.1 %
    * - ``hhb_rsmp``
-     - 198 of 201, 98.5 %
+     - 199 of 201, 99.0 %
      - 129 of 131, 98.5 %
    * - ``hhb_tim``
-     - 128 of 133, 96.2 %
-     - 188 of 195, 96.4 %
+     - 118 of 123, 95.9 %
+     - 181 of 189, 95.8 %
    * - ``hhb_acq``
-     - 603 of 604, 99.8 %
-     - 312 of 314, 99.4 %
+     - 605 of 606, 99.8 %
+     - 311 of 314, 99.0 %
    * - ``hhb_trk``
      - 399 of 399, 100 %
      - 154 of 155, 99.4 %
@@ -942,10 +938,12 @@ waivers take out 25 lines and 62 branches.
      - 3 of 3, 100 %
      - 14 of 14, 100 %
    * - total
-     - 2,005 of 2,016, 99.5 %
-     - 1,270 of 1,288, 98.6 %
+     - 2,008 of 2,018, 99.5 %
+     - 1,273 of 1,294, 98.4 %
 
-The 29 points that were not hit and are not waived are listed below.
+The 31 points that were not hit and are not waived fall in the groups below.
+``make coverage`` writes them one by one to ``uncovered.txt`` in its report
+folder.
 
 .. list-table::
    :header-rows: 1
@@ -1274,13 +1272,13 @@ Verilator). The decoder bench was bit exact at every point.
 The required Es/N0 at FER 1e-2 is 1.73 dB for the RTL and 1.71 dB for the
 floating-point decoder, a gap of 0.02 dB against the 0.3 dB allowed.
 
-``check_codes`` passes. Every top-level case except ``throughput``,
-``apsk_levels_evm`` and ``sweep_8psk_r34`` passes in Verilator in each of its
-builds, ``short_qpsk``
-passes in Icarus in both builds, and ``ldpc_short`` passes in both simulators.
-In the passing cases every internal stream, job port and result port matched
-the model bit for bit, every check held, and every case read ``CNT_OVF`` as
-zero.
+``check_codes`` passes. In the last run of ``make test`` (``JOBS=6``) the
+runner reported 116 passing runs and three known issues
+(``apb_wait_close_starts`` in both builds and ``ver_pll_step_8psk`` in the hub
+build), with no failure. The timing and acquisition benches passed 17 runs,
+the deinterleaver bench 4, and ``measure_timing.py`` 6. In the passing cases
+every internal stream, job port and result port matched the model bit for
+bit, every check held, and every case read ``CNT_OVF`` as zero.
 
 The decoder cases at the limit of 16 iterations gave the figures below
 (``make test``, cases ``ldpc_rate56_z32`` to ``ldpc_rate56_z128``, rate 5/6,
@@ -1296,31 +1294,22 @@ Verilator), against the interval at which 16APSK codewords arrive at
      - Arrival interval
    * - 32
      - 64
-     - 519.9
+     - 538.2
      - 768
    * - 64
      - 32
-     - 1,023.3
+     - 1,066.4
      - 1,536
    * - 128
      - 16
-     - 2,004.5
+     - 2,075.4
      - 3,072
 
-``throughput`` fails. The burst buffer drops samples from the sixth burst on,
-the first Z = 64 burst of one codeword, and the later bursts are not found. The
-same bursts at 25 dB, where every codeword decodes in one iteration, fail in
-the same burst, so the decoder is not the cause. Pass 2 reads at most 0.6
-buffered samples per clock at rf = 1 (`Timing recovery`, section Throughput)
-while 0.5 arrive, so the backlog of a 128-symbol unique-word search (about
-550 samples) takes about 5,500 clocks to clear, longer than a burst of one
-Z = 32 or Z = 64 codeword. ``throughput_long``, with bursts of 1,536 symbols
-or more, passes. ``apsk_levels_evm`` fails the -35 dB EVM target at -32.1 to
--33.2 dB on three of its four bursts, independently of their level.
-``sweep_8psk_r34`` pushes 16 descriptors before the first sample. The
-sixteenth push completes with PSLVERR, although ``STATUS`` then shows a queue
-level of 16, ``EVENTS`` stays clear and the burst is processed. Every codeword
-of both 8PSK rate 3/4 cases decodes.
+``throughput`` passes. Pass 2 of its fastest burst requests 699 interpolants
+in 791 clocks and the burst buffer peaks at 390 of 1,024 samples; with the
+widest search window (``throughput_search64``) the peak is 519 samples.
+``ver_pll_step_8psk`` loses its codeword after the frequency step, as the
+tracking chapter states for 8PSK at rate 3/4.
 
 ``apb_wait_close_starts`` is marked as a known issue. The model takes every
 offered job, whereas ``hhb_rsmp`` keeps ``s_job_ready`` low for at least two

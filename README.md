@@ -56,7 +56,8 @@ make mutants
 
 ## Features
 
-- APB4 register file with a 16-entry descriptor queue, 48-bit sample counter
+- APB4 register file with a 16-entry descriptor queue held in one 2P SRAM
+  macro (staging writes wait while a push is stored), 48-bit sample counter
   with sync, modular start and late detection, bursts that end by their own
   length, loop gain calculator with a delay-correction table, events, counters
   and interrupt, soft reset.
@@ -64,7 +65,8 @@ make mutants
   halfbands, with the outgoing burst finished on shadow state at a burst switch.
 - 1,024-sample burst buffer with two-pass acquisition, cubic Farrow with fitted
   8-tap branches, 25-tap RRC matched filter, AGC on the detector input, Gardner
-  detector behind a five-tap prefilter, PI loop with an integral-only clamp.
+  detector behind a five-tap prefilter, PI loop with an integral-only clamp,
+  closing in 17 clocks so the replay keeps up with back-to-back bursts.
 - Differential unique-word correlator up to 128 symbols, fractional timing,
   Luise-Reggiannini frequency, phase, amplitude and SNR estimates.
 - Derotator, pilot-aided decision-directed PLL, max-log demapper for QPSK, 8PSK
@@ -73,7 +75,7 @@ make mutants
   four 1P 256x48 macros, banked by column parity.
 - Layered offset-min-sum decoder on the project's own QC codes (rates 1/2, 2/3,
   3/4, 5/6; Z = 32, 64, 128), four 32-lane groups with two slots each, message
-  signs and minima in separate deep macros, posteriors in macros, exact early
+  signs and minima in separate deep macros, posteriors and q buffers in macros, exact early
   stop, completion tracked only over started groups.
 - AXI4-Stream output with tag in TUSER, a six-word status record per burst,
   soft-reset closing of an open burst with ABORT.
@@ -85,35 +87,42 @@ produced it. Targets are the requirements' figures.
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
-| Recovered-symbol EVM, no noise, 200 ppm, timing loop BnTs 0.01, RTL, worst of 3 bursts (20, 2.5, 0.3125 Msym/s) | at or below -35 dB | -37.3, -40.3, -35.2 dB | `make test` (`measure_timing.py`) |
-| Timing-loop BnTs, programmed 0.01, RTL (20, 2.5, 0.3125 Msym/s) | within 10 % | +5.4, +3.5, -4.0 % | `make test` (`measure_timing.py`) |
-| Recovered-symbol EVM, same conditions, bit-accurate model, worst of 4 bursts | at or below -35 dB | -37.4, -38.6, -33.7 dB (means -38.7, -40.6, -37.9 dB) | `make measure` |
-| Timing-loop BnTs, bit-accurate model | within 10 % | -5.5, -5.9, -4.4 % | `make measure` |
-| Required Es/N0 at FER 1e-2, QPSK 1/2, Z = 128, RTL against floating-point model, 2,000 bursts per point | within 0.3 dB | 1.73 dB against 1.71 dB, 0.02 dB | `make fer` |
+| Recovered-symbol EVM, no noise, 200 ppm, timing loop BnTs 0.01, RTL, worst of 3 bursts (20, 2.5, 0.3125 Msym/s) | at or below -35 dB | -38.6, -40.3, -38.9 dB | `make test` (`measure_timing.py`) |
+| Timing-loop BnTs, programmed 0.01, RTL (20, 2.5, 0.3125 Msym/s) | within 10 % | +5.2, +2.8, -2.3 % | `make test` (`measure_timing.py`) |
+| Recovered-symbol EVM at the top level, QPSK, no noise, +/-200 ppm, seven rates from 0.3125 to 20 Msym/s, 14 bursts | at or below -35 dB | every burst passes | `make test` (`ver_evm_rates`) |
+| Timing-loop BnTs at the top level, bursts paired over opposite clock steps (20, 2.5, 0.3125 Msym/s) | within 10 % | passes | `make test` (`ver_bnts_*`) |
+| Recovered-symbol EVM, same conditions, bit-accurate model, worst of 4 bursts, 32 and 600 LSB rms | at or below -35 dB | -37.9, -38.3, -36.1 dB and -39.0, -38.7, -36.2 dB | `make measure` |
+| Timing-loop BnTs, bit-accurate model | within 10 % | -4.5, -4.8, -4.0 % | `make measure` |
+| Required Es/N0 at FER 1e-2, QPSK 1/2, Z = 128, RTL against floating-point model, 2,000 bursts per point | within 0.3 dB | 1.73 dB against 1.71 dB, 0.02 dB (measured before this revision; the decoder's only change since, the macro shape of its q buffers, leaves every decoder case bit exact) | `make fer` |
 | The same at 200 bursts per point | within 0.3 dB | 1.75 dB against 1.68 dB | `make test` (`fer.py --bursts 200`) |
 | Decoder cycles per codeword, 16APSK 5/6, every codeword at 16 iterations (Z = 32, 64, 128) | at most 768, 1,536, 3,072 | 538, 1,066, 2,075 | `make test` (`ldpc_rate56_*`) |
+| Back-to-back one-codeword 16APSK bursts at 20 Msym/s, 128-symbol unique word, 8-symbol guard | no overflow | pass 2 at 699 interpolants in 791 clocks, buffer peak 390 of 1,024 samples (519 with a 64-symbol search window) | `make test` (`throughput`, `throughput_search64`) |
 | Front-end chain ripple and alias rejection, every R and HB | contribution below -50 dB | worst -60.8 dB | `make test` (`check_frontend_response.py`) |
-| Bit-exact cases, unit benches, code checks | all pass | 62 top-level, decoder-bench and code-check runs pass and 2 are known issues (`throughput`, `apsk_levels_evm`); 16 timing and acquisition and 4 deinterleaver unit-bench runs pass | `make test` |
-| Proofs: queue order (k-induction), deinterleaver index walk (bounded, depth 52 at N = 24, 48, 96), decoder completion bound (k-induction) | pass | pass | `make formal` |
-| Mutants, 30 rows | killed or proved equivalent, at most two waived | 25 killed, 3 proved equivalent, 2 waived | `make mutants` |
-| Line and branch coverage of the RTL | 90 % | 87.4 % lines, 96.5 % branches, measured before the control, reset and storage changes of this revision | `make coverage` |
+| Bit-exact cases, unit benches, code checks | all pass | 116 top-level, decoder-bench and code-check runs pass and 3 are known issues (`apb_wait_close_starts` in both builds, `ver_pll_step_8psk`); 17 timing and acquisition and 4 deinterleaver unit-bench runs pass | `make test` |
+| Line and branch coverage of the RTL, both builds, each point once over instances and runs | 90 % | 99.5 % lines, 98.4 % branches, 16 waivers, every test-plan cover point hit | `make coverage` |
+| Proofs: queue order (k-induction), deinterleaver index walk (bounded, depth 52 at N = 24, 48, 96), decoder completion bound (k-induction) | pass | FORMAL_RESULT | `make formal` |
+| Mutants, 30 rows | killed or proved equivalent, at most two waived | MUTANT_RESULT | `make mutants` |
+| Setup slack of the full hub build, slow corner, 12.5 ns, before placement | no negative slack | +1.00 ns, 0 failing endpoints; 678,806 cells, 83,375 flops, 94 macros; 16.26 mm2 (macros 6.04 mm2) | `make synth` |
+| Cells per unit (ctl, rsmp, tim, acq, trk, dil, ldpc, out) | reported | 29,599; 52,890; 151,451; 230,090; 70,907; 8,041; 131,883; 3,945 | `make synth` |
 
 ## Known issues
 
 | Item | Reason |
 |---|---|
-| Burst buffer overflow on one-codeword bursts at 20 Msym/s (case `throughput`, known issue) | With a 128-symbol unique word at the 8-symbol guard, pass 2 reads 0.54 buffered samples per clock, waiting for the timing loop, while 0.83 are needed to clear the search backlog. A longer loop delay reaches the rate but fails the 0.3125 Msym/s EVM and BnTs targets (best -34.0 dB, -10.6 %), so a detector path with less latency is needed. |
-| EVM target missed by one model burst at 0.3125 Msym/s | -33.7 dB on the worst of 4 bursts (`make measure`); the RTL's worst of 3 bursts meets it by 0.2 dB. The replay preset from a short unique word can be 0.04 symbol off, and the first data symbols keep that error until the loop closes; a data-aided preset is not built. |
-| 16APSK EVM at 10 Msym/s (case `apsk_levels_evm`, known issue) | -29.6 dB on one burst against -35 dB. |
-| Fractional timing of unique words of 32 symbols or fewer | 0.025 symbol rms with no noise against 0.01, set by the word pattern. |
-| Short unique words | Words of 8 symbols or fewer give false detections on random data at the default threshold of 0.5. Words of 16 symbols at 12 dB Es/N0 leave a coarse frequency error above 0.004 cycles per symbol in about 5 % of bursts (model estimate, no make target). |
-| PLL bandwidth | `PLL_LOOP` resets to BnTs 0.01, which pulls in clipped bursts and frequency steps; at Es/N0 1.5 dB QPSK slips cycles at 0.01 and fewer at 0.005. |
-| `make synth` not completed in this revision | No cell, area or slack figures of the full hub build exist yet. Scratch runs per unit gave -0.15 ns (rsmp, an input path that is internal in the full design), -3.1 ns (ctl, a queue read pointer with 501 loads to the job data) and +2.6 ns (out) before placement. |
-| Descriptor queue in flops | The queue holds 16 descriptors of 320 bits (5,120 bits) as flop arrays of 2,048 bits or less, because no masked 2P macro is shallower than 256 words. |
-| Macro depth | The deinterleaver holds 49,152 bits for a 36,864-bit double buffer, and the output queue of `hhb_rsmp` and the unique-word buffer of `hhb_acq` use 256-word macros half empty, set by the macro shapes. The decoder's q buffers (64 x 288 per group) map onto 2P 256x32 macros with 48 of 256 words used, because the wrappers use masked shapes only; the unmasked 2P 64x32 would take about half the area. The correlator holds about 16,000 flops. |
-| Coverage below target and not in CI | 87.4 % lines against 90 %: table entries of unused unique-word lengths and CIC ratios and saturation arms are not reached. The target takes about two hours on a loaded 8-core machine, most of it building the benches with coverage, so it is not part of `.ci/run`. |
+| Fractional timing of unique words shorter than 48 symbols | 0.013 symbol rms at 32 symbols, 0.023 at 16 and 0.068 at 8 with no noise, against 0.01 (`make measure`, acquisition timing table). The correlation maximum of the sent waveform is itself more than 0.01 symbol off at 24 symbols or fewer. A bias table per word is not built. |
+| Short unique words | At `UW_THRESHOLD` 0.5, bursts without a word are reported found in 45 % of cases at 16 symbols and 100 % at 8, because one threshold register serves every length. At 12 dB Es/N0, 16-symbol words leave 2.5 % of bursts above 0.004 cycles per symbol of coarse frequency error, and 5 % slip the PLL at BnTs 0.01 (`make measure`, acquisition tables). |
+| 8PSK frequency step (case `ver_pll_step_8psk`, known issue) | 8PSK rate 3/4 at 18 dB loses its codeword after a step of 0.002 cycles per symbol at the reset PLL BnTs of 0.01, because the peak phase error of the step response (about 19 degrees) comes close to the decision boundary. QPSK at Es/N0 1.5 dB slips cycles at 0.01 and fewer at 0.005. |
+| Timing correction table | The table that corrects the timing-loop gains for the loop delay is computed from a simpler loop than the specified one. At the reset setting (BnTs 0.01, damping 0.707) the measured BnTs is within target; at BnTs 0.02 the bandwidth is 5 to 9 % high, and at damping 0.5 and BnTs 0.02 34 to 42 % (loop-model figures, no make target). |
+| Timing chapter wording | Four statements of the timing chapter are not exact enough to predict from: the order of the integral update in the PI stage, the end-of-burst rule's last detector output, an approximate end-of-burst delay, and the symbol at which a correction's move is centred. The bit-accurate model defines them. |
+| Starts two samples apart (case `apb_wait_close_starts`, known issue) | The model takes every offered job, while `hhb_rsmp` refuses a start two cycles after another, so the design reports LATE where the model starts the burst. |
+| Queue load latency | Entries behind the head are read from a 32-bit macro one word per cycle, so chained late pops delay each later descriptor by 10 cycles per load, and one pushed ahead of the counter can still be popped late (`Control`, section Storage). |
+| Gains after `rst_n` at top level | `ctl_gains_after_reset` pushes right after a soft reset only, because the top-level harness cannot push right after `rst_n`. The reset gains are checked after `rst_n` by an assertion in every Verilator case. |
+| AGC bandwidth | The AGC delay correction holds the bandwidth within 3 % up to AGC BnTs 0.03 in the generator's loop model. No make target measures it, and the supported AGC range ends at 0.03. |
+| `make synth` before placement | Timed with an ideal clock and no wires, without hold, fast corner or reset timing. The worst path (+1.00 ns) runs from the correlator's delay-line macro through an adder chain to its sum registers and is the first to check after layout. The macro list is in the synthesis chapter. |
+| Macro depth | The deinterleaver holds 49,152 bits for a 36,864-bit double buffer, and the output queue of `hhb_rsmp` and the unique-word buffer of `hhb_acq` use 256-word macros half empty, set by the macro shapes. The correlator holds about 16,000 flops. |
+| Coverage points not reached | 10 lines and 21 branches, mostly saturation arms (event counters at 2^32, loop integrators, estimator limits) and rare handshakes, and 13 checker cover properties with no hit (`make coverage`). |
 | Mutants waived | M09 (busy flag after reset, ignored by both callers; its induction proof did not conclude) and M29 (OVF of a dropped sample, which no bit-exact case can hold). |
-| Decoder bench resets | The decoder bench applies a soft reset only before the first transfer; a soft reset in mid-traffic is tested at the top level only. |
-| Soft build coverage of the sweeps | The modcod sweeps run in the hub build; the soft build runs `carrier_offsets`, `trunc_burst` and the older top-level cases. |
-| Icarus speed | Icarus runs the whole top level at a few hundred cycles per second, so `make test` runs `short_qpsk`, `ldpc_short`, `ldpc_soft_reset` and the unit benches in Icarus and the other cases in Verilator only. |
+| Soft build coverage of the sweeps | The modcod sweeps run in the hub build; the soft build runs the `ver_*` cases, `carrier_offsets`, `trunc_burst` and the older top-level cases. |
+| Icarus speed | Icarus runs the whole top level at a few hundred cycles per second, so `make test` runs `short_qpsk`, `apb_wait_push`, `ldpc_short`, `ldpc_soft_reset`, the decoder reset cases while loading and at the output, and the unit benches in Icarus, and the other cases in Verilator only. |
+| CI time | `.ci/run` takes about 45 minutes on 8 cores against the half-hour aim; `make test` alone took 22 minutes at `JOBS=6`, most of it the Verilator top-level cases. |
 | Layout | `make pnr` is not built. |
