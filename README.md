@@ -100,8 +100,8 @@ produced it. Targets are the requirements' figures.
 | Front-end chain ripple and alias rejection, every R and HB | contribution below -50 dB | worst -60.8 dB | `make test` (`check_frontend_response.py`) |
 | Bit-exact cases, unit benches, code checks | all pass | 116 top-level, decoder-bench and code-check runs pass and 3 are known issues (`apb_wait_close_starts` in both builds, `ver_pll_step_8psk`); 17 timing and acquisition and 4 deinterleaver unit-bench runs pass | `make test` |
 | Line and branch coverage of the RTL, both builds, each point once over instances and runs | 90 % | 99.5 % lines, 98.4 % branches, 16 waivers, every test-plan cover point hit | `make coverage` |
-| Proofs: queue order (k-induction), deinterleaver index walk (bounded, depth 52 at N = 24, 48, 96), decoder completion bound (k-induction) | pass | FORMAL_RESULT | `make formal` |
-| Mutants, 30 rows | killed or proved equivalent, at most two waived | MUTANT_RESULT | `make mutants` |
+| Proofs: queue order (k-induction), deinterleaver index walk (bounded, depth 52 at N = 24, 48, 96), decoder completion bound (k-induction) | pass | pass | `make formal` |
+| Mutants, 30 rows | killed or proved equivalent, at most two waived | 25 killed, 3 proved equivalent, 2 waived | `make mutants` |
 | Setup slack of the full hub build, slow corner, 12.5 ns, before placement | no negative slack | +1.00 ns, 0 failing endpoints; 678,806 cells, 83,375 flops, 94 macros; 16.26 mm2 (macros 6.04 mm2) | `make synth` |
 | Cells per unit (ctl, rsmp, tim, acq, trk, dil, ldpc, out) | reported | 29,599; 52,890; 151,451; 230,090; 70,907; 8,041; 131,883; 3,945 | `make synth` |
 
