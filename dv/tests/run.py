@@ -203,7 +203,7 @@ def main():
                         help="run in every simulator, also cases listed for Verilator only")
     parser.add_argument("--build-dir", default=os.path.join(ROOT, "build", "test"))
     parser.add_argument("--jobs", type=int, default=1,
-                        help="simulations run at once; vectors are still written one at a time")
+                        help="simulations, and vector writers, run at once")
     args = parser.parse_args()
 
     out_dir = os.path.abspath(args.build_dir)
@@ -231,39 +231,37 @@ def main():
     elif not cases:
         print("no case matches %s" % args.case)
         failed += 1
-    # vectors are written by worker processes while the benches compile
-    items = {}
-    for case in cases:
-        listed = list(SIMS) if args.all_sims else case.get("sims", list(SIMS))
-        if args.sim is not None and args.sim not in listed:
-            continue
-        for build in case.get("builds", [1, 0]):
-            if args.build is None or BUILDS[build] == args.build:
-                vec_dir = vector_dir(case, build, out_dir)
-                items.setdefault(vec_dir, (case, build, vec_dir))
-    writers = ProcessPoolExecutor(max_workers=max(1, args.jobs))
-    written = writers.map(write_vectors, list(items.values()))
-
-    executables = {}
-    runs = []
+    # every case, build and simulator that runs
+    plan = []
     for case in cases:
         builds = [b for b in case.get("builds", [1, 0])
                   if args.build is None or BUILDS[b] == args.build]
         listed = list(SIMS) if args.all_sims else case.get("sims", list(SIMS))
         sims = [s for s in listed if args.sim in (None, s)]
-        for build in builds:
-            for sim in sims:
-                bench = case.get("bench", "top")
-                key = (sim, build, bench)
-                if key not in executables:
-                    if shutil.which("iverilog" if sim == "icarus" else "verilator") is None:
-                        print("missing tool for %s" % sim)
-                        executables[key] = None
-                    else:
-                        executables[key] = compile_bench(
-                            sim, build, bench,
-                            os.path.join(out_dir, "%s-%s-%s" % (bench, sim, BUILDS[build])))
-                runs.append((case, sim, build, executables[key]))
+        plan += [(case, build, sim) for build in builds for sim in sims]
+
+    # vectors are written by worker processes while the benches compile
+    items = {}
+    for case, build, _ in plan:
+        vec_dir = vector_dir(case, build, out_dir)
+        items.setdefault(vec_dir, (case, build, vec_dir))
+    writers = ProcessPoolExecutor(max_workers=max(1, args.jobs))
+    written = writers.map(write_vectors, list(items.values()))
+
+    executables = {}
+    runs = []
+    for case, build, sim in plan:
+        bench = case.get("bench", "top")
+        key = (sim, build, bench)
+        if key not in executables:
+            if shutil.which("iverilog" if sim == "icarus" else "verilator") is None:
+                print("missing tool for %s" % sim)
+                executables[key] = None
+            else:
+                executables[key] = compile_bench(
+                    sim, build, bench,
+                    os.path.join(out_dir, "%s-%s-%s" % (bench, sim, BUILDS[build])))
+        runs.append((case, sim, build, executables[key]))
 
     for vec_dir, error in zip(list(items), written):
         GENERATED[vec_dir] = error
