@@ -242,7 +242,8 @@ module hhb_tim (
   wire ted_busy;
 
   hhb_tim_agc #(
-      .DELAY(AGC_DELAY)
+      .MEASURE(AGC_MEASURE),
+      .DELAY  (AGC_DELAY)
   ) u_agc (
       .clk        (clk),
       .rst        (rst),

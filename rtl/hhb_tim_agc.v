@@ -1,7 +1,8 @@
 `include "hhb_defs.vh"
 
 module hhb_tim_agc #(
-    parameter integer DELAY = 8
+    parameter integer MEASURE = 8,
+    parameter integer DELAY   = 8
 ) (
     input  wire        clk,
     input  wire        rst,
@@ -42,7 +43,6 @@ module hhb_tim_agc #(
 
   // symbol schedule, the on-time input of symbol s is counted as s + 1
   localparam integer LEAD = `HHB_REPLAY_LEAD;
-  localparam integer MEASURE = 8;
   localparam integer START = LEAD + MEASURE + DELAY;
   localparam integer COUNT_W = 6;
   localparam integer FIRST_COUNT = LEAD + 1;

@@ -44,8 +44,8 @@ module hhb_tim_ted #(
   localparam [INT_W-1:0] OFFSET_ROUND = 1 << (OFFSET_SHIFT - 1);
 
   // on-time inputs of the pass, symbol s is on-time input s + 1
-  localparam integer COUNT_W = 6;
   localparam integer FIRST_COUNT = FIRST_SYMBOL + 1;
+  localparam integer COUNT_W = $clog2(FIRST_COUNT + 1);
   localparam [COUNT_W-1:0] FIRST_AT = FIRST_COUNT[COUNT_W-1:0];
 
   `include "gen/hhb_tim_prefilter_coef.vh"
