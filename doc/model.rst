@@ -134,11 +134,13 @@ Floating-point front end
 
 ``fl_front.run_burst(job, samples)`` runs one burst from complex input
 samples through the same stages with the same filter coefficients, in floating
-point and without rounding or saturation. The search uses the parabola and the
-bias table of `Acquisition`, the loop has the delays and gains of `Timing
-recovery`, and the estimates are the exact Luise-Reggiannini frequency and the
-correlation phase, amplitude and SNR. It returns the symbols that follow the
-unique word, the estimates and the symbols derotated by them.
+point and without rounding or saturation. The search uses the crossing rule,
+the confirmation span, the parabola and the bias table of `Acquisition`, the
+loop has the delays and gains of `Timing recovery`, and the estimates are the
+Luise-Reggiannini frequency over the lag ranges of `Acquisition` (section
+Frequency) and the correlation phase, amplitude and SNR. It returns the symbols
+that follow the unique word, the estimates and the symbols derotated by them.
+No make target imports it.
 
 Measurements
 ------------

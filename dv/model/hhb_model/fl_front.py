@@ -10,6 +10,7 @@ AGC_DELAY = 8
 MF_HALF = 12
 LAGS = 8
 CONFIRM = 4
+CONFIRM_MIN = 32
 WINDOW_EXTRA = 32
 
 
@@ -64,7 +65,7 @@ def pass1(x, rf):
 
 
 def search(y, bits, window, threshold):
-    """First crossing, peak and parabolic timing of the differential correlation."""
+    """First crossing, confirmed peak and parabolic timing of the differential correlation."""
     length = len(bits)
     if length < 2:
         return None
@@ -72,7 +73,7 @@ def search(y, bits, window, threshold):
     padded = np.concatenate([np.zeros(2, complex), y])
     diff = padded[2:] * np.conj(padded[:-2])
     power = np.abs(y) ** 2
-    last = min(len(y), 2 * window + WINDOW_EXTRA + 2 * (length - 1) + 1)
+    last = 2 * window + WINDOW_EXTRA + 2 * (length - 1)
     metric = np.zeros(len(y))
     energy = np.zeros(len(y))
     for n in range(len(y)):
@@ -81,17 +82,21 @@ def search(y, bits, window, threshold):
         ok = k >= 0
         metric[n] = abs(np.sum(signs[ok] * diff[k[ok]]))
         energy[n] = np.sum(power[k[ok]]) + np.sum(power[k2[k2 >= 0]])
-    for n in range(2 * (length - 1), last):
+    for n in range(2 * (length - 1), min(len(y), last + 1)):
         if metric[n] > 0 and 2.0 * metric[n] >= threshold * energy[n]:
-            span = metric[n:n + CONFIRM + 1]
-            peak = n + int(np.argmax(span))
+            end = min(n + max(2 * (length - 1), CONFIRM_MIN), last) + CONFIRM
+
+            # a burst that ends inside the span is not found
+            if end + 1 >= len(y):
+                return None
+            peak = n + int(np.argmax(metric[n:end + 1]))
             minus = metric[peak - 1] if peak >= 1 else 0.0
-            plus = metric[peak + 1] if peak + 1 < len(y) else 0.0
+            plus = metric[peak + 1]
             den = 2.0 * metric[peak] - minus - plus
             vertex = 0.5 if den <= abs(plus - minus) else 0.5 * abs(plus - minus) / den
             bias = np.array(fx_acq.tables()["bias"]) / 2.0 ** 16
             delta = np.sign(plus - minus) * np.interp(vertex, np.arange(65) / 128.0, bias)
-            return {"position": peak - 2 * (length - 1) + delta,
+            return {"position": max(0.0, peak - 2 * (length - 1) + delta),
                     "metric": 2.0 * metric[peak] / energy[peak]}
     return None
 
@@ -157,8 +162,13 @@ def estimate(uw, bits):
     r = r * np.conj(ref)
     lags = min(LAGS, length - 1)
     freq = 0.0
+
+    # lags m and N + 1 - m sum over the same symbols, from max(m, N + 1 - m)
     if lags:
-        total = sum(np.sum(r[m:] * np.conj(r[:-m])) for m in range(1, lags + 1))
+        total = 0.0
+        for m in range(1, lags + 1):
+            first = max(m, lags + 1 - m)
+            total += np.sum(r[first:] * np.conj(r[first - m:length - m]))
         freq = np.angle(total) / (np.pi * (lags + 1))
     k = np.arange(length)
     y = np.sum(r * np.exp(-2j * np.pi * freq * k))
