@@ -153,7 +153,21 @@ next to an event do not depend on the exact cycle in which it acts. Samples
 that fall inside a reset are still driven, so they must be dropped without
 ``OVF``. The APB master writes ``CTRL.SOFT_RESET`` with its setup phase in a
 given line (op 6), which places ``soft_rst`` two cycles later for 64 cycles, and
-it makes an access in the first cycle after each reset ends.
+it makes an access in the first cycle after each reset ends. After the reset at
+the start of the run, the master takes its first command at the falling edge
+after ``rst_n`` rises, so that access has its setup phase in the first cycle
+out of reset.
+
+A burst with ``push_in`` set to the name of a ``soft_reset`` or ``rst_n`` event
+is pushed in the first cycle after that reset. After a soft reset the staging
+words are written during the reset and the ``PUSH`` comes first. After
+``rst_n`` the staging words are cleared, so the ten staging writes come first
+and the ``PUSH`` follows them, and ``DESC0`` and ``DESC5`` then read back the
+staged words. ``push_after_reset`` makes the pushes that wait for no event the
+first commands after the reset at the start of the run, ahead of the start of
+the samples and of every register access. Both take the reset register values,
+so the jobs carry the reset gains whether or not the first gain calculation
+has ended.
 
 What leaves a unit before a reset depends on cycle timing that the model does
 not reproduce. These bursts are therefore cut bursts:
@@ -522,6 +536,9 @@ back, and the other top-level cases leave one idle cycle between transfers
    * - ``ctl_resets``
      - hub, soft
      - ``rst_n`` with a descriptor queued, a soft reset with a descriptor queued, a soft reset in the middle of a three-codeword burst with 70 % ready, ``rst_n`` in the middle of another, an access in the first cycle after each, samples dropped without ``OVF``, register values and gains after each reset with a gain calculation running when it starts, a push refused during the soft reset
+   * - ``ctl_gains_after_reset``
+     - hub, soft
+     - a push in the first cycles after the reset at the start of the run with START = 40, a push in the first cycle after a soft reset and one in the first cycles after a mid-traffic ``rst_n``, each job offered within about 110 cycles of the reset while the first gain calculation may still run, the reset gains read back after each reset
    * - ``apb_wait_push``
      - hub, soft
      - two pushes of one descriptor back to back (the second waits, starts at the same time and is late), then a push after rewriting ``DESC0`` and ``DESC1`` in order (``DESC0`` in the cycle after the push, the ``PUSH`` waits), in Icarus and Verilator

@@ -184,8 +184,10 @@ module hhb_tb_apb (
       go     = 1'b1;
       done   = 1'b1;
     end else begin
-      @(posedge clk);
-      while (rst_n !== 1'b1) @(posedge clk);
+      // start at the falling edge after rst_n rises, so the first setup phase falls in the
+      // first cycle out of reset
+      @(negedge clk);
+      while (rst_n !== 1'b1) @(negedge clk);
       count = $fscanf(fd, "%h %h %h %h %h\n", op, addr, value, mask, err);
       while (count == 5) begin
         line = line + 1;

@@ -137,6 +137,19 @@ def build(case, build_id):
 
     pushes = []
     apb = Apb()
+    early = [b for b in bursts if b["push_at"] is None and b.get("push_in") is None]
+
+    # pushes in the first cycles after rst_n, offered while the first gain calculation runs
+    if case.get("push_after_reset"):
+        if case.get("registers") or case.get("queue_full"):
+            raise ValueError("push_after_reset takes the reset registers and no full queue")
+        for burst in early:
+            push(apb, burst)
+            pushes.append((0, descriptor(burst)))
+        apb.go()
+        read_gains(apb, regs)
+        early = []
+
     apb.read("ID", ID_VALUE | build_id)
     for name, value in sorted(case.get("registers", {}).items()):
         apb.write(name, int(value))
@@ -148,7 +161,6 @@ def build(case, build_id):
         register_checks(apb, regs)
 
     timed = []
-    early = [b for b in bursts if b["push_at"] is None and b.get("push_in") is None]
     if case.get("queue_full"):
         fill_queue(apb, early, pushes)
     else:
@@ -161,7 +173,8 @@ def build(case, build_id):
     for mark in marks:
         timed.append((mark["sample"], 1, len(timed), ("event", mark)))
     timed.sort(key=lambda item: item[:3])
-    apb.go()
+    if not case.get("push_after_reset"):
+        apb.go()
     for _sample, _order, _index, (what, item) in timed:
         if what == "push":
             apb.at_sample(item["push_at"])
@@ -347,13 +360,24 @@ def event_commands(apb, mark, regs, case, bursts, pushes, samples_before, counts
         apb.write("PLL_LOOP", regs["PLL_LOOP"])
         # an access in the first cycle after rst_n, then every register back at reset
         apb.at_line(mark["after"])
+        staged_words = [0] * fx_ctl.DESC_WORDS
+        if staged:
+            # the staged descriptor is pushed first, so its job meets the first gain calculation
+            if len(staged) > 1 or case.get("registers"):
+                raise ValueError("a push after rst_n takes one burst and the reset registers")
+            push(apb, staged[0])
+            pushes.append((int(samples_before[mark["after"]]) + 2 * PUSH_LATENCY,
+                           descriptor(staged[0])))
+            staged_words = fx_ctl.descriptor_words(descriptor(staged[0]))
         apb.read("ID", ID_VALUE | case["_build"])
         apb.idle(GAIN_DONE)
         apb.read("STATUS", 0, fx_ctl.STATUS_GAIN_BUSY)
         reset_regs = fx_ctl.registers()
-        for name in ("CTRL", "EVENTS", "IRQ_ENABLE", "SYNC_LO", "SYNC_HI", "DESC0", "DESC5",
+        for name in ("CTRL", "EVENTS", "IRQ_ENABLE", "SYNC_LO", "SYNC_HI",
                      "CNT_BURSTS", "CNT_LATE", "CNT_NO_UW", "CNT_CW_FAIL", "CNT_OVF"):
             apb.read(name, 0)
+        apb.read("DESC0", staged_words[0])
+        apb.read("DESC5", staged_words[5])
         for name in sorted(fx_ctl.RESET):
             apb.read(name, reset_regs[name])
         apb.read("STATUS", fx_ctl.STATUS_QUEUE_EMPTY,
