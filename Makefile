@@ -49,6 +49,7 @@ measure:
 	$(PYTHON) dv/tests/unit_front.py --measure-acq timing --bursts 40 --build-dir $(BUILD_DIR)/measure_acq
 	$(PYTHON) dv/tests/unit_front.py --measure-acq detection --bursts 40 --build-dir $(BUILD_DIR)/measure_acq
 	$(PYTHON) dv/tests/unit_front.py --measure-acq frequency --bursts 40 --build-dir $(BUILD_DIR)/measure_acq
+	$(PYTHON) dv/tests/unit_front.py --measure-acq threshold --bursts 40 --build-dir $(BUILD_DIR)/measure_acq
 
 fer:
 	$(PYTHON) dv/tests/fer.py --build-dir $(BUILD_DIR)/fer

@@ -454,7 +454,7 @@ The figures below come from the bit-accurate model at 2.5 Msym/s, with the
 resampler, interpolator and matched filter of the timing unit ahead of the
 search. Each table is printed by
 ``python3 dv/tests/unit_front.py --measure-acq NAME --bursts 40``, with the
-name given in its heading, and ``make measure`` runs all three.
+name given in its heading, and ``make measure`` runs all four.
 
 Fractional timing (``timing``)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -691,6 +691,71 @@ random products can hold half the window energy in one phase pattern. A
 threshold that keeps them out misses most of these words at low Es/N0. The
 minimum confirmation span of 32 samples removes the wrong answers of words of
 8 symbols and more. Words of 4 symbols or fewer are not usable.
+
+Threshold per word length (``threshold``)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The table gives the ``UW_THR`` to program for each unique-word length. Bursts
+are those of the detection table, at Es/N0 0 dB and 12 dB. A false detection is
+a found answer on a burst whose word is replaced by random symbols, and a miss
+is any answer other than found within one symbol on a burst with its word, both
+at the Es/N0 of the column. Each rate is a fraction of 40 bursts. The threshold
+is the lowest of 0.30, 0.35 to 0.95 that gives no false detection at either
+Es/N0, and the command also prints the rates at every step.
+
+.. list-table::
+   :header-rows: 1
+
+   * - L
+     - ``UW_THR``
+     - Register value
+     - False at 0 dB
+     - False at 12 dB
+     - Missed at 0 dB
+     - Missed at 12 dB
+   * - 8
+     - 0.90
+     - ``0xE666``
+     - 0.000
+     - 0.000
+     - 1.000
+     - 0.575
+   * - 16
+     - 0.70
+     - ``0xB333``
+     - 0.000
+     - 0.000
+     - 0.950
+     - 0.000
+   * - 32
+     - 0.55
+     - ``0x8CCD``
+     - 0.000
+     - 0.000
+     - 0.625
+     - 0.000
+   * - 64
+     - 0.35
+     - ``0x599A``
+     - 0.000
+     - 0.000
+     - 0.075
+     - 0.000
+   * - 128
+     - 0.30
+     - ``0x4CCD``
+     - 0.000
+     - 0.000
+     - 0.000
+     - 0.000
+
+A clean word gives a ratio near Es / (Es + N0), about 0.5 at 0 dB, so the
+thresholds that keep random symbols out of words of 32 symbols or fewer also
+miss most of these words at 0 dB. Words of 64 symbols or more are found at
+0 dB with thresholds well below 0.5. An 8-symbol word has no setting that
+keeps random symbols out and still finds most words at 12 dB, because random
+symbols reach 0.85 in some bursts. At the reset value of 0.5, 5 % of the
+32-symbol bursts without a word are found at 12 dB.
 
 Coarse frequency (``frequency``)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

@@ -176,7 +176,7 @@ has no effect. Writes to read-only registers are ignored without error.
    * - 0x090
      - ``UW_THRESHOLD``
      - RW
-     - [15:0] detection threshold as a fraction of the window energy, LSB 2^-16
+     - [15:0] detection threshold as a fraction of the window energy, LSB 2^-16, value per unique-word length in `Acquisition` (section Threshold per word length)
    * - 0x094
      - ``APSK_RING``
      - RW
@@ -239,6 +239,13 @@ after ``rst_n``. ``STATUS.GAIN_BUSY`` is high while the calculation runs, and
 the gains are updated at most 165 cycles after the last such write (`Control`,
 section Loop gain calculator). A burst takes the gains, thresholds and decoder
 settings that are valid when it starts.
+
+The unique-word threshold must suit the word length, and one register serves
+every burst. A hub that mixes lengths therefore writes ``UW_THRESHOLD`` for the
+next burst's length after the previous burst has started and before the next
+one starts. The values to program are given in `Acquisition` (section
+Threshold per word length), where ``make measure`` also gives their
+false-detection and miss rates.
 
 Descriptor
 ----------

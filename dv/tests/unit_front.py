@@ -362,6 +362,54 @@ def measure_acq_false(bursts, esn0):
                   "  ".join("%7.3f" % (count / float(bursts)) for count in counts))
 
 
+def measure_acq_threshold(bursts):
+    """False-detection and miss rates against word length and UW_THR at 0 and 12 dB Es/N0."""
+    thresholds = [round(0.3 + 0.05 * step, 2) for step in range(14)]
+    levels = (0.0, 12.0)
+    delay = plan_delay(4)
+    print("UW_THR per length, %.4f Msym/s, window 16 symbols, 6 random lead symbols, "
+          "%d bursts per entry" % (ACQ_RATE / 1e6, bursts))
+    print("  false: found without a word; miss: not found within one symbol of the word")
+    print("  length  UW_THR  false 0 dB  false 12 dB  miss 0 dB  miss 12 dB")
+    picked = {}
+    for length in (8, 16, 32, 64, 128):
+        false = {level: [0] * len(thresholds) for level in levels}
+        miss = {level: [0] * len(thresholds) for level in levels}
+        for index in range(bursts):
+            for level in levels:
+                for with_word in (False, True):
+                    burst = {"rate": ACQ_RATE, "uw_len": length, "timing": (0.37 * index) % 1.0,
+                             "lead": 6, "phase": 0.7 * index, "esn0": level,
+                             "no_uw": not with_word}
+                    job, samples = pass1_samples(index, burst, 1100 + index)
+                    for column, threshold in enumerate(thresholds):
+                        trial = dict(job, uw_thr=int(round(threshold * THRESHOLD_ONE)))
+                        result = fx_acq.search(trial, samples)
+                        found = result is not None and result["found"]
+                        if not with_word:
+                            false[level][column] += int(found)
+                        elif not (found and abs(uw_offset(result, burst) - delay) <= 1.0):
+                            miss[level][column] += 1
+        for column, threshold in enumerate(thresholds):
+            print("  %6d  %6.2f  %10.3f  %11.3f  %9.3f  %10.3f" % (
+                length, threshold, false[0.0][column] / float(bursts),
+                false[12.0][column] / float(bursts), miss[0.0][column] / float(bursts),
+                miss[12.0][column] / float(bursts)))
+
+        # the lowest threshold with no false detection at either level, then misses decide
+        clean = [column for column in range(len(thresholds))
+                 if all(false[level][column] == 0 for level in levels)]
+        choice = clean[0] if clean else len(thresholds) - 1
+        rates = [false[0.0][choice], false[12.0][choice], miss[0.0][choice], miss[12.0][choice]]
+        picked[length] = (thresholds[choice], rates)
+    print("UW_THR to program per length, with its rates")
+    print("  length  UW_THR  register  false 0 dB  false 12 dB  miss 0 dB  miss 12 dB")
+    for length, (threshold, rates) in sorted(picked.items()):
+        print("  %6d  %6.2f  0x%04X    %10.3f  %11.3f  %9.3f  %10.3f" % (
+            (length, threshold, int(round(threshold * THRESHOLD_ONE)))
+            + tuple(count / float(bursts) for count in rates)))
+
+
 def slipped(job, symbols, data, extra):
     """Whether the PLL loses the data symbols of one burst."""
     trial = dict(job, freq_coarse=job["freq_coarse"] + extra)
@@ -543,7 +591,8 @@ def main():
     parser.add_argument("--unit", choices=sorted(BENCHES), help="one bench only")
     parser.add_argument("--sim", choices=SIMS, help="one simulator only")
     parser.add_argument("--vectors-only", action="store_true")
-    parser.add_argument("--measure-acq", choices=("timing", "detection", "frequency"),
+    parser.add_argument("--measure-acq",
+                        choices=("timing", "detection", "frequency", "threshold"),
                         help="print an acquisition figure of the model")
     parser.add_argument("--esn0", type=float, default=12.0,
                         help="Es/N0 in dB of the noisy acquisition measurements")
@@ -561,6 +610,9 @@ def main():
         return 0
     if args.measure_acq == "detection":
         measure_acq_false(args.bursts, args.esn0)
+        return 0
+    if args.measure_acq == "threshold":
+        measure_acq_threshold(args.bursts)
         return 0
     if args.measure_acq == "frequency":
         measure_acq_freq(args.bursts, args.esn0)
