@@ -137,7 +137,8 @@ def build(case, build_id):
 
     pushes = []
     apb = Apb()
-    early = [b for b in bursts if b["push_at"] is None and b.get("push_in") is None]
+    early = [b for b in bursts if b["push_at"] is None and b.get("push_in") is None
+             and "push_with" not in b]
 
     # pushes in the first cycles after rst_n, offered while the first gain calculation runs
     if case.get("push_after_reset"):
@@ -167,9 +168,16 @@ def build(case, build_id):
         for burst in early:
             push(apb, burst)
             pushes.append((0, descriptor(burst)))
+    by_tag = {burst["tag"]: burst for burst in bursts}
     for burst in bursts:
         if burst["push_at"] is not None:
             timed.append((burst["push_at"], 0, len(timed), ("push", burst)))
+        if "push_with" in burst:
+            # staged ahead, PUSH accessed push_offset lines after the start line of another burst
+            other = by_tag[burst["push_with"]]
+            line = line_of_sample[other["start"]] + burst.get("push_offset", 0)
+            sample = other["start"] - STAGE_AHEAD
+            timed.append((sample, 0, len(timed), ("line", (burst, line, sample))))
     for mark in marks:
         timed.append((mark["sample"], 1, len(timed), ("event", mark)))
     timed.sort(key=lambda item: item[:3])
@@ -180,6 +188,13 @@ def build(case, build_id):
             apb.at_sample(item["push_at"])
             push(apb, item)
             pushes.append((item["push_at"] + PUSH_LATENCY, descriptor(item)))
+        elif what == "line":
+            burst, line, sample = item
+            apb.at_sample(sample)
+            push(apb, burst, staged_only=True)
+            apb.at_line(line - 1)
+            apb.write("PUSH", 0)
+            pushes.append((int(samples_before[line + 1]), descriptor(burst)))
         else:
             event_commands(apb, item, regs, case, bursts, pushes, samples_before, counts)
 
@@ -234,6 +249,7 @@ FLAG_CUT = 2
 CUT_HORIZON = 20000
 GUARD = 4
 SOFT_RESET_DELAY = 2
+STAGE_AHEAD = 100
 SOFT_RESET_DROPPED = 56
 RESET_CYCLES = 40
 RESET_DROPPED = 28
