@@ -351,6 +351,10 @@ above that of a fast one, so without the window it would bury the first
 symbols of a fast burst that follows at a short guard. Later tests add case
 files only.
 
+A burst with ``push_with`` (a tag) is staged 100 samples before the start of
+that burst, and its ``PUSH`` is accessed ``push_offset`` lines after the line of
+that start (negative for before).
+
 ``apb_shape`` rearranges the staging writes of the command file so that they
 meet the store of the last push. With ``sparse`` a write that leaves its
 staging word unchanged is dropped, so two pushes of one descriptor follow each
@@ -899,7 +903,7 @@ RAM wrappers that run only during elaboration. Code that is merely hard to
 reach is not waived, and neither is logic of a feature that the tests do not
 use.
 
-Two cases exist for coverage. They are short and run in Verilator only.
+Seven cases exist for coverage. They are short and run in Verilator only.
 
 .. list-table::
    :header-rows: 1
@@ -913,6 +917,21 @@ Two cases exist for coverage. They are short and run in Verilator only.
    * - ``cov_cic_ratios``
      - top level, hub
      - one burst at each CIC ratio that no other case uses (3, 5, 6, 7 and 9 to 14), every modulation, ``UW_THRESHOLD`` of 0.4375 and a write to ``CNT_OVF``, every codeword decoded
+   * - ``cov_acq_edges``
+     - acquisition
+     - two bursts of two codewords and one codeword (Z = 64, QPSK) at 10 % ready, so the symbol FIFO fills, and four bursts whose samples end with the last sample that their search needs (unique words of 16, 32, 64 and 128 symbols)
+   * - ``cov_eop_found``
+     - top level, hub
+     - two bursts whose samples end with the last sample that their search needs, so ``hhb_tim`` sends the EOP before the found answer arrives, then a normal burst
+   * - ``cov_push_pop``
+     - top level, hub
+     - eight empty bursts, each followed by one whose ``PUSH`` is accessed 2 lines before to 5 lines after the start line of the first, so that one push falls in the cycle of a pop, then a normal burst
+   * - ``cov_result_queues``
+     - top level, hub
+     - 17 empty bursts while ``m_axis`` is held for 25,000 cycles, so both result-record FIFOs of ``hhb_out`` fill and ``hhb_trk`` holds its record, then a normal burst
+   * - ``cov_rsmp_flush``
+     - top level, hub
+     - two pairs of bursts at R = 16, each pair a burst that ends by its length and a burst of 30 or 12 samples that starts 8 or 2 samples later and ends while the shadow copy still finishes the first, then a normal burst
 
 The figures below come from one run of ``make test`` with ``JOBS=6``
 followed by ``make coverage`` on an 8-core machine. All 120 Verilator runs
@@ -982,12 +1001,51 @@ folder.
    * - ``hhb_trk``
      - a result record held by ``m_res_ready``
 
-These cover properties of the checkers had no hits either: ``c_eop_found`` and
-``c_fifo_full`` (``hhb_acq_chk``), ``c_push_and_pop`` (``hhb_ctl_chk``),
-``c_back_to_back_status``, ``c_tres_full``, ``c_kres_full`` and
-``c_wait_for_record`` (``hhb_out_chk``), ``c_flush_in_place``, ``c_job_held`` and
-``c_sob_waits`` (``hhb_rsmp_chk``), and three unlabelled properties of
-``hhb_trk_chk`` (job output held, result output held, end of burst held).
+The 13 cover properties of the checkers below had no hits in that run. The
+five coverage cases added since reach seven of them. This was read from the
+coverage data of those cases alone, each run once in Verilator. ``make test``
+and ``make coverage`` were not run again, so the figures above do not include
+them.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Checker
+     - Cover property
+     - Reached by, or why not
+   * - ``hhb_acq_chk``
+     - ``c_eop_found``
+     - ``cov_eop_found`` (2 hits). The acquisition bench cannot reach it, because its input is the model's matched stream, which has an EOP only where every timing needs one.
+   * - ``hhb_acq_chk``
+     - ``c_fifo_full``
+     - ``cov_acq_edges``
+   * - ``hhb_ctl_chk``
+     - ``c_push_and_pop``
+     - ``cov_push_pop`` (1 hit)
+   * - ``hhb_out_chk``
+     - ``c_tres_full``, ``c_kres_full``
+     - ``cov_result_queues``
+   * - ``hhb_trk_chk``
+     - result output held
+     - ``cov_result_queues``
+   * - ``hhb_rsmp_chk``
+     - ``c_flush_in_place``
+     - ``cov_rsmp_flush``
+   * - ``hhb_out_chk``
+     - ``c_back_to_back_status``
+     - Cannot be reached. ``status_valid`` pulses when word 5 of a status record is accepted, and every record has six words, so two pulses are at least six cycles apart.
+   * - ``hhb_out_chk``
+     - ``c_wait_for_record``
+     - Not reached. ``hhb_tim`` pushes a burst's record when the burst's EOB leaves it, and that EOB still has to pass ``hhb_acq``, ``hhb_trk`` and ``hhb_dil`` before ``hhb_out`` can begin the status record, so the record is always queued first. Only a bench of ``hhb_out`` alone could reach it, and there is none.
+   * - ``hhb_rsmp_chk``
+     - ``c_job_held``
+     - Cannot be reached. ``hhb_rsmp`` takes a job only while the job queue of ``hhb_tim`` has room, and that room shrinks only at a transfer from ``hhb_rsmp``, so every job is transferred in the first cycle it is offered (`Front end`, section Jobs).
+   * - ``hhb_rsmp_chk``
+     - ``c_sob_waits``
+     - Not reached. The front-end chapter does not describe the sequencer state it watches, so no case could be derived from the specification.
+   * - ``hhb_trk_chk``
+     - job output held, end of burst held
+     - Not reached. Both need ``hhb_dil`` to refuse a job or a later burst's EOB to reach the head of the output queue of ``hhb_trk`` while its record is held. In ``cov_result_queues`` the result FIFOs of ``hhb_out`` fill first. With 20 empty bursts and a data burst behind them, the held output filled the burst buffer of ``hhb_tim``, which dropped samples and set ``OVF``, and the model, which has no timing, does not predict that.
 
 Coverage costs little in ``make test``. The hub top-level bench built and
 ran ``short_qpsk``, ``cut_burst`` and ``ctl_registers`` in 649 s and 487 CPU
