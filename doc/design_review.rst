@@ -4,7 +4,10 @@ Design review
 The plan was reviewed before design work by reviewers who had no part in it.
 Each row below is a fault shown with a concrete case, the change made, and the
 test or run that covers it. The status column says whether that test exists
-and passes today.
+and passes on the current revision. A status with a figure was measured on
+this revision unless it says otherwise, and every other status is that of the
+covering test in the run of ``make test`` that the verification chapter
+reports.
 
 .. list-table::
    :header-rows: 1
@@ -24,7 +27,7 @@ and passes today.
      - high
      - Every loop has a fixed delay in symbols, the gain calculator applies a delay correction from a model-generated table, and ``hhb_trk`` takes at most one symbol every two clocks.
      - BnTs measured on the RTL at 0.3125, 2.5 and 20 Msym/s by ``make test`` (``measure_timing.py``), and on the model by ``make measure``; top-level case ``pll_step`` (phase and frequency steps within bursts, every codeword decoded); the PLL's bandwidth is not measured
-     - passes, RTL within 5.4 % at BnTs 0.01
+     - passes, RTL within 5.2 % at BnTs 0.01
    * - After an on-time and midpoint swap the timing error at the unique word could still be a quarter symbol, giving 7 % low amplitude, a noise estimate dominated by ISI and a burst EVM of -21 to -27 dB. A 128-period buffer also lost the first unique-word symbols before the peak was confirmed.
      - high
      - Two-pass acquisition with a burst buffer. Pass 1 searches at nominal timing, the fractional timing comes from the correlation peak, and pass 2 replays from just before the unique word with the interpolator phase preset.
@@ -33,8 +36,8 @@ and passes today.
    * - The AGC scaled the forwarded stream. A fast AGC put 5 % gain jitter on 16APSK and a slow one left the amplitude estimate at half its final value after a 6 dB step.
      - high
      - The AGC scales only the Gardner detector's input. The matched-filter output is forwarded unscaled.
-     - top-level case ``apsk_levels`` (16APSK bursts 6 dB apart, back to back, amplitude estimates and decoding checked); its EVM variant ``apsk_levels_evm`` is a known issue
-     - passes, EVM variant fails
+     - top-level case ``apsk_levels`` (16APSK bursts 6 dB apart, back to back, amplitude estimates and decoding checked) and its EVM variant ``apsk_levels_evm``
+     - both pass
    * - 16APSK rate 5/6 at Z = 32, one codeword per burst, 20 Msym/s. Each burst took a whole slot with one of four lane groups active, so the decoder fell behind and the input overflowed.
      - high
      - Each 32-lane group has its own sequencer, addresses and two slots and decodes codewords independently of burst boundaries.
@@ -59,7 +62,7 @@ and passes today.
      - medium
      - FER is measured on the decoder's own testbench in Verilator with LLRs from the bit-accurate model, by a separate make target. CI runs a short version and a bit-exact whole-chain check on a few bursts.
      - ``make fer``, and its short version of 200 bursts per point in ``make test``
-     - passes, 0.02 dB
+     - 0.02 dB at 2,000 bursts per point, measured before this revision and not run since; passes at 200 bursts per point (0.07 dB)
    * - Burst A is mid-data when B, whose start has passed, is pushed, then C. Popping B at once cuts A off; waiting for A's end blocks forever, because A ends only at a next start. With no descriptor after A, A never ends.
      - high
      - A burst ends after its own ``LEN`` samples or at the next start. A late burst is popped only when no burst is active.
@@ -69,7 +72,7 @@ and passes today.
      - high
      - Only the integral term is clamped. The proportional term and the NCO step have range for pattern and channel noise at every supported BnTs.
      - BnTs measured on the RTL at 0.3125, 2.5 and 20 Msym/s by ``make test`` (``measure_timing.py``)
-     - passes, within 5.4 %
+     - passes, within 5.2 %
    * - Soft reset while ``hhb_out`` offers a beat that is not accepted. Forcing TVALID low withdraws the beat, and the open burst never gets TLAST, so the receiver merges it with the next.
      - high
      - ``hhb_out`` is exempt from the soft reset. It holds the offered beat and closes the open burst with an ABORT status record and TLAST.
@@ -166,7 +169,7 @@ the faults below.
      - high
      - A five-tap prefilter ahead of the detector lowers its self-noise by 14.5 dB. ``make test`` measures EVM and BnTs on the RTL at 0.3125, 2.5 and 20 Msym/s.
      - ``measure_timing.py`` in ``make test`` (RTL) and ``make measure`` (model, four bursts per rate)
-     - RTL passes (worst -35.2 dB); the model's worst burst at 0.3125 Msym/s gives -33.7 dB
+     - RTL passes (worst -38.6 dB); the model's worst burst at 0.3125 Msym/s gives -36.1 dB, which also passes
    * - Clipped 10 Msym/s QPSK burst with a -0.002 cycles per symbol carrier offset (``saturated``), and a frequency step of 0.002 cycles per symbol inside a burst (``pll_step``), with the PLL reset at BnTs 0.005. The PLL did not pull in the residual frequency error and slipped, so the codewords failed.
      - medium
      - ``PLL_LOOP`` resets to BnTs 0.01. BnTs 0.005 stays the better setting for low-SNR traffic with a small coarse frequency error.
@@ -196,7 +199,7 @@ the faults below.
      - low
      - The table is built from the mean correlation shape, which includes the term of the neighbouring symbols.
      - ``make measure`` (``--measure-acq timing`` and the EVM bursts)
-     - 0.0046 symbol at 128 symbols, worst model burst -35.0 dB
+     - 0.0046 symbol at 128 symbols, worst model burst -36.1 dB
    * - 16APSK at 10 Msym/s, timing phase 0.5, no noise (``apsk_levels_evm``): the first timing-detector outputs after the AGC start mix zero-gain and gained samples in the prefilter window (one output of 66,093 against about 3,000 in tracking), which moves the timing by 0.05 symbol for about 200 symbols and gives -29.6 dB EVM. QPSK at seven rates and both clock offsets (``ver_evm_rates``) shows the same kick.
      - high
      - The detector output is held at zero until symbol s0 + 2, the first whose prefilter window holds only gained samples (`Timing recovery`, section AGC).
@@ -255,7 +258,7 @@ The move of the descriptor queue from flops into one 2P 256x32 macro, and the re
    * - A push in the first cycles after ``rst_n`` with START = 100 ran with every loop gain at zero, because the gain registers reset to zero until the first calculation ended.
      - low
      - The gain registers reset to the gains of the reset settings, from the generator of the correction tables.
-     - checker assertion that the first calculation keeps them, in every Verilator case; ``ctl_gains_after_reset`` (after a soft reset)
+     - checker assertion that the first calculation keeps them, in every Verilator case; ``ctl_gains_after_reset`` (pushes in the first cycles after ``rst_n`` at the start of the run and in mid-traffic, and after a soft reset, both builds)
      - passes
    * - The AGC loop delay of 8 symbols gave 1.17 to 1.95 times the programmed bandwidth from BnTs 0.005 to 0.02 and an unstable loop above about 0.05, within the supported range of 0.06.
      - medium
