@@ -685,17 +685,20 @@ within one symbol, at Es/N0 3 dB. The rates are fractions of 40 bursts.
      - 1.000
      - 1.000
 
-With ``UW_THR`` at its reset value of 0.5, words of 16 symbols or fewer are
-often found in random symbols and words of 24 symbols sometimes, because a few
-random products can hold half the window energy in one phase pattern. A
-threshold that keeps them out misses most of these words at low Es/N0. The
-minimum confirmation span of 32 samples removes the wrong answers of words of
-8 symbols and more. Words of 4 symbols or fewer are not usable.
+With ``UW_THR`` at 0.5, the reset value of ``UW_THRESHOLD``, words of 16
+symbols or fewer are often found in random symbols and words of 24 symbols
+sometimes, because a few random products can hold half the window energy in
+one phase pattern. A threshold that keeps them out misses most of these words
+at low Es/N0. The minimum confirmation span of 32 samples removes the wrong
+answers of words of 8 symbols and more. Words of 4 symbols or fewer are not usable.
 
 Threshold per word length (``threshold``)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The table gives the ``UW_THR`` to program for each unique-word length. Bursts
+The table gives the ``UW_THR`` to program for each unique-word length. It is
+set in the descriptor of every burst (`Interface`, section Descriptor), so
+bursts of different lengths can follow each other in the queue, and
+``UW_THRESHOLD`` holds it for the descriptors that leave the field zero. Bursts
 are those of the detection table, at Es/N0 0 dB and 12 dB. A false detection is
 a found answer on a burst whose word is replaced by random symbols, and a miss
 is any answer other than found within one symbol on a burst with its word, both
@@ -708,7 +711,7 @@ Es/N0, and the command also prints the rates at every step.
 
    * - L
      - ``UW_THR``
-     - Register value
+     - Field value
      - False at 0 dB
      - False at 12 dB
      - Missed at 0 dB

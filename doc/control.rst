@@ -394,8 +394,10 @@ cycle the job is offered. Every result field and the reserved bits are zero.
      - ``AGC_K`` [15:0], ``AGC_LEVEL`` [15:0], ``AGC_LEVEL`` [31:16]
    * - PLL K1, K2
      - ``PLL_K1`` [15:0], ``PLL_K2`` [15:0]
-   * - UW threshold, ring ratio
-     - ``UW_THRESHOLD`` [15:0], ``APSK_RING`` [15:0]
+   * - UW threshold
+     - the head's ``UW_THR`` when it is non-zero, otherwise ``UW_THRESHOLD`` [15:0]
+   * - ring ratio
+     - ``APSK_RING`` [15:0]
    * - iteration limit, offset
      - ``DECODER`` [5:0], ``DECODER`` [11:8]
 

@@ -176,7 +176,7 @@ has no effect. Writes to read-only registers are ignored without error.
    * - 0x090
      - ``UW_THRESHOLD``
      - RW
-     - [15:0] detection threshold as a fraction of the window energy, LSB 2^-16, value per unique-word length in `Acquisition` (section Threshold per word length)
+     - [15:0] unique-word detection threshold as a fraction of the window energy, LSB 2^-16, taken by every burst whose descriptor has ``UW_THR`` zero
    * - 0x094
      - ``APSK_RING``
      - RW
@@ -237,15 +237,17 @@ The gain registers are recomputed after every write with at least one byte
 strobe set to ``TIM_LOOP``, ``PLL_LOOP``, ``AGC_LOOP`` or ``AGC_LEVEL``, and
 after ``rst_n``. ``STATUS.GAIN_BUSY`` is high while the calculation runs, and
 the gains are updated at most 165 cycles after the last such write (`Control`,
-section Loop gain calculator). A burst takes the gains, thresholds and decoder
-settings that are valid when it starts.
+section Loop gain calculator). A burst takes the gains, ``UW_THRESHOLD``,
+``APSK_RING`` and the decoder settings that are valid when it starts. A burst
+whose descriptor has a non-zero ``UW_THR`` takes that value as its unique-word
+threshold instead of ``UW_THRESHOLD``.
 
-The unique-word threshold must suit the word length, and one register serves
-every burst. A hub that mixes lengths therefore writes ``UW_THRESHOLD`` for the
-next burst's length after the previous burst has started and before the next
-one starts. The values to program are given in `Acquisition` (section
-Threshold per word length), where ``make measure`` also gives their
-false-detection and miss rates.
+The unique-word threshold must suit the word length. A hub that mixes lengths
+sets ``UW_THR`` in every descriptor, so no register write has to be timed
+between two starts, and a hub with one length can leave ``UW_THR`` zero and
+program ``UW_THRESHOLD`` once. The values to program are given in
+`Acquisition` (section Threshold per word length), where ``make measure`` also
+gives their false-detection and miss rates.
 
 Descriptor
 ----------
@@ -321,6 +323,10 @@ that differs in a few fields needs only those words rewritten.
      - [15:12]
      - ``PILOT_LP``
      - pilot block length, 0 (no pilots) to 15
+   * - ``DESC4``
+     - [31:16]
+     - ``UW_THR``
+     - unique-word detection threshold of the burst in the format of ``UW_THRESHOLD`` [15:0], 0 to take ``UW_THRESHOLD`` when the burst starts
    * - ``DESC5``
      - [31:0]
      - ``LEN``
@@ -335,7 +341,7 @@ or above 16, ``HB`` is 3, ``CIC_R`` times 2^``HB`` is below 2, ``MOD`` is 3,
 ``ZSEL`` is 3, ``STEP`` is below 2^22 or above 2^23, ``NCW`` is 0, ``LEN`` is 0,
 or ``PILOT_LP`` is non-zero with ``PILOT_NP`` zero. It is refused with PSLVERR
 and ``EVENTS.PUSH_FULL`` when 16 descriptors are pending. A refused descriptor
-is not queued.
+is not queued. Every value of ``UW_THR`` is legal.
 
 The total decimation from the input to two samples per symbol is
 D = CIC_R x 2^HB x rf = 40e6 / Rs. The recommended split takes the largest
