@@ -337,7 +337,9 @@ and its bursts. A top-level burst gives the descriptor fields by their job
 names, the symbol rate, the start sample (or none, to start where the previous
 burst ends), the lead in symbols ahead of the unique word, the channel
 parameters of ``channel.Burst`` and an optional ``push_at`` sample. ``LEN``
-covers the lead, the burst and 8 symbols of tail unless the case gives it.
+covers the lead, the burst and 8 symbols of tail unless the case gives it. A
+burst without ``uw_thr`` gets 0 in ``DESC4`` [31:16] and so takes
+``UW_THRESHOLD``.
 A burst with ``guard`` g and no ``LEN`` gets a lead of g / 2 symbols and a
 ``LEN`` that ends g / 2 symbol periods after its last symbol, so two such bursts
 without start samples leave g symbol periods between them. ``step_symbol``,

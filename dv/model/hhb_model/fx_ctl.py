@@ -120,7 +120,7 @@ def descriptor_words(desc):
                 | desc["zsel"] << 12 | desc["depth"] << 14 | desc["uw_len"] << 17
                 | desc["search"] << 24)
     words[3] = desc["step"] | desc["ncw"] << 24
-    words[4] = desc["pilot_np"] | desc["pilot_lp"] << 12
+    words[4] = desc["pilot_np"] | desc["pilot_lp"] << 12 | desc.get("uw_thr", 0) << 16
     words[5] = desc["len"]
     for i in range(4):
         words[6 + i] = (desc["uw"] >> (32 * i)) & 0xFFFFFFFF
@@ -142,7 +142,7 @@ def make_job(desc, regs, late):
     job.update(gains(regs))
     job["agc_target"] = regs["AGC_LEVEL"] & 0xFFFF
     job["agc_floor"] = regs["AGC_LEVEL"] >> 16
-    job["uw_thr"] = regs["UW_THRESHOLD"] & 0xFFFF
+    job["uw_thr"] = desc.get("uw_thr", 0) or regs["UW_THRESHOLD"] & 0xFFFF
     job["ring"] = regs["APSK_RING"] & 0xFFFF
     job["max_iter"] = regs["DECODER"] & 0x3F
     job["offset"] = (regs["DECODER"] >> 8) & 0xF

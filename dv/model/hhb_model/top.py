@@ -23,8 +23,8 @@ LEAD_SYMBOLS = 4
 BURST_DEFAULTS = {
     "symbol_rate": 2.5e6, "cic_r": 4, "hb": 2, "step": 1 << 22, "mod": 0, "rate": 0,
     "zsel": 2, "depth": 3, "uw_len": 63, "search": 31, "ncw": 1, "pilot_np": 256,
-    "pilot_lp": 4, "lead": 8, "amplitude": 400.0, "freq": 0.0, "phase": 0.0, "ppm": 0.0,
-    "timing": 0.0, "esn0_db": None, "push_at": None,
+    "pilot_lp": 4, "uw_thr": 0, "lead": 8, "amplitude": 400.0, "freq": 0.0, "phase": 0.0,
+    "ppm": 0.0, "timing": 0.0, "esn0_db": None, "push_at": None,
 }
 
 
