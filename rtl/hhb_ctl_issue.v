@@ -80,7 +80,7 @@ module hhb_ctl_issue #(
   reg prev_in_burst_reg;
 
   // descriptor words of the head
-  // DESC1 [31:16] is the tag, DESC2 [7] and [31:30] and DESC4 [31:16] are zero
+  // DESC1 [31:16] is the tag, DESC2 [7] and [31:30] are zero, hhb_ctl reads DESC4 [31:16]
   /* verilator lint_off UNUSEDSIGNAL */
   wire [31:0] desc1 = head_words[63:32];
   wire [31:0] desc2 = head_words[95:64];

@@ -341,7 +341,6 @@ module hhb_ctl_regs #(
     end else if (write && in_desc) begin
       case (desc_index)
         4'd2: desc_reg[2] <= write_bytes(desc_reg[2], s_apb_pwdata, s_apb_pstrb, DESC2_MASK);
-        4'd4: desc_reg[4] <= write_bytes(desc_reg[4], s_apb_pwdata, s_apb_pstrb, HALF_MASK);
         default:
         desc_reg[desc_index] <= write_bytes(
             desc_reg[desc_index], s_apb_pwdata, s_apb_pstrb, FULL_MASK

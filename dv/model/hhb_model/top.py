@@ -516,7 +516,7 @@ def register_checks(apb, regs):
     apb.read("EVENTS", event_mask("APB_ERR"))
     apb.write_strobe("EVENTS", event_mask("APB_ERR"), 0x2)
     apb.read("EVENTS", 0)
-    for name in ("SYNC_LO", "DESC0", "DESC9"):
+    for name in ("SYNC_LO", "DESC0", "DESC4", "DESC9"):
         apb.write(name, 0xFFFFFFFF)
         apb.write_strobe(name, 0x12345678, 0x5)
         apb.read(name, 0xFF34FF78)
