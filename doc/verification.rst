@@ -635,6 +635,9 @@ back, and the other top-level cases leave one idle cycle between transfers
    * - ``ver_no_uw``
      - hub, soft
      - four bursts without a usable unique word, each followed by a normal burst: another word on air than the descriptor holds, the word 40 symbols after the start with a 16-symbol window, noise only, and 150 samples of noise that end before the search, every one reported ``NO_UW`` with nothing forwarded
+   * - ``uw_thr_desc``
+     - hub, soft
+     - seven bursts back to back at 20 Msym/s with unique words of 8, 16, 128, 8, 8, 32 and 64 symbols, ``UW_THRESHOLD`` 0.30 and ``UW_THR`` 0.90, 0.70, 0, 0.90, 0, 0.55 and 0.35. The fourth burst carries another word on air and is reported ``NO_UW``, and the fifth sends the same symbols with ``UW_THR`` zero, so the register's 0.30 finds a word in them
    * - ``ver_levels``
      - hub, soft
      - bursts 6 dB apart (amplitudes 800 and 400, 600 and 300) at the 8-symbol guard, strong then weak and weak then strong, at 20 and 2.5 Msym/s and across the rate change, every modulation, 18 dB, every estimate checked
