@@ -1397,6 +1397,14 @@ cycles after a start (`Front end`, section Jobs). A descriptor that starts two
 samples after another start is therefore refused and popped late by the
 design, as specified, while the model starts it.
 
+With the descriptor threshold of `Interface` (section Descriptor),
+``uw_thr_desc``, ``ctl_registers``, ``ctl_resets``, ``no_uw``, ``ver_no_uw``,
+``apb_wait_push`` and ``short_qpsk`` passed in Verilator in both builds,
+``short_qpsk`` in Icarus in both builds, and ``cov_uw_lengths`` on the
+acquisition bench. The rest of ``make test`` was not run again. With the
+control unit of the revision before, ``uw_thr_desc`` fails at the first job and
+``ctl_registers`` at the read-back of ``DESC4`` (hub build, Verilator).
+
 The main path ``main_qpsk`` in the hub build also passed once in Icarus, outside
 the suite, with ``run.py --case main_qpsk --sim icarus --build hub --all-sims``.
 It takes about 15 minutes there, which is why the suite runs it in Verilator
