@@ -337,7 +337,9 @@ and its bursts. A top-level burst gives the descriptor fields by their job
 names, the symbol rate, the start sample (or none, to start where the previous
 burst ends), the lead in symbols ahead of the unique word, the channel
 parameters of ``channel.Burst`` and an optional ``push_at`` sample. ``LEN``
-covers the lead, the burst and 8 symbols of tail unless the case gives it.
+covers the lead, the burst and 8 symbols of tail unless the case gives it. A
+burst without ``uw_thr`` gets 0 in ``DESC4`` [31:16] and so takes
+``UW_THRESHOLD``.
 A burst with ``guard`` g and no ``LEN`` gets a lead of g / 2 symbols and a
 ``LEN`` that ends g / 2 symbol periods after its last symbol, so two such bursts
 without start samples leave g symbol periods between them. ``step_symbol``,
@@ -633,6 +635,9 @@ back, and the other top-level cases leave one idle cycle between transfers
    * - ``ver_no_uw``
      - hub, soft
      - four bursts without a usable unique word, each followed by a normal burst: another word on air than the descriptor holds, the word 40 symbols after the start with a 16-symbol window, noise only, and 150 samples of noise that end before the search, every one reported ``NO_UW`` with nothing forwarded
+   * - ``uw_thr_desc``
+     - hub, soft
+     - seven bursts back to back at 20 Msym/s with unique words of 8, 16, 128, 8, 8, 32 and 64 symbols, ``UW_THRESHOLD`` 0.30 and ``UW_THR`` 0.90, 0.70, 0, 0.90, 0, 0.55 and 0.35. The fourth burst carries another word on air and is reported ``NO_UW``, and the fifth sends the same symbols with ``UW_THR`` zero, so the register's 0.30 finds a word in them
    * - ``ver_levels``
      - hub, soft
      - bursts 6 dB apart (amplitudes 800 and 400, 600 and 300) at the 8-symbol guard, strong then weak and weak then strong, at 20 and 2.5 Msym/s and across the rate change, every modulation, 18 dB, every estimate checked
@@ -1391,6 +1396,14 @@ offered job, whereas ``hhb_rsmp`` keeps ``s_job_ready`` low for at least two
 cycles after a start (`Front end`, section Jobs). A descriptor that starts two
 samples after another start is therefore refused and popped late by the
 design, as specified, while the model starts it.
+
+With the descriptor threshold of `Interface` (section Descriptor),
+``uw_thr_desc``, ``ctl_registers``, ``ctl_resets``, ``no_uw``, ``ver_no_uw``,
+``apb_wait_push`` and ``short_qpsk`` passed in Verilator in both builds,
+``short_qpsk`` in Icarus in both builds, and ``cov_uw_lengths`` on the
+acquisition bench. The rest of ``make test`` was not run again. With the
+control unit of the revision before, ``uw_thr_desc`` fails at the first job and
+``ctl_registers`` at the read-back of ``DESC4`` (hub build, Verilator).
 
 The main path ``main_qpsk`` in the hub build also passed once in Icarus, outside
 the suite, with ``run.py --case main_qpsk --sim icarus --build hub --all-sims``.
