@@ -225,8 +225,11 @@ module hhb_acq_corr #(
   end
 
   // pair powers delayed by 2(L-1) samples
+  // read one stage early and register the data, because the macro's
+  // clock-to-output leaves no time for the energy adders. A delay of two or
+  // more samples means the entry was written at least a clock before.
   wire [DELAY_ADDR_W-1:0] write_addr = index4_reg[DELAY_ADDR_W-1:0];
-  wire [DELAY_ADDR_W-1:0] read_addr = index4_reg[DELAY_ADDR_W-1:0] - pair_delay;
+  wire [DELAY_ADDR_W-1:0] read_addr = index3_reg[DELAY_ADDR_W-1:0] - pair_delay;
   wire [      PAIR_W-1:0] pair_old;
 
   hhb_ram_2p #(
@@ -239,7 +242,7 @@ module hhb_acq_corr #(
       .wr_addr(write_addr),
       .wr_data(pair_reg),
       .wr_mask({PAIR_W{1'b1}}),
-      .rd_en  (valid4_reg),
+      .rd_en  (valid3_reg),
       .rd_addr(read_addr),
       .rd_data(pair_old)
   );
@@ -248,6 +251,7 @@ module hhb_acq_corr #(
   reg        [      15:0] index5_reg;
   reg        [PAIR_W-1:0] pair5_reg;
   reg                     old_used_reg;
+  reg        [PAIR_W-1:0] pair_old_reg;
   reg signed [CORR_W-1:0] corr5_re_reg;
   reg signed [CORR_W-1:0] corr5_im_reg;
 
@@ -264,6 +268,7 @@ module hhb_acq_corr #(
       index5_reg   <= index4_reg;
       pair5_reg    <= pair_reg;
       old_used_reg <= (index4_reg >= {8'd0, pair_delay});
+      pair_old_reg <= pair_old;
       corr5_re_reg <= corr_re;
       corr5_im_reg <= corr_im;
     end
@@ -273,7 +278,7 @@ module hhb_acq_corr #(
   reg [ENERGY_W-1:0] even_sum_reg;
   reg [ENERGY_W-1:0] odd_sum_reg;
   wire [ENERGY_W-1:0] parity_sum = index5_reg[0] ? odd_sum_reg : even_sum_reg;
-  wire [PAIR_W-1:0] leaving = old_used_reg ? pair_old : {PAIR_W{1'b0}};
+  wire [PAIR_W-1:0] leaving = old_used_reg ? pair_old_reg : {PAIR_W{1'b0}};
   wire [ENERGY_W-1:0] energy_next = parity_sum + {{(ENERGY_W - PAIR_W) {1'b0}}, pair5_reg} -
       {{(ENERGY_W - PAIR_W) {1'b0}}, leaving};
 
