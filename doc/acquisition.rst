@@ -165,13 +165,28 @@ and the window energy at sample n are
 
 .. code-block:: text
 
-   C(n)  = sum_{i=1}^{L-1} s_i D_{n - 2(L-1-i)}                        32-bit signed
+   C(n)  = sum_{i=1}^{L-1} s_i D_{n - 2(L-1-i)}                        31-bit signed
    E2(n) = sum_{i=1}^{L-1} (P_{n - 2(L-1-i)} + P_{n - 2(L-i)})         32-bit unsigned
 
 so C(n) places the last unique-word symbol on sample n. The correlator is built
 in transposed form with 127 taps spaced two samples apart, and E2 is a moving
 sum over a delay line of the pair powers. With L = 1 there are no taps, C and E2
 are zero, and the burst is never found.
+
+The widths follow from the range of the pass-1 samples. At full scale dr, di
+and I^2 + Q^2 reach 2^31 in magnitude, so D_n needs 25 bits and P_n 24 bits.
+A sum of k differential products needs 1 + ceil(log2(k 2^23 + 1)) bits, so the
+register of the transposed form that holds k products grows from 25 bits at
+the far end of the line to 31 bits at the output, and C(n) fits in 31 bits.
+
+The rounding shift of 8 is set by the weakest input that the timing unit's AGC
+still handles (Timing, section AGC), 4 LSB RMS or a pass-1 amplitude of about
+64 LSB. There the quantization of the input already puts a noise of about 400
+(rms, in units of dr) into each product. Rounding D adds about 3 % to that noise
+power, while a shift of 9 would add 13 % and a shift of 10 about 50 %. A
+narrower D would therefore either saturate strong bursts, which lowers
+2 Mc / E2 below the threshold, or lose resolution on weak ones, so D keeps 25
+bits and the acquisition tables below are unchanged by the sizing.
 
 The metric of sample n is
 

@@ -274,8 +274,8 @@ module hhb_acq (
   // pass 1
   wire        corr_valid;
   wire [15:0] corr_index;
-  wire [31:0] corr_re;
-  wire [31:0] corr_im;
+  wire [30:0] corr_re;
+  wire [30:0] corr_im;
   wire [31:0] corr_energy;
 
   hhb_acq_corr #(

@@ -12,8 +12,8 @@ module hhb_acq_corr #(
     input  wire        [    31:0] in_data,
     output wire                   out_valid,
     output wire        [    15:0] out_index,
-    output wire signed [    31:0] out_corr_re,
-    output wire signed [    31:0] out_corr_im,
+    output wire signed [    30:0] out_corr_re,
+    output wire signed [    30:0] out_corr_im,
     output wire        [    31:0] out_energy,
     output wire                   busy
 );
@@ -24,7 +24,8 @@ module hhb_acq_corr #(
   localparam integer DIFF_W = 25;
   localparam integer POWER_W = 24;
   localparam integer PAIR_W = 25;
-  localparam integer CORR_W = 32;
+  localparam integer CORR_W = 31;
+  localparam integer DIFF_MAX = 1 << (DIFF_W - 2);
   localparam integer ENERGY_W = 32;
   localparam integer ROUND_SHIFT = 8;
   localparam integer DELAY_DEPTH = 256;
@@ -149,14 +150,6 @@ module hhb_acq_corr #(
   end
 
   // transposed correlator, two registers per tap for the one-symbol spacing
-  wire signed [CORR_W-1:0] diff_re_wide = {
-    {(CORR_W - DIFF_W) {diff_re_reg[DIFF_W-1]}}, diff_re_reg
-  };
-  wire signed [CORR_W-1:0] diff_im_wide = {
-    {(CORR_W - DIFF_W) {diff_im_reg[DIFF_W-1]}}, diff_im_reg
-  };
-  wire signed [CORR_W-1:0] neg_re_wide = {{(CORR_W - DIFF_W) {neg_re_reg[DIFF_W-1]}}, neg_re_reg};
-  wire signed [CORR_W-1:0] neg_im_wide = {{(CORR_W - DIFF_W) {neg_im_reg[DIFF_W-1]}}, neg_im_reg};
   wire signed [CORR_W-1:0] chain_re[0:TAPS];
   wire signed [CORR_W-1:0] chain_im[0:TAPS];
 
@@ -166,30 +159,52 @@ module hhb_acq_corr #(
   genvar tap;
   generate
     for (tap = 0; tap < TAPS; tap = tap + 1) begin : g_tap
-      reg signed  [CORR_W-1:0] near_re_reg;
-      reg signed  [CORR_W-1:0] near_im_reg;
-      reg signed  [CORR_W-1:0] far_re_reg;
-      reg signed  [CORR_W-1:0] far_im_reg;
+      // the sum grows by one product per tap towards the output
+      localparam integer TAP_W = $clog2((TAPS - tap) * DIFF_MAX + 1) + 1;
 
-      wire signed [CORR_W-1:0] term_re = tap_sign[tap] ? neg_re_wide : diff_re_wide;
-      wire signed [CORR_W-1:0] term_im = tap_sign[tap] ? neg_im_wide : diff_im_wide;
+      reg signed [TAP_W-1:0] near_re_reg;
+      reg signed [TAP_W-1:0] near_im_reg;
+      reg signed [TAP_W-1:0] far_re_reg;
+      reg signed [TAP_W-1:0] far_im_reg;
+
+      wire signed [TAP_W-1:0] diff_re_tap = {
+        {(TAP_W - DIFF_W + 1) {diff_re_reg[DIFF_W-1]}}, diff_re_reg[DIFF_W-2:0]
+      };
+      wire signed [TAP_W-1:0] diff_im_tap = {
+        {(TAP_W - DIFF_W + 1) {diff_im_reg[DIFF_W-1]}}, diff_im_reg[DIFF_W-2:0]
+      };
+      wire signed [TAP_W-1:0] neg_re_tap = {
+        {(TAP_W - DIFF_W + 1) {neg_re_reg[DIFF_W-1]}}, neg_re_reg[DIFF_W-2:0]
+      };
+      wire signed [TAP_W-1:0] neg_im_tap = {
+        {(TAP_W - DIFF_W + 1) {neg_im_reg[DIFF_W-1]}}, neg_im_reg[DIFF_W-2:0]
+      };
+      wire signed [TAP_W-1:0] term_re = tap_sign[tap] ? neg_re_tap : diff_re_tap;
+      wire signed [TAP_W-1:0] term_im = tap_sign[tap] ? neg_im_tap : diff_im_tap;
+      wire signed [TAP_W-1:0] carry_re = chain_re[tap+1][TAP_W-1:0];
+      wire signed [TAP_W-1:0] carry_im = chain_im[tap+1][TAP_W-1:0];
 
       always @(posedge clk) begin
         if (rst || clear) begin
-          near_re_reg <= {CORR_W{1'b0}};
-          near_im_reg <= {CORR_W{1'b0}};
-          far_re_reg  <= {CORR_W{1'b0}};
-          far_im_reg  <= {CORR_W{1'b0}};
+          near_re_reg <= {TAP_W{1'b0}};
+          near_im_reg <= {TAP_W{1'b0}};
+          far_re_reg  <= {TAP_W{1'b0}};
+          far_im_reg  <= {TAP_W{1'b0}};
         end else if (valid3_reg) begin
-          near_re_reg <= tap_enable[tap] ? chain_re[tap+1] + term_re : chain_re[tap+1];
-          near_im_reg <= tap_enable[tap] ? chain_im[tap+1] + term_im : chain_im[tap+1];
+          near_re_reg <= tap_enable[tap] ? carry_re + term_re : carry_re;
+          near_im_reg <= tap_enable[tap] ? carry_im + term_im : carry_im;
           far_re_reg  <= near_re_reg;
           far_im_reg  <= near_im_reg;
         end
       end
 
-      assign chain_re[tap] = far_re_reg;
-      assign chain_im[tap] = far_im_reg;
+      if (TAP_W < CORR_W) begin : g_extend
+        assign chain_re[tap] = {{(CORR_W - TAP_W) {far_re_reg[TAP_W-1]}}, far_re_reg};
+        assign chain_im[tap] = {{(CORR_W - TAP_W) {far_im_reg[TAP_W-1]}}, far_im_reg};
+      end else begin : g_full
+        assign chain_re[tap] = far_re_reg;
+        assign chain_im[tap] = far_im_reg;
+      end
     end
   endgenerate
 

@@ -7,8 +7,8 @@ module hhb_acq_peak (
     input  wire        [15:0] window_last,
     input  wire               in_valid,
     input  wire        [15:0] in_index,
-    input  wire signed [31:0] in_corr_re,
-    input  wire signed [31:0] in_corr_im,
+    input  wire signed [30:0] in_corr_re,
+    input  wire signed [30:0] in_corr_im,
     input  wire        [31:0] in_energy,
     input  wire               finish,
     output wire               m_uw_valid,
@@ -26,7 +26,8 @@ module hhb_acq_peak (
 
   localparam integer INDEX_W = 16;
   localparam integer ENERGY_W = 32;
-  localparam integer MAG_W = 35;
+  localparam integer CORR_W = 31;
+  localparam integer MAG_W = CORR_W + 3;
   localparam integer MC_W = 34;
   localparam integer SIDE_W = INDEX_W + ENERGY_W;
   localparam integer GAIN_PROD_W = MAG_W + 16;
@@ -40,7 +41,7 @@ module hhb_acq_peak (
   localparam [15:0] SPAN_MIN = 16'd32;
   localparam [15:0] HALF_SAMPLE = 16'd32768;
   localparam [6:0] BIAS_LAST = 7'd64;
-  localparam [GAIN_PROD_W-1:0] GAIN_ROUND = 51'd32768;
+  localparam [GAIN_PROD_W-1:0] GAIN_ROUND = 50'd32768;
 
   localparam [3:0] ST_SEARCH = 4'd0;
   localparam [3:0] ST_SPAN = 4'd1;
@@ -61,7 +62,7 @@ module hhb_acq_peak (
   wire              mag_busy;
 
   hhb_acq_mag #(
-      .IN_W  (32),
+      .IN_W  (CORR_W),
       .SIDE_W(SIDE_W)
   ) u_mag (
       .clk          (clk),
