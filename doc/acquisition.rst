@@ -393,6 +393,43 @@ estimate gives 65535.
 Estimation starts when the last unique-word symbol, or an early EOB, has been
 taken, and ends within 300 clocks.
 
+Schedule
+~~~~~~~~
+
+The estimation shares three multipliers between the intake of the unique word
+and the derotation sweep, which never overlap, and a fourth between its scalar
+products. The intake takes at most one unique-word symbol every other clock and
+forms the real lag products and Re r_k squared in the first clock, the
+imaginary lag products and Im r_k squared in the second, so Pr is complete when
+the last symbol has passed. The sweep forms vr and vi from three products,
+c (Re r_k + Im r_k), Im r_k (s - c) and Re r_k (c + s), which give the same
+integers as the four products of the definition. The scalar multiplier takes
+the frequency scaling, the gain fix, A8, Ysq and L Pr in turn, the last in two
+halves of Pr split at bit 24.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Step
+     - Clocks
+   * - intake, per unique-word symbol
+     - 2
+   * - pipeline drain after the last symbol
+     - 7
+   * - frequency angle, CORDIC and scaling
+     - 25
+   * - derotation sweep, per symbol
+     - 1
+   * - sweep drain and correlation CORDIC
+     - 28
+   * - gain, amplitude and noise products
+     - 8
+   * - divisions for ``INV_AMP`` and ``SNR``, in parallel
+     - 18
+
+From the clock that takes the last symbol to the end of the estimation this is
+L + 87 clocks, 215 for a 128-symbol word.
+
 Beats and job per burst
 -----------------------
 
@@ -446,8 +483,10 @@ Flow control
 ------------
 
 The input side takes one beat per clock during pass 1, except between an EOP
-and the acceptance of the answer. In pass 2, data symbols and the EOB wait for
-room in the symbol FIFO, which holds 512 entries (data symbols and one end
+and the acceptance of the answer. In pass 2, a unique-word symbol is not taken
+in the clock after another one, which costs nothing behind ``hhb_tim`` because
+its replay forwards at most one symbol per two interpolants. Data symbols and
+the EOB wait for room in the symbol FIFO, which holds 512 entries (data symbols and one end
 entry per burst). The job of a replayed burst enters the
 queue of finished jobs, which holds two jobs, as soon as its estimation ends.
 Its data symbols can therefore leave before its EOB arrives, and a full FIFO

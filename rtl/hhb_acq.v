@@ -126,12 +126,16 @@ module hhb_acq (
   wire [15:0] est_inv_amp;
   wire [15:0] est_snr;
 
+  // unique-word symbols are taken every other clock at most, for the estimator's shared multipliers
+  reg         word_gap_reg;
+  wire        word_wait = word_gap_reg && is_data && in_word;
+
   reg         mf_ready;
   always @(*) begin
     case (in_state_reg)
       IN_IDLE:  mf_ready = job_valid_reg;
       IN_PASS1: mf_ready = 1'b1;
-      IN_PASS2: mf_ready = to_fifo ? fifo_s_ready : 1'b1;
+      IN_PASS2: mf_ready = to_fifo ? fifo_s_ready : !word_wait;
       default:  mf_ready = 1'b0;
     endcase
   end
@@ -145,6 +149,14 @@ module hhb_acq (
   wire word_sample = (in_state_reg == IN_PASS2) && mf_take && is_data && in_word;
   wire pass2_eob = (in_state_reg == IN_PASS2) && mf_take && is_eob;
   wire estimate_start = (word_sample && word_last) || (pass2_eob && (in_lead || in_word));
+
+  always @(posedge clk) begin
+    if (reset) begin
+      word_gap_reg <= 1'b0;
+    end else begin
+      word_gap_reg <= word_sample;
+    end
+  end
   wire pipes_empty = !corr_busy && !peak_busy;
   wire drained = pipes_empty && (peak_answered || (peak_open && !answer_due_reg));
 

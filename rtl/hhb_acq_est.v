@@ -42,8 +42,15 @@ module hhb_acq_est (
   localparam integer YSQ_W = 2 * YM_W;
   localparam integer LPR_W = POW_W + 8;
   localparam integer V_DIFF_W = LPR_W + 1;
+  localparam integer LPR_SPLIT = 24;
+  localparam integer LPR_LOW_W = LPR_SPLIT + 8;
+  localparam integer SCALAR_X_W = YM_W + 5;
+  localparam integer SCALAR_Y_W = ANGLE_W + 1;
+  localparam integer SCALAR_W = SCALAR_X_W + SCALAR_Y_W;
   localparam [15:0] GAIN_FIX = 16'd39797;
   localparam signed [2*ANGLE_W:0] FREQ_ROUND = 49'sd1 <<< 30;
+  localparam [SCALAR_W-1:0] SCALAR_ROUND = 54'd32768;
+  localparam signed [ROT_SUM_W-1:0] ROT_ROUND = 35'sd16384;
   localparam [3:0] LAG_MAX = 4'd8;
 
   localparam [4:0] ST_IDLE = 5'd0;
@@ -60,12 +67,14 @@ module hhb_acq_est (
   localparam [4:0] ST_GAIN_IN = 5'd11;
   localparam [4:0] ST_GAIN_PROD = 5'd12;
   localparam [4:0] ST_GAIN_OUT = 5'd13;
-  localparam [4:0] ST_SCALE_IN = 5'd14;
-  localparam [4:0] ST_SCALE_PROD = 5'd15;
-  localparam [4:0] ST_SCALE_OUT = 5'd16;
-  localparam [4:0] ST_DIVIDE = 5'd17;
-  localparam [4:0] ST_DIVIDE_WAIT = 5'd18;
-  localparam [4:0] ST_DONE = 5'd19;
+  localparam [4:0] ST_AMP_PROD = 5'd14;
+  localparam [4:0] ST_SQUARE_PROD = 5'd15;
+  localparam [4:0] ST_POWER_LOW = 5'd16;
+  localparam [4:0] ST_POWER_HIGH = 5'd17;
+  localparam [4:0] ST_NOISE = 5'd18;
+  localparam [4:0] ST_DIVIDE = 5'd19;
+  localparam [4:0] ST_DIVIDE_WAIT = 5'd20;
+  localparam [4:0] ST_DONE = 5'd21;
 
   reg  [4:0] state_reg;
 
@@ -180,87 +189,117 @@ module hhb_acq_est (
     end
   end
 
-  // r(k) conj(B(k)), summed from 2k > N
-  reg                        valid3_reg;
-  reg                        use3_reg;
-  reg signed [      R_W-1:0] mul_r_re_reg;
-  reg signed [      R_W-1:0] mul_r_im_reg;
-  reg signed [      B_W-1:0] mul_b_re_reg;
-  reg signed [      B_W-1:0] mul_b_im_reg;
-  reg                        valid4_reg;
-  reg                        use4_reg;
-  reg signed [LR_PROD_W-1:0] rr_bb_reg;
-  reg signed [LR_PROD_W-1:0] ri_bi_reg;
-  reg signed [LR_PROD_W-1:0] ri_br_reg;
-  reg signed [LR_PROD_W-1:0] rr_bi_reg;
-  reg signed [      S_W-1:0] sum_re_reg;
-  reg signed [      S_W-1:0] sum_im_reg;
+  // shared multipliers
+  // The intake uses them in two clocks per symbol (real then imaginary lag
+  // products and squares), the sweep in one clock per symbol.
+  reg                  hold_use_reg;
+  reg signed [R_W-1:0] hold_r_re_reg;
+  reg signed [R_W-1:0] hold_r_im_reg;
+  reg signed [B_W-1:0] hold_b_re_reg;
+  reg signed [B_W-1:0] hold_b_im_reg;
+  reg                  valid3_reg;
+  reg                  valid4_reg;
+  reg                  valid5_reg;
+  reg                  valid6_reg;
+  reg                  use4_reg;
+  reg                  use5_reg;
+  reg                  use6_reg;
 
   always @(posedge clk) begin
     if (rst || clear) begin
       valid3_reg <= 1'b0;
       valid4_reg <= 1'b0;
+      valid5_reg <= 1'b0;
+      valid6_reg <= 1'b0;
     end else begin
       valid3_reg <= valid2_reg;
       valid4_reg <= valid3_reg;
+      valid5_reg <= valid4_reg;
+      valid6_reg <= valid5_reg;
     end
   end
 
   always @(posedge clk) begin
     if (valid2_reg) begin
-      use3_reg     <= ({addr2_reg, 1'b0} > lags_wide);
-      mul_r_re_reg <= r_re_reg;
-      mul_r_im_reg <= r_im_reg;
-      mul_b_re_reg <= lag_re;
-      mul_b_im_reg <= lag_im;
+      hold_use_reg  <= ({addr2_reg, 1'b0} > lags_wide);
+      hold_r_re_reg <= r_re_reg;
+      hold_r_im_reg <= r_im_reg;
+      hold_b_re_reg <= lag_re;
+      hold_b_im_reg <= lag_im;
     end
-    if (valid3_reg) begin
-      use4_reg  <= use3_reg;
-      rr_bb_reg <= mul_r_re_reg * mul_b_re_reg;
-      ri_bi_reg <= mul_r_im_reg * mul_b_im_reg;
-      ri_br_reg <= mul_r_im_reg * mul_b_re_reg;
-      rr_bi_reg <= mul_r_re_reg * mul_b_im_reg;
-    end
+    use4_reg <= hold_use_reg;
+    use5_reg <= use4_reg;
+    use6_reg <= use5_reg;
   end
 
-  // rounding shifts drop the low bits, and the range keeps the top bits at the sign
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire signed [LR_SUM_W-1:0] lr_re = {rr_bb_reg[LR_PROD_W-1], rr_bb_reg} +
-      {ri_bi_reg[LR_PROD_W-1], ri_bi_reg} + 40'sd128;
-  wire signed [LR_SUM_W-1:0] lr_im = {ri_br_reg[LR_PROD_W-1], ri_br_reg} -
-      {rr_bi_reg[LR_PROD_W-1], rr_bi_reg} + 40'sd128;
-  /* verilator lint_on UNUSEDSIGNAL */
-  wire signed [LR_TERM_W-1:0] lr_re_term = lr_re[LR_SUM_W-1:8];
-  wire signed [LR_TERM_W-1:0] lr_im_term = lr_im[LR_SUM_W-1:8];
+  reg valid_s2_reg;
+  reg signed [R_W-1:0] rot_re_reg;
+  reg signed [R_W-1:0] rot_im_reg;
+  reg signed [R_W:0] rot_sum_reg;
+  reg signed [TRIG_W-1:0] cos_s2_reg;
+  reg signed [TRIG_W:0] sin_minus_cos_reg;
+  reg signed [TRIG_W:0] cos_plus_sin_reg;
 
-  reg valid5_reg;
-  reg use5_reg;
-  reg signed [LR_TERM_W-1:0] term_re_reg;
-  reg signed [LR_TERM_W-1:0] term_im_reg;
+  wire signed [R_W-1:0] first_r = valid4_reg ? hold_r_im_reg : hold_r_re_reg;
+  wire signed [R_W-1:0] second_r = valid4_reg ? hold_r_re_reg : hold_r_im_reg;
+  wire signed [      R_W-1:0] mul_a_x = valid_s2_reg ?
+      {{(R_W - TRIG_W) {cos_s2_reg[TRIG_W-1]}}, cos_s2_reg} : first_r;
+  wire signed [      B_W-1:0] mul_a_y = valid_s2_reg ?
+      {{(B_W - R_W - 1) {rot_sum_reg[R_W]}}, rot_sum_reg} : hold_b_re_reg;
+  wire signed [R_W-1:0] mul_b_x = valid_s2_reg ? rot_im_reg : second_r;
+  wire signed [      B_W-1:0] mul_b_y = valid_s2_reg ?
+      {{(B_W - TRIG_W - 1) {sin_minus_cos_reg[TRIG_W]}}, sin_minus_cos_reg} : hold_b_im_reg;
+  wire signed [R_W-1:0] mul_c_x = valid_s2_reg ? rot_re_reg : first_r;
+  wire signed [      R_W-1:0] mul_c_y = valid_s2_reg ?
+      {{(R_W - TRIG_W - 1) {cos_plus_sin_reg[TRIG_W]}}, cos_plus_sin_reg} : first_r;
+
+  reg signed [LR_PROD_W-1:0] prod_a_reg;
+  reg signed [LR_PROD_W-1:0] prod_b_reg;
+  reg signed [POW_PROD_W-1:0] prod_c_reg;
 
   always @(posedge clk) begin
-    if (rst || clear) begin
-      valid5_reg <= 1'b0;
-    end else begin
-      valid5_reg <= valid4_reg;
-    end
+    prod_a_reg <= mul_a_x * mul_a_y;
+    prod_b_reg <= mul_b_x * mul_b_y;
+    prod_c_reg <= mul_c_x * mul_c_y;
   end
+
+  // r(k) conj(B(k)), summed from 2k > N, and the symbol power
+  // rounding shifts drop the low bits, and the range keeps the top bits at the sign
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire signed [LR_SUM_W-1:0] lr_re = {prod_a_reg[LR_PROD_W-1], prod_a_reg} +
+      {prod_b_reg[LR_PROD_W-1], prod_b_reg} + 40'sd128;
+  wire signed [LR_SUM_W-1:0] lr_im = {prod_a_reg[LR_PROD_W-1], prod_a_reg} -
+      {prod_b_reg[LR_PROD_W-1], prod_b_reg} + 40'sd128;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  reg signed [LR_TERM_W-1:0] term_re_reg;
+  reg signed [LR_TERM_W-1:0] term_im_reg;
+  reg signed [S_W-1:0] sum_re_reg;
+  reg signed [S_W-1:0] sum_im_reg;
+  reg [POW_W-1:0] power_sum_reg;
 
   always @(posedge clk) begin
     if (valid4_reg) begin
-      use5_reg    <= use4_reg;
-      term_re_reg <= lr_re_term;
-      term_im_reg <= lr_im_term;
+      term_re_reg <= lr_re[LR_SUM_W-1:8];
+    end
+    if (valid5_reg) begin
+      term_im_reg <= lr_im[LR_SUM_W-1:8];
     end
   end
 
   always @(posedge clk) begin
     if (rst || clear) begin
-      sum_re_reg <= {S_W{1'b0}};
-      sum_im_reg <= {S_W{1'b0}};
-    end else if (valid5_reg && use5_reg) begin
-      sum_re_reg <= sum_re_reg + {{(S_W - LR_TERM_W) {term_re_reg[LR_TERM_W-1]}}, term_re_reg};
-      sum_im_reg <= sum_im_reg + {{(S_W - LR_TERM_W) {term_im_reg[LR_TERM_W-1]}}, term_im_reg};
+      sum_re_reg    <= {S_W{1'b0}};
+      sum_im_reg    <= {S_W{1'b0}};
+      power_sum_reg <= {POW_W{1'b0}};
+    end else begin
+      if (valid6_reg && use6_reg) begin
+        sum_re_reg <= sum_re_reg + {{(S_W - LR_TERM_W) {term_re_reg[LR_TERM_W-1]}}, term_re_reg};
+        sum_im_reg <= sum_im_reg + {{(S_W - LR_TERM_W) {term_im_reg[LR_TERM_W-1]}}, term_im_reg};
+      end
+      if (valid4_reg || valid5_reg) begin
+        power_sum_reg <= power_sum_reg + {{(POW_W - POW_PROD_W) {1'b0}}, prod_c_reg};
+      end
     end
   end
 
@@ -313,15 +352,19 @@ module hhb_acq_est (
       .angle    (cordic_angle)
   );
 
-  // frequency from the lag-sum angle
-  reg signed [ANGLE_W-1:0] angle_in_reg;
-  reg signed [ANGLE_W:0] scale_in_reg;
-  reg signed [2*ANGLE_W:0] freq_prod_reg;
-  reg signed [15:0] freq_reg;
+  // scalar multiplier for the frequency, gain, amplitude and noise steps
+  reg signed [SCALAR_X_W-1:0] scalar_x_reg;
+  reg signed [SCALAR_Y_W-1:0] scalar_y_reg;
+  reg signed [SCALAR_W-1:0] scalar_prod_reg;
+  reg [15:0] freq_reg;
+
+  always @(posedge clk) begin
+    scalar_prod_reg <= scalar_x_reg * scalar_y_reg;
+  end
 
   // rounding shifts drop the low bits, and the range keeps the top bits at the sign
   /* verilator lint_off UNUSEDSIGNAL */
-  wire signed [2*ANGLE_W:0] freq_round = freq_prod_reg + FREQ_ROUND;
+  wire signed [2*ANGLE_W:0] freq_round = scalar_prod_reg[2*ANGLE_W:0] + FREQ_ROUND;
   wire signed [2*ANGLE_W-31:0] freq_wide = freq_round[2*ANGLE_W:31];
   /* verilator lint_on UNUSEDSIGNAL */
   wire signed [15:0] freq_next = (lags == 4'd0) ? 16'sd0 :
@@ -337,23 +380,15 @@ module hhb_acq_est (
   reg valid_s1_reg;
   reg keep_s1_reg;
   reg [9:0] index_s1_reg;
-  reg valid_s2_reg;
-  reg signed [R_W-1:0] rot_re_reg;
-  reg signed [R_W-1:0] rot_im_reg;
-  reg signed [TRIG_W-1:0] cos_s2_reg;
-  reg signed [TRIG_W-1:0] sin_s2_reg;
+  reg signed [R_W-1:0] word_re_reg;
+  reg signed [R_W-1:0] word_im_reg;
+  reg signed [TRIG_W-1:0] cos_s1_reg;
+  reg signed [TRIG_W-1:0] sin_s1_reg;
+  reg valid_s1b_reg;
   reg valid_s3_reg;
-  reg signed [ROT_PROD_W-1:0] re_cos_reg;
-  reg signed [ROT_PROD_W-1:0] im_sin_reg;
-  reg signed [ROT_PROD_W-1:0] im_cos_reg;
-  reg signed [ROT_PROD_W-1:0] re_sin_reg;
-  reg signed [POW_PROD_W-1:0] re_sq_reg;
-  reg signed [POW_PROD_W-1:0] im_sq_reg;
   reg valid_s4_reg;
   reg signed [V_W-1:0] v_re_reg;
   reg signed [V_W-1:0] v_im_reg;
-  reg [POW_PROD_W-1:0] power_reg;
-  reg [POW_W-1:0] power_sum_reg;
 
   function signed [TRIG_W-1:0] sine;
     input [9:0] index;
@@ -370,79 +405,72 @@ module hhb_acq_est (
 
   always @(posedge clk) begin
     if (rst || clear) begin
-      valid_s1_reg <= 1'b0;
-      valid_s2_reg <= 1'b0;
-      valid_s3_reg <= 1'b0;
-      valid_s4_reg <= 1'b0;
+      valid_s1_reg  <= 1'b0;
+      valid_s1b_reg <= 1'b0;
+      valid_s2_reg  <= 1'b0;
+      valid_s3_reg  <= 1'b0;
+      valid_s4_reg  <= 1'b0;
     end else begin
-      valid_s1_reg <= sweep_active;
-      valid_s2_reg <= valid_s1_reg;
-      valid_s3_reg <= valid_s2_reg;
-      valid_s4_reg <= valid_s3_reg;
+      valid_s1_reg  <= sweep_active;
+      valid_s1b_reg <= valid_s1_reg;
+      valid_s2_reg  <= valid_s1b_reg;
+      valid_s3_reg  <= valid_s2_reg;
+      valid_s4_reg  <= valid_s3_reg;
     end
   end
 
+  // three products per symbol: c (re + im), im (s - c) and re (c + s)
   always @(posedge clk) begin
     if (sweep_active) begin
       keep_s1_reg  <= (sweep_count_reg < count_reg);
       index_s1_reg <= sine_index;
     end
     if (valid_s1_reg) begin
-      rot_re_reg <= keep_s1_reg ? buffer_word[R_W-1:0] : {R_W{1'b0}};
-      rot_im_reg <= keep_s1_reg ? buffer_word[2*R_W-1:R_W] : {R_W{1'b0}};
-      cos_s2_reg <= sine(index_s1_reg + 10'd256);
-      sin_s2_reg <= sine(index_s1_reg);
+      word_re_reg <= keep_s1_reg ? buffer_word[R_W-1:0] : {R_W{1'b0}};
+      word_im_reg <= keep_s1_reg ? buffer_word[2*R_W-1:R_W] : {R_W{1'b0}};
+      cos_s1_reg  <= sine(index_s1_reg + 10'd256);
+      sin_s1_reg  <= sine(index_s1_reg);
     end
-    if (valid_s2_reg) begin
-      re_cos_reg <= rot_re_reg * cos_s2_reg;
-      im_sin_reg <= rot_im_reg * sin_s2_reg;
-      im_cos_reg <= rot_im_reg * cos_s2_reg;
-      re_sin_reg <= rot_re_reg * sin_s2_reg;
-      re_sq_reg  <= rot_re_reg * rot_re_reg;
-      im_sq_reg  <= rot_im_reg * rot_im_reg;
+    if (valid_s1b_reg) begin
+      rot_re_reg        <= word_re_reg;
+      rot_im_reg        <= word_im_reg;
+      rot_sum_reg       <= {word_re_reg[R_W-1], word_re_reg} + {word_im_reg[R_W-1], word_im_reg};
+      cos_s2_reg        <= cos_s1_reg;
+      sin_minus_cos_reg <= {sin_s1_reg[TRIG_W-1], sin_s1_reg} - {cos_s1_reg[TRIG_W-1], cos_s1_reg};
+      cos_plus_sin_reg  <= {cos_s1_reg[TRIG_W-1], cos_s1_reg} + {sin_s1_reg[TRIG_W-1], sin_s1_reg};
     end
   end
 
   // rounding shifts drop the low bits, and the range keeps the top bits at the sign
   /* verilator lint_off UNUSEDSIGNAL */
-  wire signed [ROT_SUM_W-1:0] v_re_sum = {re_cos_reg[ROT_PROD_W-1], re_cos_reg} +
-      {im_sin_reg[ROT_PROD_W-1], im_sin_reg} + 35'sd16384;
-  wire signed [ROT_SUM_W-1:0] v_im_sum = {im_cos_reg[ROT_PROD_W-1], im_cos_reg} -
-      {re_sin_reg[ROT_PROD_W-1], re_sin_reg} + 35'sd16384;
+  wire signed [ROT_SUM_W-1:0] v_re_sum = prod_a_reg[ROT_SUM_W-1:0] + prod_b_reg[ROT_SUM_W-1:0] +
+      ROT_ROUND;
+  wire signed [ROT_SUM_W-1:0] v_im_sum = prod_a_reg[ROT_SUM_W-1:0] - prod_c_reg[ROT_SUM_W-1:0] +
+      ROT_ROUND;
   /* verilator lint_on UNUSEDSIGNAL */
 
   always @(posedge clk) begin
     if (valid_s3_reg) begin
-      v_re_reg  <= v_re_sum[ROT_SUM_W-1:15];
-      v_im_reg  <= v_im_sum[ROT_SUM_W-1:15];
-      power_reg <= re_sq_reg + im_sq_reg;
+      v_re_reg <= v_re_sum[ROT_SUM_W-1:15];
+      v_im_reg <= v_im_sum[ROT_SUM_W-1:15];
     end
   end
 
   always @(posedge clk) begin
     if (rst || clear || state_reg == ST_FREQ_OUT) begin
-      y_re_reg      <= {Y_W{1'b0}};
-      y_im_reg      <= {Y_W{1'b0}};
-      power_sum_reg <= {POW_W{1'b0}};
+      y_re_reg <= {Y_W{1'b0}};
+      y_im_reg <= {Y_W{1'b0}};
     end else if (valid_s4_reg) begin
-      y_re_reg      <= y_re_reg + {{(Y_W - V_W) {v_re_reg[V_W-1]}}, v_re_reg};
-      y_im_reg      <= y_im_reg + {{(Y_W - V_W) {v_im_reg[V_W-1]}}, v_im_reg};
-      power_sum_reg <= power_sum_reg + {{(POW_W - POW_PROD_W) {1'b0}}, power_reg};
+      y_re_reg <= y_re_reg + {{(Y_W - V_W) {v_re_reg[V_W-1]}}, v_re_reg};
+      y_im_reg <= y_im_reg + {{(Y_W - V_W) {v_im_reg[V_W-1]}}, v_im_reg};
     end
   end
 
   // amplitude, phase and noise
   reg [ANGLE_W-1:0] theta_reg;
-  reg [YM_W+3:0] gain_in_reg;
-  reg [YM_W+19:0] gain_prod_reg;
   reg [YM_W-1:0] ym_reg;
-  reg [YM_W-1:0] scale_ym_reg;
-  reg [23:0] scale_as_reg;
-  reg [POW_W-1:0] scale_pr_reg;
-  reg [7:0] scale_len_reg;
-  reg [YM_W+23:0] a8_prod_reg;
   reg [YSQ_W-1:0] ysq_reg;
-  reg [LPR_W-1:0] lpr_reg;
+  reg [LPR_LOW_W-1:0] lpr_low_reg;
   reg [A8_W-1:0] a8_reg;
   reg signed [V_DIFF_W-1:0] noise_reg;
   reg [15:0] amp_reg;
@@ -454,14 +482,15 @@ module hhb_acq_est (
 
   // rounding shifts drop the low bits, and the range keeps the top bits at the sign
   /* verilator lint_off UNUSEDSIGNAL */
-  wire [YM_W+19:0] gain_round = gain_prod_reg + 44'd32768;
-  wire [YM_W+23:0] a8_round = a8_prod_reg + 48'd32768;
-  wire [A8_W-1:0] a8_next = a8_round[YM_W+23:16];
+  wire [SCALAR_W-1:0] scalar_round = scalar_prod_reg + SCALAR_ROUND;
   wire [A8_W:0] amp_round = {1'b0, a8_reg} + 33'd128;
   wire [23:0] phase_sum = theta_reg + {sweep_phase_reg, 8'd0} + 24'd128;
   /* verilator lint_on UNUSEDSIGNAL */
+  wire [A8_W-1:0] a8_next = scalar_round[A8_W+15:16];
+  wire [LPR_W-1:0] lpr = {scalar_prod_reg[LPR_W-LPR_SPLIT-1:0], {LPR_SPLIT{1'b0}}} +
+      {{(LPR_W - LPR_LOW_W) {1'b0}}, lpr_low_reg};
   wire signed [V_DIFF_W-1:0] noise_next = $signed(
-      {1'b0, lpr_reg}
+      {1'b0, lpr}
   ) - $signed(
       {{(V_DIFF_W - YSQ_W) {1'b0}}, ysq_reg}
   );
@@ -499,8 +528,9 @@ module hhb_acq_est (
   );
 
   // sequencer
-  wire intake_busy = valid1_reg || valid2_reg || valid3_reg || valid4_reg || valid5_reg;
-  wire sweep_busy = valid_s1_reg || valid_s2_reg || valid_s3_reg || valid_s4_reg;
+  wire intake_busy = valid1_reg || valid2_reg || valid3_reg || valid4_reg || valid5_reg ||
+      valid6_reg;
+  wire sweep_busy = valid_s1_reg || valid_s1b_reg || valid_s2_reg || valid_s3_reg || valid_s4_reg;
 
   always @(posedge clk) begin
     if (rst || clear) begin
@@ -546,10 +576,12 @@ module hhb_acq_est (
         end
         ST_GAIN_IN: state_reg <= ST_GAIN_PROD;
         ST_GAIN_PROD: state_reg <= ST_GAIN_OUT;
-        ST_GAIN_OUT: state_reg <= ST_SCALE_IN;
-        ST_SCALE_IN: state_reg <= ST_SCALE_PROD;
-        ST_SCALE_PROD: state_reg <= ST_SCALE_OUT;
-        ST_SCALE_OUT: state_reg <= ST_DIVIDE;
+        ST_GAIN_OUT: state_reg <= ST_AMP_PROD;
+        ST_AMP_PROD: state_reg <= ST_SQUARE_PROD;
+        ST_SQUARE_PROD: state_reg <= ST_POWER_LOW;
+        ST_POWER_LOW: state_reg <= ST_POWER_HIGH;
+        ST_POWER_HIGH: state_reg <= ST_NOISE;
+        ST_NOISE: state_reg <= ST_DIVIDE;
         ST_DIVIDE: begin
           inv_done_reg <= 1'b0;
           snr_done_reg <= 1'b0;
@@ -571,13 +603,11 @@ module hhb_acq_est (
     end
   end
 
+  // the scalar multiplier takes its operands one state ahead of each product
   always @(posedge clk) begin
     if (state_reg == ST_ANGLE_WAIT && cordic_done) begin
-      angle_in_reg <= cordic_angle;
-      scale_in_reg <= $signed({1'b0, acq_freq_scale(lags[2:0] - 3'd1)});
-    end
-    if (state_reg == ST_FREQ_IN) begin
-      freq_prod_reg <= angle_in_reg * scale_in_reg;
+      scalar_x_reg <= {{(SCALAR_X_W - ANGLE_W) {cordic_angle[ANGLE_W-1]}}, cordic_angle};
+      scalar_y_reg <= $signed({1'b0, acq_freq_scale(lags[2:0] - 3'd1)});
     end
     if (state_reg == ST_FREQ_PROD) begin
       freq_reg <= freq_next;
@@ -591,33 +621,38 @@ module hhb_acq_est (
       sweep_count_reg <= sweep_count_reg + 1'b1;
     end
     if (state_reg == ST_VECTOR_WAIT && cordic_done) begin
-      theta_reg   <= cordic_angle;
-      gain_in_reg <= cordic_magnitude[YM_W+3:0];
-    end
-    if (state_reg == ST_GAIN_IN) begin
-      gain_prod_reg <= gain_in_reg * GAIN_FIX;
+      theta_reg    <= cordic_angle;
+      scalar_x_reg <= $signed({1'b0, cordic_magnitude[YM_W+3:0]});
+      scalar_y_reg <= $signed({{(SCALAR_Y_W - 16) {1'b0}}, GAIN_FIX});
     end
     if (state_reg == ST_GAIN_PROD) begin
-      ym_reg <= gain_round[YM_W+15:16];
+      ym_reg <= scalar_round[YM_W+15:16];
     end
     if (state_reg == ST_GAIN_OUT) begin
-      scale_ym_reg  <= ym_reg;
-      scale_as_reg  <= acq_amp_scale(uw_last);
-      scale_pr_reg  <= power_sum_reg;
-      scale_len_reg <= {1'b0, uw_last} + 8'd1;
+      scalar_x_reg <= $signed({{(SCALAR_X_W - YM_W) {1'b0}}, ym_reg});
+      scalar_y_reg <= $signed({1'b0, acq_amp_scale(uw_last)});
     end
-    if (state_reg == ST_SCALE_IN) begin
-      a8_prod_reg <= scale_ym_reg * scale_as_reg;
-      ysq_reg     <= scale_ym_reg * scale_ym_reg;
-      lpr_reg     <= scale_pr_reg * scale_len_reg;
+    if (state_reg == ST_AMP_PROD) begin
+      scalar_y_reg <= $signed({{(SCALAR_Y_W - YM_W) {1'b0}}, ym_reg});
     end
-    if (state_reg == ST_SCALE_PROD) begin
-      a8_reg    <= a8_next;
+    if (state_reg == ST_SQUARE_PROD) begin
+      a8_reg       <= a8_next;
+      scalar_x_reg <= $signed({{(SCALAR_X_W - 8) {1'b0}}, {1'b0, uw_last} + 8'd1});
+      scalar_y_reg <= $signed({1'b0, power_sum_reg[LPR_SPLIT-1:0]});
+    end
+    if (state_reg == ST_POWER_LOW) begin
+      ysq_reg <= scalar_prod_reg[YSQ_W-1:0];
+      scalar_y_reg <= $signed(
+          {{(SCALAR_Y_W - POW_W + LPR_SPLIT) {1'b0}}, power_sum_reg[POW_W-1:LPR_SPLIT]}
+      );
+    end
+    if (state_reg == ST_POWER_HIGH) begin
+      lpr_low_reg <= scalar_prod_reg[LPR_LOW_W-1:0];
+    end
+    if (state_reg == ST_NOISE) begin
       noise_reg <= noise_next;
       phase_reg <= phase_sum[23:8];
-    end
-    if (state_reg == ST_SCALE_OUT) begin
-      amp_reg <= (amp_round[A8_W:8] > 25'd65535) ? 16'hffff : amp_round[23:8];
+      amp_reg   <= (amp_round[A8_W:8] > 25'd65535) ? 16'hffff : amp_round[23:8];
     end
     if (state_reg == ST_DIVIDE_WAIT && inv_done) begin
       inv_amp_reg <= inv_quotient;
