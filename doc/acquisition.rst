@@ -397,8 +397,8 @@ Schedule
 ~~~~~~~~
 
 The estimation shares three multipliers between the intake of the unique word
-and the derotation sweep, which never overlap, and a fourth between its scalar
-products. The intake takes at most one unique-word symbol every other clock and
+and the derotation sweep, which never overlap, a fourth between its scalar
+products and one divider between its two quotients. The intake takes at most one unique-word symbol every other clock and
 forms the real lag products and Re r_k squared in the first clock, the
 imaginary lag products and Im r_k squared in the second, so Pr is complete when
 the last symbol has passed. The sweep forms vr and vi from three products,
@@ -424,11 +424,11 @@ halves of Pr split at bit 24.
      - 28
    * - gain, amplitude and noise products
      - 8
-   * - divisions for ``INV_AMP`` and ``SNR``, in parallel
-     - 18
+   * - divisions for ``INV_AMP`` and ``SNR``, in turn on one divider
+     - 36
 
 From the clock that takes the last symbol to the end of the estimation this is
-L + 87 clocks, 215 for a 128-symbol word.
+L + 105 clocks, 233 for a 128-symbol word.
 
 Beats and job per burst
 -----------------------

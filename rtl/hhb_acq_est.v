@@ -47,6 +47,8 @@ module hhb_acq_est (
   localparam integer SCALAR_X_W = YM_W + 5;
   localparam integer SCALAR_Y_W = ANGLE_W + 1;
   localparam integer SCALAR_W = SCALAR_X_W + SCALAR_Y_W;
+  localparam integer DIV_NUM_W = YSQ_W + 8;
+  localparam integer DIV_DEN_W = V_DIFF_W - 1;
   localparam [15:0] GAIN_FIX = 16'd39797;
   localparam signed [2*ANGLE_W:0] FREQ_ROUND = 49'sd1 <<< 30;
   localparam [SCALAR_W-1:0] SCALAR_ROUND = 54'd32768;
@@ -72,9 +74,11 @@ module hhb_acq_est (
   localparam [4:0] ST_POWER_LOW = 5'd16;
   localparam [4:0] ST_POWER_HIGH = 5'd17;
   localparam [4:0] ST_NOISE = 5'd18;
-  localparam [4:0] ST_DIVIDE = 5'd19;
-  localparam [4:0] ST_DIVIDE_WAIT = 5'd20;
-  localparam [4:0] ST_DONE = 5'd21;
+  localparam [4:0] ST_INV_DIVIDE = 5'd19;
+  localparam [4:0] ST_INV_WAIT = 5'd20;
+  localparam [4:0] ST_SNR_DIVIDE = 5'd21;
+  localparam [4:0] ST_SNR_WAIT = 5'd22;
+  localparam [4:0] ST_DONE = 5'd23;
 
   reg  [4:0] state_reg;
 
@@ -477,8 +481,6 @@ module hhb_acq_est (
   reg [15:0] phase_reg;
   reg [15:0] inv_amp_reg;
   reg [15:0] snr_reg;
-  reg inv_done_reg;
-  reg snr_done_reg;
 
   // rounding shifts drop the low bits, and the range keeps the top bits at the sign
   /* verilator lint_off UNUSEDSIGNAL */
@@ -495,36 +497,27 @@ module hhb_acq_est (
       {{(V_DIFF_W - YSQ_W) {1'b0}}, ysq_reg}
   );
 
-  wire divide_start = (state_reg == ST_DIVIDE);
-  wire inv_done;
-  wire [15:0] inv_quotient;
-  wire snr_done;
-  wire [15:0] snr_quotient;
+  // one divider, for INV_AMP first and SNR second
+  wire snr_step = (state_reg == ST_SNR_DIVIDE) || (state_reg == ST_SNR_WAIT);
+  wire divide_start = (state_reg == ST_INV_DIVIDE) || (state_reg == ST_SNR_DIVIDE);
+  wire [DIV_NUM_W-1:0] divide_num = snr_step ? {ysq_reg, 8'd0} :
+      {{(DIV_NUM_W - A8_W - 2) {1'b0}}, 2'b10, a8_reg};
+  wire [DIV_DEN_W-1:0] divide_den = snr_step ? noise_reg[V_DIFF_W-2:0] :
+      {{(DIV_DEN_W - A8_W - 1) {1'b0}}, a8_reg, 1'b0};
+  wire divide_done;
+  wire [15:0] quotient;
 
   hhb_acq_div #(
-      .NUM_W(34),
-      .DEN_W(A8_W + 1)
-  ) u_inv_div (
+      .NUM_W(DIV_NUM_W),
+      .DEN_W(DIV_DEN_W)
+  ) u_div (
       .clk     (clk),
       .rst     (rst || clear),
       .start   (divide_start),
-      .num     ({2'b10, a8_reg}),
-      .den     ({a8_reg, 1'b0}),
-      .done    (inv_done),
-      .quotient(inv_quotient)
-  );
-
-  hhb_acq_div #(
-      .NUM_W(YSQ_W + 8),
-      .DEN_W(V_DIFF_W - 1)
-  ) u_snr_div (
-      .clk     (clk),
-      .rst     (rst || clear),
-      .start   (divide_start),
-      .num     ({ysq_reg, 8'd0}),
-      .den     (noise_reg[V_DIFF_W-2:0]),
-      .done    (snr_done),
-      .quotient(snr_quotient)
+      .num     (divide_num),
+      .den     (divide_den),
+      .done    (divide_done),
+      .quotient(quotient)
   );
 
   // sequencer
@@ -534,9 +527,7 @@ module hhb_acq_est (
 
   always @(posedge clk) begin
     if (rst || clear) begin
-      state_reg    <= ST_IDLE;
-      inv_done_reg <= 1'b0;
-      snr_done_reg <= 1'b0;
+      state_reg <= ST_IDLE;
     end else begin
       case (state_reg)
         ST_IDLE: begin
@@ -581,20 +572,16 @@ module hhb_acq_est (
         ST_SQUARE_PROD: state_reg <= ST_POWER_LOW;
         ST_POWER_LOW: state_reg <= ST_POWER_HIGH;
         ST_POWER_HIGH: state_reg <= ST_NOISE;
-        ST_NOISE: state_reg <= ST_DIVIDE;
-        ST_DIVIDE: begin
-          inv_done_reg <= 1'b0;
-          snr_done_reg <= 1'b0;
-          state_reg    <= ST_DIVIDE_WAIT;
+        ST_NOISE: state_reg <= ST_INV_DIVIDE;
+        ST_INV_DIVIDE: state_reg <= ST_INV_WAIT;
+        ST_INV_WAIT: begin
+          if (divide_done) begin
+            state_reg <= ST_SNR_DIVIDE;
+          end
         end
-        ST_DIVIDE_WAIT: begin
-          if (inv_done) begin
-            inv_done_reg <= 1'b1;
-          end
-          if (snr_done) begin
-            snr_done_reg <= 1'b1;
-          end
-          if ((inv_done || inv_done_reg) && (snr_done || snr_done_reg)) begin
+        ST_SNR_DIVIDE: state_reg <= ST_SNR_WAIT;
+        ST_SNR_WAIT: begin
+          if (divide_done) begin
             state_reg <= ST_DONE;
           end
         end
@@ -654,11 +641,11 @@ module hhb_acq_est (
       phase_reg <= phase_sum[23:8];
       amp_reg   <= (amp_round[A8_W:8] > 25'd65535) ? 16'hffff : amp_round[23:8];
     end
-    if (state_reg == ST_DIVIDE_WAIT && inv_done) begin
-      inv_amp_reg <= inv_quotient;
+    if (state_reg == ST_INV_WAIT && divide_done) begin
+      inv_amp_reg <= quotient;
     end
-    if (state_reg == ST_DIVIDE_WAIT && snr_done) begin
-      snr_reg <= (noise_reg <= 0) ? 16'hffff : snr_quotient;
+    if (state_reg == ST_SNR_WAIT && divide_done) begin
+      snr_reg <= (noise_reg <= 0) ? 16'hffff : quotient;
     end
   end
 

@@ -29,6 +29,7 @@ module hhb_acq_chk #(
     input logic busy,
     input logic burst_start,
     input logic estimate_start,
+    input logic word_sample,
     input logic est_done,
     input logic [`HHB_TAG_W-1:0] job_tag_reg,
     input logic job_valid_reg,
@@ -208,6 +209,10 @@ module hhb_acq_chk #(
   a_estimate_bound :
   assert property (@(posedge clk) disable iff (rst) estimating |-> estimate_age < ESTIMATE_LIMIT);
 
+  // the estimator's shared multipliers need a free clock after every unique-word symbol
+  a_word_spacing :
+  assert property (@(posedge clk) disable iff (rst) word_sample |=> !word_sample);
+
   // idle means nothing held
   a_idle_empty :
   assert property (@(posedge clk) disable iff (rst)
@@ -254,6 +259,7 @@ bind hhb_acq hhb_acq_chk u_hhb_acq_chk (
     .busy            (busy),
     .burst_start     (burst_start),
     .estimate_start  (estimate_start),
+    .word_sample     (word_sample),
     .est_done        (est_done),
     .job_tag_reg     (job_reg[`HHB_JOB_TAG]),
     .job_valid_reg   (job_valid_reg),
