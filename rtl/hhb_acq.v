@@ -285,7 +285,6 @@ module hhb_acq (
 
   // pass 1
   wire        corr_valid;
-  wire [15:0] corr_index;
   wire [30:0] corr_re;
   wire [30:0] corr_im;
   wire [31:0] corr_energy;
@@ -303,7 +302,6 @@ module hhb_acq (
       .in_valid   (pass1_sample),
       .in_data    (s_mf_tdata),
       .out_valid  (corr_valid),
-      .out_index  (corr_index),
       .out_corr_re(corr_re),
       .out_corr_im(corr_im),
       .out_energy (corr_energy),
@@ -318,7 +316,6 @@ module hhb_acq (
       .first_index({8'd0, pair_delay_reg}),
       .window_last(window_last_reg),
       .in_valid   (corr_valid),
-      .in_index   (corr_index),
       .in_corr_re (corr_re),
       .in_corr_im (corr_im),
       .in_energy  (corr_energy),

@@ -11,7 +11,6 @@ module hhb_acq_corr #(
     input  wire                   in_valid,
     input  wire        [    31:0] in_data,
     output wire                   out_valid,
-    output wire        [    15:0] out_index,
     output wire signed [    30:0] out_corr_re,
     output wire signed [    30:0] out_corr_im,
     output wire        [    31:0] out_energy,
@@ -45,14 +44,21 @@ module hhb_acq_corr #(
   end
 
   // multiplier inputs, sample n and sample n-2
-  reg                       valid1_reg;
-  reg        [        15:0] index1_reg;
-  reg signed [SAMPLE_W-1:0] now_i_reg;
-  reg signed [SAMPLE_W-1:0] now_q_reg;
-  reg signed [SAMPLE_W-1:0] old_i_reg;
-  reg signed [SAMPLE_W-1:0] old_q_reg;
-  reg        [        31:0] hist1_reg;
-  reg        [        31:0] hist2_reg;
+  reg                        valid1_reg;
+  reg         [        15:0] index1_reg;
+  reg signed  [SAMPLE_W-1:0] now_i_reg;
+  reg signed  [SAMPLE_W-1:0] now_q_reg;
+  reg signed  [SAMPLE_W-1:0] old_i_reg;
+  reg signed  [  SAMPLE_W:0] now_sum_reg;
+  reg signed  [  SAMPLE_W:0] old_sum_reg;
+  reg signed  [  SAMPLE_W:0] old_diff_reg;
+  reg         [        31:0] hist1_reg;
+  reg         [        31:0] hist2_reg;
+
+  wire signed [SAMPLE_W-1:0] in_i = in_data[15:0];
+  wire signed [SAMPLE_W-1:0] in_q = in_data[31:16];
+  wire signed [SAMPLE_W-1:0] hist_i = hist2_reg[15:0];
+  wire signed [SAMPLE_W-1:0] hist_q = hist2_reg[31:16];
 
   always @(posedge clk) begin
     if (rst || clear) begin
@@ -71,20 +77,23 @@ module hhb_acq_corr #(
   always @(posedge clk) begin
     if (in_valid) begin
       index1_reg <= index_reg;
-      now_i_reg  <= in_data[15:0];
-      now_q_reg  <= in_data[31:16];
-      old_i_reg  <= hist2_reg[15:0];
-      old_q_reg  <= hist2_reg[31:16];
+      now_i_reg <= in_i;
+      now_q_reg <= in_q;
+      old_i_reg <= hist_i;
+      now_sum_reg <= in_i + in_q;
+      old_sum_reg <= hist_i + hist_q;
+      old_diff_reg <= hist_i - hist_q;
     end
   end
 
-  // products
+  // products, with the differential product from three multipliers
+  // old_i (now_i + now_q) - now_q (old_i - old_q) is the real part and
+  // old_i (now_i + now_q) - now_i (old_i + old_q) the imaginary part.
   reg                     valid2_reg;
   reg        [      15:0] index2_reg;
-  reg signed [PROD_W-1:0] ii_reg;
-  reg signed [PROD_W-1:0] qq_reg;
-  reg signed [PROD_W-1:0] qi_reg;
-  reg signed [PROD_W-1:0] iq_reg;
+  reg signed [ SUM_W-1:0] shared_reg;
+  reg signed [ SUM_W-1:0] cross_re_reg;
+  reg signed [ SUM_W-1:0] cross_im_reg;
   reg signed [PROD_W-1:0] i2_reg;
   reg signed [PROD_W-1:0] q2_reg;
 
@@ -98,21 +107,18 @@ module hhb_acq_corr #(
 
   always @(posedge clk) begin
     if (valid1_reg) begin
-      index2_reg <= index1_reg;
-      ii_reg     <= now_i_reg * old_i_reg;
-      qq_reg     <= now_q_reg * old_q_reg;
-      qi_reg     <= now_q_reg * old_i_reg;
-      iq_reg     <= now_i_reg * old_q_reg;
-      i2_reg     <= now_i_reg * now_i_reg;
-      q2_reg     <= now_q_reg * now_q_reg;
+      index2_reg   <= index1_reg;
+      shared_reg   <= old_i_reg * now_sum_reg;
+      cross_re_reg <= now_q_reg * old_diff_reg;
+      cross_im_reg <= now_i_reg * old_sum_reg;
+      i2_reg       <= now_i_reg * now_i_reg;
+      q2_reg       <= now_q_reg * now_q_reg;
     end
   end
 
   // differential product and power, rounded
-  wire signed [SUM_W-1:0] diff_re_sum = {ii_reg[PROD_W-1], ii_reg} + {qq_reg[PROD_W-1], qq_reg} +
-      ROUND_HALF;
-  wire signed [SUM_W-1:0] diff_im_sum = {qi_reg[PROD_W-1], qi_reg} - {iq_reg[PROD_W-1], iq_reg} +
-      ROUND_HALF;
+  wire signed [SUM_W-1:0] diff_re_sum = shared_reg - cross_re_reg + ROUND_HALF;
+  wire signed [SUM_W-1:0] diff_im_sum = shared_reg - cross_im_reg + ROUND_HALF;
   wire signed [SUM_W-1:0] power_sum = {i2_reg[PROD_W-1], i2_reg} + {q2_reg[PROD_W-1], q2_reg} +
       ROUND_HALF;
   // the shifts drop the sign extension, which the range analysis shows is redundant
@@ -263,7 +269,7 @@ module hhb_acq_corr #(
   );
 
   reg                     valid5_reg;
-  reg        [      15:0] index5_reg;
+  reg                     parity5_reg;
   reg        [PAIR_W-1:0] pair5_reg;
   reg                     old_used_reg;
   reg        [PAIR_W-1:0] pair_old_reg;
@@ -280,7 +286,7 @@ module hhb_acq_corr #(
 
   always @(posedge clk) begin
     if (valid4_reg) begin
-      index5_reg   <= index4_reg;
+      parity5_reg  <= index4_reg[0];
       pair5_reg    <= pair_reg;
       old_used_reg <= (index4_reg >= {8'd0, pair_delay});
       pair_old_reg <= pair_old;
@@ -292,13 +298,12 @@ module hhb_acq_corr #(
   // moving energy sum, one accumulator per sample parity
   reg [ENERGY_W-1:0] even_sum_reg;
   reg [ENERGY_W-1:0] odd_sum_reg;
-  wire [ENERGY_W-1:0] parity_sum = index5_reg[0] ? odd_sum_reg : even_sum_reg;
+  wire [ENERGY_W-1:0] parity_sum = parity5_reg ? odd_sum_reg : even_sum_reg;
   wire [PAIR_W-1:0] leaving = old_used_reg ? pair_old_reg : {PAIR_W{1'b0}};
   wire [ENERGY_W-1:0] energy_next = parity_sum + {{(ENERGY_W - PAIR_W) {1'b0}}, pair5_reg} -
       {{(ENERGY_W - PAIR_W) {1'b0}}, leaving};
 
   reg valid6_reg;
-  reg [15:0] index6_reg;
   reg signed [CORR_W-1:0] corr6_re_reg;
   reg signed [CORR_W-1:0] corr6_im_reg;
   reg [ENERGY_W-1:0] energy_reg;
@@ -310,10 +315,10 @@ module hhb_acq_corr #(
       odd_sum_reg  <= {ENERGY_W{1'b0}};
     end else begin
       valid6_reg <= valid5_reg;
-      if (valid5_reg && !index5_reg[0]) begin
+      if (valid5_reg && !parity5_reg) begin
         even_sum_reg <= energy_next;
       end
-      if (valid5_reg && index5_reg[0]) begin
+      if (valid5_reg && parity5_reg) begin
         odd_sum_reg <= energy_next;
       end
     end
@@ -321,7 +326,6 @@ module hhb_acq_corr #(
 
   always @(posedge clk) begin
     if (valid5_reg) begin
-      index6_reg   <= index5_reg;
       corr6_re_reg <= corr5_re_reg;
       corr6_im_reg <= corr5_im_reg;
       energy_reg   <= short_word ? {ENERGY_W{1'b0}} : energy_next;
@@ -329,7 +333,6 @@ module hhb_acq_corr #(
   end
 
   assign out_valid = valid6_reg;
-  assign out_index = index6_reg;
   assign out_corr_re = corr6_re_reg;
   assign out_corr_im = corr6_im_reg;
   assign out_energy = energy_reg;

@@ -6,7 +6,6 @@ module hhb_acq_peak (
     input  wire        [15:0] first_index,
     input  wire        [15:0] window_last,
     input  wire               in_valid,
-    input  wire        [15:0] in_index,
     input  wire signed [30:0] in_corr_re,
     input  wire signed [30:0] in_corr_im,
     input  wire        [31:0] in_energy,
@@ -29,13 +28,13 @@ module hhb_acq_peak (
   localparam integer CORR_W = 31;
   localparam integer MAG_W = CORR_W + 3;
   localparam integer MC_W = 34;
-  localparam integer SIDE_W = INDEX_W + ENERGY_W;
   localparam integer GAIN_PROD_W = MAG_W + 16;
   localparam integer THR_PROD_W = ENERGY_W + 16;
   localparam integer CMP_W = MC_W + 17;
   localparam integer PARA_NUM_W = MC_W + 1 + 15;
   localparam integer PARA_DEN_W = MC_W + 2;
   localparam integer METRIC_NUM_W = MC_W + 17;
+  localparam [INDEX_W-1:0] INDEX_MAX = 16'hffff;
   localparam [15:0] GAIN_FIX = 16'd39797;
   localparam [15:0] SPAN_EXTRA = 16'd4;
   localparam [15:0] SPAN_MIN = 16'd32;
@@ -56,26 +55,37 @@ module hhb_acq_peak (
   localparam [3:0] ST_DONE = 4'd10;
 
   // magnitude
-  wire              mag_valid;
-  wire [ MAG_W-1:0] mag_value;
-  wire [SIDE_W-1:0] mag_side;
-  wire              mag_busy;
+  wire                mag_valid;
+  wire [   MAG_W-1:0] mag_value;
+  wire [ENERGY_W-1:0] mag_side;
+  wire                mag_busy;
 
   hhb_acq_mag #(
       .IN_W  (CORR_W),
-      .SIDE_W(SIDE_W)
+      .SIDE_W(ENERGY_W)
   ) u_mag (
       .clk          (clk),
       .rst          (rst || clear),
       .in_valid     (in_valid),
       .in_x         (in_corr_re),
       .in_y         (in_corr_im),
-      .in_side      ({in_index, in_energy}),
+      .in_side      (in_energy),
       .out_valid    (mag_valid),
       .out_magnitude(mag_value),
       .out_side     (mag_side),
       .busy         (mag_busy)
   );
+
+  // sample index, counted again behind the magnitude as the correlator counts it
+  reg [INDEX_W-1:0] mag_index_reg;
+
+  always @(posedge clk) begin
+    if (rst || clear) begin
+      mag_index_reg <= {INDEX_W{1'b0}};
+    end else if (mag_valid && mag_index_reg != INDEX_MAX) begin
+      mag_index_reg <= mag_index_reg + 16'd1;
+    end
+  end
 
   // gain fix and threshold products
   reg                   valid1_reg;
@@ -121,8 +131,8 @@ module hhb_acq_peak (
 
   always @(posedge clk) begin
     mag1_reg       <= mag_value;
-    index1_reg     <= mag_side[SIDE_W-1:ENERGY_W];
-    energy1_reg    <= mag_side[ENERGY_W-1:0];
+    index1_reg     <= mag_index_reg;
+    energy1_reg    <= mag_side;
     gain_prod_reg  <= mag1_reg * GAIN_FIX;
     thr_prod2_reg  <= energy1_reg * threshold;
     index2_reg     <= index1_reg;
