@@ -173,6 +173,11 @@ in transposed form with 127 taps spaced two samples apart, and E2 is a moving
 sum over a delay line of the pair powers. With L = 1 there are no taps, C and E2
 are zero, and the burst is never found.
 
+The correlator, the magnitude and the peak search take one sample per clock.
+The differential product is formed with three multipliers, as
+I_{n-2} (I_n + Q_n) less Q_n (I_{n-2} - Q_{n-2}) for dr and less
+I_n (I_{n-2} + Q_{n-2}) for di, which gives the same integers.
+
 The widths follow from the range of the pass-1 samples. At full scale dr, di
 and I^2 + Q^2 reach 2^31 in magnitude, so D_n needs 25 bits and P_n 24 bits.
 A sum of k differential products needs 1 + ceil(log2(k 2^23 + 1)) bits, so the
