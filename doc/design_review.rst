@@ -287,3 +287,8 @@ The move of the descriptor queue from flops into one 2P 256x32 macro, and the re
      - The testbench's APB master checks the wait of every access against the store rule.
      - ``apb_wait_push``, ``apb_wait_desc9``, ``apb_wait_full``, ``apb_wait_late``
      - passes
+   * - The correlator's delay-line macro fed the moving-sum adders of the window energy directly. Its clock-to-output of about 5.3 ns and two 32-bit adders left +1.00 ns before placement, the worst path of the hub, which wires would take.
+     - medium
+     - The read is issued one stage early and its data registered, so the adders start from a flop and no latency changes.
+     - ``make synth SYNTH_TOP=hhb_acq`` (worst slack +1.59 ns, no path from the macro among the worst endpoints); unit bench of ``hhb_acq`` in both simulators and ``short_qpsk``, bit exact
+     - passes
