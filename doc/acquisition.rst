@@ -513,7 +513,8 @@ The figures below come from the bit-accurate model at 2.5 Msym/s, with the
 resampler, interpolator and matched filter of the timing unit ahead of the
 search. Each table is printed by
 ``python3 dv/tests/unit_front.py --measure-acq NAME --bursts 40``, with the
-name given in its heading, and ``make measure`` runs all four.
+name given in its heading and, for the detection table, ``--esn0 3``.
+``make measure`` runs all four.
 
 Fractional timing (``timing``)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -834,16 +835,16 @@ when more than 2 % of its data symbols are decided wrongly after derotation.
      - Bursts with a slip
    * - 16
      - 0.00197
-     - 0.00487
+     - 0.00485
      - 0.025
      - 0.050
    * - 32
-     - 0.00073
-     - 0.00155
+     - 0.00072
+     - 0.00156
      - 0.000
      - 0.000
    * - 64
-     - 0.00028
+     - 0.00029
      - 0.00066
      - 0.000
      - 0.000
@@ -864,7 +865,7 @@ are otherwise within 0.0004 cycles per symbol:
    * - 0.002
      - 0.000
    * - 0.003
-     - 0.450
+     - 0.425
    * - 0.004
      - 1.000
    * - 0.005
