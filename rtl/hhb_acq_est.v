@@ -194,8 +194,8 @@ module hhb_acq_est (
   end
 
   // shared multipliers
-  // The intake uses them in two clocks per symbol (real then imaginary lag
-  // products and squares), the sweep in one clock per symbol.
+  // The intake holds each symbol for two clocks (real, then imaginary products),
+  // so in_valid must never be high in two clocks in a row.
   reg                  hold_use_reg;
   reg signed [R_W-1:0] hold_r_re_reg;
   reg signed [R_W-1:0] hold_r_im_reg;
