@@ -302,10 +302,10 @@ when it was pushed can still be popped late.
 
 For example, let the queue hold L1 to L4 with their starts already past and
 then X, with no burst active and a sample in every cycle. L1 is popped late
-with sample a0 and L2, already loaded behind it, with a0 + 2. L3 is seen from
+with sample a0 and L2, already loaded behind it, with a0 + 3. L3 is seen from
 a0 + 14 and popped then, L4 from a0 + 24 and X from a0 + 34. X is popped late
 if its start is before the count of the sample of cycle a0 + 34, even though it
-may lie 16 cycles after the pop of L3. Late pops in a row are thus spaced 2, 12
+may lie 16 cycles after the pop of L3. Late pops in a row are thus spaced 3, 11
 and then 10 cycles apart.
 
 Burst issue
@@ -321,11 +321,12 @@ advance the sample counter.
 The issue logic walks the valid samples in order. For each sample n with count
 c(n) it evaluates the loaded head of the queue (if any) as d = (c(n) - START) mod
 2^48 and keeps this state across samples: whether a burst is active, the
-number r of samples that the active burst can still take, whether sample n - 1
-offered a job, and whether sample n - 1 belonged to a burst. These are the
-steps for sample n, as the reference model must run them:
+number r of samples that the active burst can still take, whether samples
+n - 1 and n - 2 offered a job, and whether sample n - 1 belonged to a burst.
+These are the steps for sample n, as the reference model must run them:
 
-1. If sample n - 1 offered a job, sample n offers none. Go to step 4.
+1. Spacing. If sample n - 1 or sample n - 2 offered a job, sample n offers none.
+   Go to step 4.
 2. Start. If d = 0, the head's job is offered with sample n. When it is taken,
    the head is popped, an active burst (if any) ends before sample n, sample n
    is the burst's first sample, the burst becomes active and r = ``LEN``.
@@ -339,9 +340,16 @@ steps for sample n, as the reference model must run them:
 A head with d in [2^47, 2^48) waits. A start that is not taken leaves the head
 in the queue, and it is late from the next sample on. The reference model
 takes every offered job, which holds as long as ``hhb_rsmp`` keeps
-``s_job_ready`` high. Note that two descriptors whose starts are one sample
-apart cannot both start, because the sample after a start offers no job, so
-the second one is popped late.
+``s_job_ready`` high.
+
+Step 1 sets the minimum spacing of start times to three samples, the same
+number whether the samples arrive in every cycle or with gaps. ``hhb_rsmp``
+takes no job in the two cycles after it has taken one (`Front end`, section
+Jobs), and the rule keeps every offer out of those cycles. A descriptor whose
+start lies one or two samples after the sample of an offer is therefore never
+started. Its head is late from the sample after its start time and is popped
+as an empty burst with ``LATE`` under step 3, and its status record is sent in
+order. Two late pops are at least three samples apart for the same reason.
 
 Markers and job port
 ~~~~~~~~~~~~~~~~~~~~

@@ -303,7 +303,9 @@ the previous cycle:
 - if a burst was active and did not end, or started, the shadow copy was idle
   and not being loaded, and its output queue held at most four entries.
 
-After a start ``s_job_ready`` is therefore low for at least two cycles. The
+After a start ``s_job_ready`` is therefore low for at least two cycles.
+``hhb_ctl`` makes no offer in the two samples after an offer (`Control`,
+section Burst issue), so a start is never refused for this. The
 shadow copy is busy for 4R - 1 cycles after each burst end (R of the ending
 burst). The worst case for the queue follows a burst at R = 16 and HB = 2
 with a burst at R = 1, where the outgoing burst needs about 150 cycles in the

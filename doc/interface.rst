@@ -386,6 +386,10 @@ sample as d = (counter - START) mod 2^48. Ordering rules:
 - The head starts when d = 0 and the resampler can take its job. The sample at
   which d = 0 is the first sample of the burst. If a burst is still active, it
   ends before that sample.
+- Start times must be at least three samples apart. A head whose start lies one
+  or two samples after the sample on which the previous burst started, or on
+  which a late head was popped, is not started. It is late from then on and is
+  popped as described below, and its status record carries ``LATE``.
 - The head is late when d lies in [1, 2^47). A late head waits until no burst
   is active and the resampler can take a job, and is then popped as an empty
   burst with the ``LATE`` flag.
@@ -701,6 +705,8 @@ Requests that meet
    * - pop during the wait of a push to a full queue
      - the push succeeds, because room is judged in the access cycle with PREADY high
    * - two descriptors with the same start time
+     - the first starts, the second is late
+   * - a start time one or two samples after another start
      - the first starts, the second is late
    * - a start time inside the active burst
      - the active burst ends before the new burst's first sample

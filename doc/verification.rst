@@ -536,7 +536,7 @@ back, and the other top-level cases leave one idle cycle between transfers
      - four groups of a one-sample burst, a descriptor already late and a third descriptor: the third starts 14 cycles after the first (on time) or 13 cycles after it (late), then two late pops 10 cycles apart, and a burst that starts 10 cycles after a late pop, just in time, ``CNT_LATE`` 8. In the model, each of the four boundary starts moved by one cycle toward the other outcome takes that outcome
    * - ``apb_wait_close_starts``
      - hub, soft
-     - the groups of ``apb_wait_late`` with a second burst that starts two samples after the first instead of a late descriptor, a known issue (see Runs)
+     - the groups of ``apb_wait_late`` with a second burst that starts two samples after the first instead of a late descriptor, which is popped late
    * - ``backpressure_hold``
      - hub, soft
      - ``m_axis`` held low for 9,000 cycles, longer than a burst's output, while the output of one burst waits and two more bursts arrive, then 40 % ready, four bursts with QPSK and 8PSK
@@ -1310,12 +1310,6 @@ in 791 clocks and the burst buffer peaks at 390 of 1,024 samples; with the
 widest search window (``throughput_search64``) the peak is 519 samples.
 ``ver_pll_step_8psk`` loses its codeword after the frequency step, as the
 tracking chapter states for 8PSK at rate 3/4.
-
-``apb_wait_close_starts`` is marked as a known issue. The model takes every
-offered job, whereas ``hhb_rsmp`` keeps ``s_job_ready`` low for at least two
-cycles after a start (`Front end`, section Jobs). A descriptor that starts two
-samples after another start is therefore refused and popped late by the
-design, as specified, while the model starts it.
 
 The main path ``main_qpsk`` in the hub build also passed once in Icarus, outside
 the suite, with ``run.py --case main_qpsk --sim icarus --build hub --all-sims``.

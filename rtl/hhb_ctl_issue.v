@@ -77,6 +77,7 @@ module hhb_ctl_issue #(
   reg [LEN_W-1:0] remain_reg;
   reg end_len_reg;
   reg prev_offer_reg;
+  reg older_offer_reg;
   reg prev_in_burst_reg;
 
   // descriptor words of the head
@@ -109,12 +110,14 @@ module hhb_ctl_issue #(
   wire head_is_late = b_shifted_reg ? b_next_late_reg : b_head_late_reg;
 
   // state after the sample in stage C, used only when that sample offers nothing
-  wire last_offer = c_valid_reg ? c_offer : prev_offer_reg;
+  // an offer in either of the two samples before holds off the next offer,
+  // because hhb_rsmp takes no job in the two cycles after one
+  wire recent_offer = c_valid_reg ? (c_offer || prev_offer_reg) : (prev_offer_reg || older_offer_reg);
   wire last_in_burst = c_valid_reg ? active_reg : prev_in_burst_reg;
   wire still_active = active_reg && !(c_valid_reg && remain_reg == LEN_ONE);
 
-  wire start_next = b_valid_reg && !last_offer && head_valid && head_is_zero;
-  wire               late_next = b_valid_reg && !last_offer && head_valid && head_is_late &&
+  wire start_next = b_valid_reg && !recent_offer && head_valid && head_is_zero;
+  wire               late_next = b_valid_reg && !recent_offer && head_valid && head_is_late &&
       !still_active && !last_in_burst;
 
   // job record of the head
@@ -234,11 +237,13 @@ module hhb_ctl_issue #(
       remain_reg        <= {LEN_W{1'b0}};
       end_len_reg       <= 1'b0;
       prev_offer_reg    <= 1'b0;
+      older_offer_reg   <= 1'b0;
       prev_in_burst_reg <= 1'b0;
     end else begin
       end_len_reg <= 1'b0;
       if (c_take) begin
         prev_offer_reg    <= c_offer;
+        older_offer_reg   <= prev_offer_reg;
         prev_in_burst_reg <= sob || active_reg;
         if (sob) begin
           active_reg  <= (c_len_reg != LEN_ONE);

@@ -240,6 +240,7 @@ def run(cycles, pushes, regs, soft_resets=()):
     active = False
     left = 0
     prev_offered = False
+    older_offered = False
     prev_in_burst = False
     sample = 0
 
@@ -263,7 +264,7 @@ def run(cycles, pushes, regs, soft_resets=()):
         return events.setdefault(cycle, {"valid": 0, "sob": 0, "eob": 0, "data": 0})
 
     def flush(threshold):
-        nonlocal active, prev_offered, prev_in_burst, epoch, load_free
+        nonlocal active, prev_offered, older_offered, prev_in_burst, epoch, load_free
         for cycle in [c for c in events if c >= threshold]:
             if events[cycle]["eob"] and cycle in eob_bursts:
                 cut.add(eob_bursts[cycle])
@@ -273,6 +274,7 @@ def run(cycles, pushes, regs, soft_resets=()):
             ghosts.append([len(jobs) - 1, left])
         active = False
         prev_offered = False
+        older_offered = False
         prev_in_burst = False
         del queue[:]
         del ready_at[:]
@@ -309,7 +311,7 @@ def run(cycles, pushes, regs, soft_resets=()):
         head = queue[0] if queue and ready_at[0] is not None and ready_at[0] <= cycle else None
         delta = (counter - head["start"]) & COUNTER_MASK if head else None
         offered = False
-        if not prev_offered and head is not None:
+        if not prev_offered and not older_offered and head is not None:
             if delta == 0:
                 load_free = pop_head(cycle, load_free)
                 if active:
@@ -338,6 +340,7 @@ def run(cycles, pushes, regs, soft_resets=()):
                 event(out + 1)["eob"] = 1
                 eob_bursts[out + 1] = len(jobs) - 1
                 active = False
+        older_offered = prev_offered
         prev_offered = offered
         prev_in_burst = in_burst
         sample += 1
