@@ -1,23 +1,42 @@
 module hhb_rsmp_fir (
     input  wire        clk,
     input  wire        rst,
+    // a_R[k] sits sign-extended in 16 bits, of which only its range is read
+    /* verilator lint_off UNUSEDSIGNAL */
     input  wire [63:0] coef,
+    /* verilator lint_on UNUSEDSIGNAL */
     input  wire        s_valid,
     input  wire [31:0] s_data,
     output wire        m_valid,
     output wire [31:0] m_data
 );
 
+  // the table's functions and halfband taps are used elsewhere
+  /* verilator lint_off UNUSEDPARAM */
+  `include "gen/hhb_rsmp_tables.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
   localparam integer SMP_W = 16;
   localparam integer TAPS = 7;
   localparam integer UNIQUE = 4;
   localparam integer PAIR_W = SMP_W + 1;
-  localparam integer COEF_W = 16;
-  localparam integer PROD_W = PAIR_W + COEF_W;
-  localparam integer SUM_W = PROD_W + 2;
+  localparam integer SLOT_W = 16;
+  localparam integer SUM_W = 32;
   localparam integer OUT_SHIFT = 14;
   localparam integer LATENCY = 5;
-  localparam signed [SUM_W-1:0] ROUND = 35'sd8192;
+  localparam signed [SUM_W-1:0] ROUND = 32'sd8192;
+
+  function integer coef_width;
+    input integer index;
+    begin
+      case (index)
+        0: coef_width = RSMP_DROOP_W0;
+        1: coef_width = RSMP_DROOP_W1;
+        2: coef_width = RSMP_DROOP_W2;
+        default: coef_width = RSMP_DROOP_W3;
+      endcase
+    end
+  endfunction
 
   reg [LATENCY-1:0] valid_pipe_reg;
 
@@ -39,7 +58,6 @@ module hhb_rsmp_fir (
       reg signed [SMP_W-1:0] tap_reg[0:TAPS-1];
       reg signed [SMP_W-1:0] tap_next[0:TAPS-1];
       reg signed [PAIR_W-1:0] pair_reg[0:UNIQUE-1];
-      reg signed [PROD_W-1:0] prod_reg[0:UNIQUE-1];
       reg signed [SUM_W-1:0] partial_reg[0:1];
       reg signed [SUM_W-1:0] total_reg;
       wire [SMP_W-1:0] rounded;
@@ -75,16 +93,21 @@ module hhb_rsmp_fir (
         end
       end
 
-      always @(posedge clk) begin
-        for (k = 0; k < UNIQUE; k = k + 1) begin
-          prod_reg[k] <= pair_reg[k] * $signed(coef[k*COEF_W+:COEF_W]);
-        end
-      end
-
+      // a pair lies in -2^16..2^16 - 2, so each product fits 16 bits above its coefficient
       wire signed [SUM_W-1:0] prod_ext[0:UNIQUE-1];
 
-      for (index = 0; index < UNIQUE; index = index + 1) begin : g_ext
-        assign prod_ext[index] = {{(SUM_W - PROD_W) {prod_reg[index][PROD_W-1]}}, prod_reg[index]};
+      for (index = 0; index < UNIQUE; index = index + 1) begin : g_tap
+        localparam integer COEF_W = coef_width(index);
+        localparam integer PROD_W = SMP_W + COEF_W;
+
+        wire signed [COEF_W-1:0] tap_coef = coef[index*SLOT_W+:COEF_W];
+        reg signed  [PROD_W-1:0] prod_reg;
+
+        always @(posedge clk) begin
+          prod_reg <= pair_reg[index] * tap_coef;
+        end
+
+        assign prod_ext[index] = {{(SUM_W - PROD_W) {prod_reg[PROD_W-1]}}, prod_reg};
       end
 
       always @(posedge clk) begin

@@ -1,4 +1,6 @@
-module hhb_rsmp_hb (
+module hhb_rsmp_hb #(
+    parameter integer SHARED = 0
+) (
     input  wire        clk,
     input  wire        rst,
     input  wire        s_valid,
@@ -9,31 +11,54 @@ module hhb_rsmp_hb (
     output wire [31:0] m_data
 );
 
+  // the table's functions and droop widths are used elsewhere
+  /* verilator lint_off UNUSEDPARAM */
   `include "gen/hhb_rsmp_tables.vh"
+  /* verilator lint_on UNUSEDPARAM */
 
   localparam integer SMP_W = 16;
-  localparam integer TAPS = 19;
-  localparam integer CENTER = 9;
   localparam integer UNIQUE = 5;
+  localparam integer ODD_DEPTH = 2 * UNIQUE - 1;
+  localparam integer EVEN_DEPTH = 5;
   localparam integer PAIR_W = SMP_W + 1;
-  localparam integer COEF_W = 16;
-  localparam integer PROD_W = PAIR_W + COEF_W;
-  localparam integer SUM_W = PROD_W + 3;
+  localparam integer COEF_SLOT_W = 16;
+  localparam integer SUM_W = 33;
   localparam integer OUT_SHIFT = 16;
-  localparam integer LATENCY = 5;
   localparam integer CENTER_SHIFT = 15;
-  localparam signed [SUM_W-1:0] ROUND = 36'sd32768;
+  localparam integer LANES = (SHARED != 0) ? 1 : 2;
+  localparam integer LATENCY = (SHARED != 0) ? 6 : 5;
+  localparam signed [SUM_W-1:0] ROUND = 33'sd32768;
 
-  wire signed [COEF_W-1:0] coef[0:UNIQUE-1];
-  assign coef[0] = RSMP_HB_C0;
-  assign coef[1] = RSMP_HB_C1;
-  assign coef[2] = RSMP_HB_C2;
-  assign coef[3] = RSMP_HB_C3;
-  assign coef[4] = RSMP_HB_C4;
+  function signed [COEF_SLOT_W-1:0] coef_at;
+    input integer index;
+    begin
+      case (index)
+        0: coef_at = RSMP_HB_C0;
+        1: coef_at = RSMP_HB_C1;
+        2: coef_at = RSMP_HB_C2;
+        3: coef_at = RSMP_HB_C3;
+        default: coef_at = RSMP_HB_C4;
+      endcase
+    end
+  endfunction
+
+  function integer coef_width;
+    input integer index;
+    begin
+      case (index)
+        0: coef_width = RSMP_HB_W0;
+        1: coef_width = RSMP_HB_W1;
+        2: coef_width = RSMP_HB_W2;
+        3: coef_width = RSMP_HB_W3;
+        default: coef_width = RSMP_HB_W4;
+      endcase
+    end
+  endfunction
 
   // output phase, high when the newest sample has an odd index
   reg  odd_reg;
   wire fire = s_valid && (s_pair || odd_reg);
+  wire even_in = s_valid && (s_pair || !odd_reg);
 
   always @(posedge clk) begin
     if (rst) begin
@@ -55,82 +80,130 @@ module hhb_rsmp_hb (
 
   assign m_valid = valid_pipe_reg[LATENCY-1];
 
+  // pre-added pairs and centre tap of each part, held from the fire cycle
+  wire signed [PAIR_W-1:0] pair_out[0:1][0:UNIQUE-1];
+  wire signed [SMP_W-1:0] center_out[0:1];
+  wire [SMP_W-1:0] rounded[0:LANES-1];
+
   genvar part;
+  genvar lane;
   genvar index;
   generate
     for (part = 0; part < 2; part = part + 1) begin : g_part
-      // tap k holds u[n - k] for the newest index n
-      reg signed [SMP_W-1:0] tap_reg[0:TAPS-1];
-      reg signed [SMP_W-1:0] tap_next[0:TAPS-1];
+      // only odd-indexed samples meet non-zero taps, apart from the centre
+      reg signed [SMP_W-1:0] odd_line_reg[0:ODD_DEPTH-1];
+      reg signed [SMP_W-1:0] even_line_reg[0:EVEN_DEPTH-1];
+      reg signed [SMP_W-1:0] odd_now[0:ODD_DEPTH];
       reg signed [PAIR_W-1:0] pair_reg[0:UNIQUE-1];
       reg signed [SMP_W-1:0] center_reg;
-      reg signed [PROD_W-1:0] prod_reg[0:UNIQUE-1];
-      reg signed [SMP_W-1:0] center_delay_reg;
-      reg signed [SUM_W-1:0] partial_reg[0:1];
-      reg signed [SUM_W-1:0] total_reg;
-      wire [SMP_W-1:0] rounded;
 
       wire signed [SMP_W-1:0] first = s_first[part*SMP_W+:SMP_W];
       wire signed [SMP_W-1:0] second = s_second[part*SMP_W+:SMP_W];
       integer k;
 
-      // delay line after this cycle's samples
+      // odd_now[k] is u[n - 2k] for the newest index n
       always @(*) begin
-        if (s_pair) begin
-          tap_next[0] = second;
-          tap_next[1] = first;
-          for (k = 2; k < TAPS; k = k + 1) begin
-            tap_next[k] = tap_reg[k-2];
-          end
-        end else begin
-          tap_next[0] = first;
-          for (k = 1; k < TAPS; k = k + 1) begin
-            tap_next[k] = tap_reg[k-1];
-          end
+        odd_now[0] = s_pair ? second : first;
+        for (k = 1; k <= ODD_DEPTH; k = k + 1) begin
+          odd_now[k] = odd_line_reg[k-1];
         end
       end
 
       always @(posedge clk) begin
         if (rst) begin
-          for (k = 0; k < TAPS; k = k + 1) begin
-            tap_reg[k] <= {SMP_W{1'b0}};
+          for (k = 0; k < ODD_DEPTH; k = k + 1) begin
+            odd_line_reg[k] <= {SMP_W{1'b0}};
           end
-        end else if (s_valid) begin
-          for (k = 0; k < TAPS; k = k + 1) begin
-            tap_reg[k] <= tap_next[k];
+          for (k = 0; k < EVEN_DEPTH; k = k + 1) begin
+            even_line_reg[k] <= {SMP_W{1'b0}};
+          end
+        end else begin
+          if (fire) begin
+            for (k = 0; k < ODD_DEPTH; k = k + 1) begin
+              odd_line_reg[k] <= odd_now[k];
+            end
+          end
+          if (even_in) begin
+            even_line_reg[0] <= first;
+            for (k = 1; k < EVEN_DEPTH; k = k + 1) begin
+              even_line_reg[k] <= even_line_reg[k-1];
+            end
           end
         end
       end
 
-      // symmetric pre-add
+      // symmetric pre-add, the centre is u[n - 9]
       always @(posedge clk) begin
         if (fire) begin
           for (k = 0; k < UNIQUE; k = k + 1) begin
-            pair_reg[k] <= tap_next[2*k] + tap_next[TAPS-1-2*k];
+            pair_reg[k] <= odd_now[k] + odd_now[ODD_DEPTH-k];
           end
-          center_reg <= tap_next[CENTER];
+          center_reg <= s_pair ? even_line_reg[EVEN_DEPTH-2] : even_line_reg[EVEN_DEPTH-1];
         end
       end
 
-      // products
-      always @(posedge clk) begin
-        for (k = 0; k < UNIQUE; k = k + 1) begin
-          prod_reg[k] <= pair_reg[k] * coef[k];
-        end
-        center_delay_reg <= center_reg;
+      for (index = 0; index < UNIQUE; index = index + 1) begin : g_out
+        assign pair_out[part][index] = pair_reg[index];
       end
+      assign center_out[part] = center_reg;
+    end
 
-      // sum, centre tap is 2^15
+    for (lane = 0; lane < LANES; lane = lane + 1) begin : g_lane
+      wire signed [PAIR_W-1:0] pair_in[0:UNIQUE-1];
+      wire signed [SMP_W-1:0] center_in;
       wire signed [SUM_W-1:0] prod_ext[0:UNIQUE-1];
+      reg signed [SMP_W-1:0] center_delay_reg;
+      reg signed [SUM_W-1:0] partial_reg[0:1];
+      reg signed [SUM_W-1:0] total_reg;
+
+      if (SHARED != 0) begin : g_select
+        // I goes through in the cycle after the fire and Q in the next, which
+        // holds because a halfband fed one sample at a time fires every other one
+        reg second_part_reg;
+
+        always @(posedge clk) begin
+          if (rst) begin
+            second_part_reg <= 1'b0;
+          end else begin
+            second_part_reg <= valid_pipe_reg[0];
+          end
+        end
+
+        for (index = 0; index < UNIQUE; index = index + 1) begin : g_tap
+          assign pair_in[index] = second_part_reg ? pair_out[1][index] : pair_out[0][index];
+        end
+        assign center_in = second_part_reg ? center_out[1] : center_out[0];
+      end else begin : g_fixed
+        for (index = 0; index < UNIQUE; index = index + 1) begin : g_tap
+          assign pair_in[index] = pair_out[lane][index];
+        end
+        assign center_in = center_out[lane];
+      end
+
+      // a pair lies in -2^16..2^16 - 2, so each product fits 16 bits above its tap
+      for (index = 0; index < UNIQUE; index = index + 1) begin : g_tap
+        localparam integer PROD_W = SMP_W + coef_width(index);
+        localparam signed [COEF_SLOT_W-1:0] COEF = coef_at(index);
+
+        reg signed [PROD_W-1:0] prod_reg;
+
+        always @(posedge clk) begin
+          prod_reg <= pair_in[index] * COEF;
+        end
+
+        assign prod_ext[index] = {{(SUM_W - PROD_W) {prod_reg[PROD_W-1]}}, prod_reg};
+      end
+
+      always @(posedge clk) begin
+        center_delay_reg <= center_in;
+      end
+
+      // sum, the centre tap is 2^15
       wire signed [SUM_W-1:0] center_ext = {
         {(SUM_W - SMP_W - CENTER_SHIFT) {center_delay_reg[SMP_W-1]}},
         center_delay_reg,
         {CENTER_SHIFT{1'b0}}
       };
-
-      for (index = 0; index < UNIQUE; index = index + 1) begin : g_ext
-        assign prod_ext[index] = {{(SUM_W - PROD_W) {prod_reg[index][PROD_W-1]}}, prod_reg[index]};
-      end
 
       always @(posedge clk) begin
         partial_reg[0] <= prod_ext[0] + prod_ext[1] + prod_ext[2] + ROUND;
@@ -146,10 +219,22 @@ module hhb_rsmp_hb (
       ) u_sat (
           .clk     (clk),
           .in_data (total_reg),
-          .out_data(rounded)
+          .out_data(rounded[lane])
       );
+    end
 
-      assign m_data[part*SMP_W+:SMP_W] = rounded;
+    if (SHARED != 0) begin : g_join
+      reg [SMP_W-1:0] first_part_reg;
+
+      always @(posedge clk) begin
+        if (valid_pipe_reg[LATENCY-2]) begin
+          first_part_reg <= rounded[0];
+        end
+      end
+
+      assign m_data = {rounded[0], first_part_reg};
+    end else begin : g_join
+      assign m_data = {rounded[1], rounded[0]};
     end
   endgenerate
 

@@ -187,7 +187,9 @@ module hhb_rsmp_post (
       .m_data  (hb1_data)
   );
 
-  hhb_rsmp_hb u_hb2 (
+  hhb_rsmp_hb #(
+      .SHARED(1)
+  ) u_hb2 (
       .clk     (clk),
       .rst     (rst),
       .s_valid (hb1_valid),
