@@ -200,6 +200,71 @@ is exactly one.
      - 20290
      - 32768
 
+Datapath
+--------
+
+The droop FIR and the halfbands are folded. Each adds the two samples that
+share a coefficient before the multiply. A halfband holds only the
+odd-indexed samples that meet a non-zero tap, and takes its centre sample
+from a line of the five newest even-indexed samples. Every product and sum is
+held in a width that carries its full range, so the folded form gives exactly
+the values of `Arithmetic`_. A pre-added pair lies in -2^16..2^16 - 2, so a
+product needs 16 bits more than its coefficient.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Filter
+     - Coefficient widths (bits)
+     - Sum width (bits)
+   * - droop FIR, a_R[0] to a_R[3]
+     - 8, 12, 14, 16
+     - 32
+   * - halfband, h[0], h[2], h[4], h[6], h[8]
+     - 9, 11, 12, 14, 16
+     - 33
+
+The width w of a coefficient is the smallest for which its largest magnitude
+over every R lies below 2^(w - 1). The generator derives the widths from the
+tables and writes them with them (``RSMP_DROOP_W0`` to ``RSMP_DROOP_W3``,
+``RSMP_HB_W0`` to ``RSMP_HB_W4``).
+
+The combs and every later stage are shared by the bursts and take up to one
+item per clock, which they need while a burst is being finished. Each
+multiplier has registered operands, and its products are summed in the same
+clock.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Stage
+     - Clocks per output, at least
+     - Multipliers
+     - Latency (clocks)
+   * - fine gain
+     - 1
+     - 2
+     - 2
+   * - droop FIR
+     - 1
+     - 8, one set for I and one for Q
+     - 4
+   * - first halfband
+     - 1 at R = 1, 2 otherwise
+     - 10, one set for I and one for Q
+     - 4
+   * - second halfband
+     - 2
+     - 5, shared by I and Q
+     - 5
+
+The second halfband computes I in the clock after its samples are complete
+and Q in the next, and I waits one clock in a register. The droop FIR and
+the first halfband are not shared, because they must run at one item per
+clock while a burst is being finished. The shared stages have to empty the
+sample queue faster than a burst at M = 2 fills it, which takes more than one
+item every two clocks.
+
 Burst length and flush
 ----------------------
 

@@ -23,7 +23,7 @@ module hhb_rsmp_fir (
   localparam integer SLOT_W = 16;
   localparam integer SUM_W = 32;
   localparam integer OUT_SHIFT = 14;
-  localparam integer LATENCY = 5;
+  localparam integer LATENCY = 4;
   localparam signed [SUM_W-1:0] ROUND = 32'sd8192;
 
   function integer coef_width;
@@ -101,13 +101,9 @@ module hhb_rsmp_fir (
         localparam integer PROD_W = SMP_W + COEF_W;
 
         wire signed [COEF_W-1:0] tap_coef = coef[index*SLOT_W+:COEF_W];
-        reg signed  [PROD_W-1:0] prod_reg;
+        wire signed [PROD_W-1:0] prod = pair_reg[index] * tap_coef;
 
-        always @(posedge clk) begin
-          prod_reg <= pair_reg[index] * tap_coef;
-        end
-
-        assign prod_ext[index] = {{(SUM_W - PROD_W) {prod_reg[PROD_W-1]}}, prod_reg};
+        assign prod_ext[index] = {{(SUM_W - PROD_W) {prod[PROD_W-1]}}, prod};
       end
 
       always @(posedge clk) begin

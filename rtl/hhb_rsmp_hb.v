@@ -26,7 +26,7 @@ module hhb_rsmp_hb #(
   localparam integer OUT_SHIFT = 16;
   localparam integer CENTER_SHIFT = 15;
   localparam integer LANES = (SHARED != 0) ? 1 : 2;
-  localparam integer LATENCY = (SHARED != 0) ? 6 : 5;
+  localparam integer LATENCY = (SHARED != 0) ? 5 : 4;
   localparam signed [SUM_W-1:0] ROUND = 33'sd32768;
 
   function signed [COEF_SLOT_W-1:0] coef_at;
@@ -152,7 +152,6 @@ module hhb_rsmp_hb #(
       wire signed [PAIR_W-1:0] pair_in[0:UNIQUE-1];
       wire signed [SMP_W-1:0] center_in;
       wire signed [SUM_W-1:0] prod_ext[0:UNIQUE-1];
-      reg signed [SMP_W-1:0] center_delay_reg;
       reg signed [SUM_W-1:0] partial_reg[0:1];
       reg signed [SUM_W-1:0] total_reg;
 
@@ -185,24 +184,14 @@ module hhb_rsmp_hb #(
         localparam integer PROD_W = SMP_W + coef_width(index);
         localparam signed [COEF_SLOT_W-1:0] COEF = coef_at(index);
 
-        reg signed [PROD_W-1:0] prod_reg;
+        wire signed [PROD_W-1:0] prod = pair_in[index] * COEF;
 
-        always @(posedge clk) begin
-          prod_reg <= pair_in[index] * COEF;
-        end
-
-        assign prod_ext[index] = {{(SUM_W - PROD_W) {prod_reg[PROD_W-1]}}, prod_reg};
-      end
-
-      always @(posedge clk) begin
-        center_delay_reg <= center_in;
+        assign prod_ext[index] = {{(SUM_W - PROD_W) {prod[PROD_W-1]}}, prod};
       end
 
       // sum, the centre tap is 2^15
       wire signed [SUM_W-1:0] center_ext = {
-        {(SUM_W - SMP_W - CENTER_SHIFT) {center_delay_reg[SMP_W-1]}},
-        center_delay_reg,
-        {CENTER_SHIFT{1'b0}}
+        {(SUM_W - SMP_W - CENTER_SHIFT) {center_in[SMP_W-1]}}, center_in, {CENTER_SHIFT{1'b0}}
       };
 
       always @(posedge clk) begin
