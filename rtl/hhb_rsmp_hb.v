@@ -11,7 +11,7 @@ module hhb_rsmp_hb #(
     output wire [31:0] m_data
 );
 
-  // the table's functions and droop widths are used elsewhere
+  // the table's functions and widths are used elsewhere
   /* verilator lint_off UNUSEDPARAM */
   `include "gen/hhb_rsmp_tables.vh"
   /* verilator lint_on UNUSEDPARAM */
@@ -22,6 +22,7 @@ module hhb_rsmp_hb #(
   localparam integer EVEN_DEPTH = 5;
   localparam integer PAIR_W = SMP_W + 1;
   localparam integer COEF_SLOT_W = 16;
+  localparam integer DIGITS = COEF_SLOT_W + 1;
   localparam integer SUM_W = 33;
   localparam integer OUT_SHIFT = 16;
   localparam integer CENTER_SHIFT = 15;
@@ -42,18 +43,30 @@ module hhb_rsmp_hb #(
     end
   endfunction
 
-  function integer coef_width;
-    input integer index;
+  // digit of the non-adjacent form, -1, 0 or 1 at each power of two
+  function integer signed_digit;
+    input [COEF_SLOT_W-1:0] value;
+    input integer position;
+    integer rest;
+    integer digit;
+    integer step;
     begin
-      case (index)
-        0: coef_width = RSMP_HB_W0;
-        1: coef_width = RSMP_HB_W1;
-        2: coef_width = RSMP_HB_W2;
-        3: coef_width = RSMP_HB_W3;
-        default: coef_width = RSMP_HB_W4;
-      endcase
+      rest  = {{(32 - COEF_SLOT_W) {value[COEF_SLOT_W-1]}}, value};
+      digit = 0;
+      for (step = 0; step <= position; step = step + 1) begin
+        if (rest[0] == 1'b0) begin
+          digit = 0;
+        end else if (rest[1] == 1'b0) begin
+          digit = 1;
+        end else begin
+          digit = -1;
+        end
+        rest = (rest - digit) >>> 1;
+      end
+      signed_digit = digit;
     end
   endfunction
+
 
   // output phase, high when the newest sample has an odd index
   reg  odd_reg;
@@ -88,6 +101,7 @@ module hhb_rsmp_hb #(
   genvar part;
   genvar lane;
   genvar index;
+  genvar position;
   generate
     for (part = 0; part < 2; part = part + 1) begin : g_part
       // only odd-indexed samples meet non-zero taps, apart from the centre
@@ -179,14 +193,31 @@ module hhb_rsmp_hb #(
         assign center_in = center_out[lane];
       end
 
-      // a pair lies in -2^16..2^16 - 2, so each product fits 16 bits above its tap
+      // each product is a sum of shifted pairs, one per non-zero digit, which
+      // takes fewer adders than the binary digits of the taps
       for (index = 0; index < UNIQUE; index = index + 1) begin : g_tap
-        localparam integer PROD_W = SMP_W + coef_width(index);
         localparam signed [COEF_SLOT_W-1:0] COEF = coef_at(index);
 
-        wire signed [PROD_W-1:0] prod = pair_in[index] * COEF;
+        wire signed [SUM_W-1:0] pair_ext = {
+          {(SUM_W - PAIR_W) {pair_in[index][PAIR_W-1]}}, pair_in[index]
+        };
+        wire signed [SUM_W-1:0] running[0:DIGITS];
 
-        assign prod_ext[index] = {{(SUM_W - PROD_W) {prod[PROD_W-1]}}, prod};
+        assign running[0] = {SUM_W{1'b0}};
+
+        for (position = 0; position < DIGITS; position = position + 1) begin : g_digit
+          localparam integer DIGIT = signed_digit(COEF, position);
+
+          if (DIGIT > 0) begin : g_add
+            assign running[position+1] = running[position] + (pair_ext <<< position);
+          end else if (DIGIT < 0) begin : g_sub
+            assign running[position+1] = running[position] - (pair_ext <<< position);
+          end else begin : g_skip
+            assign running[position+1] = running[position];
+          end
+        end
+
+        assign prod_ext[index] = running[DIGITS];
       end
 
       // sum, the centre tap is 2^15

@@ -1,5 +1,5 @@
 #!/usr/bin/env python3
-"""Constant tables of hhb_rsmp: CIC shift and fine gain, droop FIR, halfband, and the widths that hold the filter taps."""
+"""Constant tables of hhb_rsmp: CIC shift and fine gain, droop FIR, halfband, and the widths that hold the droop taps."""
 
 import argparse
 import math
@@ -135,8 +135,6 @@ def verilog_text(tables):
         value = taps[index]
         literal = f"-16'sd{-value}" if value < 0 else f"16'sd{value}"
         lines.append(f"localparam signed [15:0] RSMP_HB_C{index // 2} = {literal};")
-    for index in range(0, (HB_TAPS - 1) // 2, 2):
-        lines.append(f"localparam integer RSMP_HB_W{index // 2} = {abs(taps[index]).bit_length() + 1};")
     lines.append("")
     for tap in range(half + 1):
         largest = max(abs(tables["droop"][r][tap]) for r in range(2, R_MAX + 1))

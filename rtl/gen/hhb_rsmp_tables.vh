@@ -125,11 +125,6 @@ localparam signed [15:0] RSMP_HB_C1 = -16'sd667;
 localparam signed [15:0] RSMP_HB_C2 = 16'sd2040;
 localparam signed [15:0] RSMP_HB_C3 = -16'sd5422;
 localparam signed [15:0] RSMP_HB_C4 = 16'sd20290;
-localparam integer RSMP_HB_W0 = 9;
-localparam integer RSMP_HB_W1 = 11;
-localparam integer RSMP_HB_W2 = 12;
-localparam integer RSMP_HB_W3 = 14;
-localparam integer RSMP_HB_W4 = 16;
 
 localparam integer RSMP_DROOP_W0 = 8;
 localparam integer RSMP_DROOP_W1 = 12;
