@@ -208,31 +208,39 @@ share a coefficient before the multiply. A halfband holds only the
 odd-indexed samples that meet a non-zero tap, and takes its centre sample
 from a line of the five newest even-indexed samples. Every product and sum is
 held in a width that carries its full range, so the folded form gives exactly
-the values of `Arithmetic`_. A pre-added pair lies in -2^16..2^16 - 2, so a
-product needs 16 bits more than its coefficient.
+the values of `Arithmetic`_. A pre-added pair lies in -2^16..2^16 - 2.
+
+The droop FIR multiplies each pair by the radix-4 digits (-2 to 2) of its
+coefficient, which are decoded from the coefficient register of the burst.
+A coefficient of width w has w / 2 digits. The width w is the smallest for
+which the largest magnitude of the coefficient over every R lies below
+2^(w - 1), and the generator writes it with the tables (function
+``rsmp_droop_width``). The fine gain uses the same multiplier, with G_R as a
+positive 16-bit coefficient of eight digits, because G_R lies in
+2^14..2^15 - 1. A halfband tap is a constant, so its product is formed as
+a sum of shifted pairs, one for each non-zero digit of the tap in
+non-adjacent form.
 
 .. list-table::
    :header-rows: 1
 
    * - Filter
      - Coefficient widths (bits)
+     - Digits per coefficient
      - Sum width (bits)
    * - droop FIR, a_R[0] to a_R[3]
      - 8, 12, 14, 16
+     - 4, 6, 7, 8
      - 32
    * - halfband, h[0], h[2], h[4], h[6], h[8]
-     - 9, 11, 12, 14, 16
+     - constants
+     - 3, 5, 2, 6, 5
      - 33
-
-The width w of a coefficient is the smallest for which its largest magnitude
-over every R lies below 2^(w - 1). The generator derives the widths from the
-tables and writes them with them (``RSMP_DROOP_W0`` to ``RSMP_DROOP_W3``,
-``RSMP_HB_W0`` to ``RSMP_HB_W4``).
 
 The combs and every later stage are shared by the bursts and take up to one
 item per clock, which they need while a burst is being finished. Each
-multiplier has registered operands, and its products are summed in the same
-clock.
+multiplier has registered operands, and in the filters its products are summed
+in the same clock.
 
 .. list-table::
    :header-rows: 1
@@ -244,7 +252,7 @@ clock.
    * - fine gain
      - 1
      - 2
-     - 2
+     - 1
    * - droop FIR
      - 1
      - 8, one set for I and one for Q

@@ -11,7 +11,7 @@ module hhb_rsmp_fir (
     output wire [31:0] m_data
 );
 
-  // the table's functions and halfband taps are used elsewhere
+  // the halfband taps of the shared table are used in hhb_rsmp_hb only
   /* verilator lint_off UNUSEDPARAM */
   `include "gen/hhb_rsmp_tables.vh"
   /* verilator lint_on UNUSEDPARAM */
@@ -25,18 +25,6 @@ module hhb_rsmp_fir (
   localparam integer OUT_SHIFT = 14;
   localparam integer LATENCY = 4;
   localparam signed [SUM_W-1:0] ROUND = 32'sd8192;
-
-  function integer coef_width;
-    input integer index;
-    begin
-      case (index)
-        0: coef_width = RSMP_DROOP_W0;
-        1: coef_width = RSMP_DROOP_W1;
-        2: coef_width = RSMP_DROOP_W2;
-        default: coef_width = RSMP_DROOP_W3;
-      endcase
-    end
-  endfunction
 
   reg [LATENCY-1:0] valid_pipe_reg;
 
@@ -93,17 +81,20 @@ module hhb_rsmp_fir (
         end
       end
 
-      // a pair lies in -2^16..2^16 - 2, so each product fits 16 bits above its coefficient
       wire signed [SUM_W-1:0] prod_ext[0:UNIQUE-1];
 
       for (index = 0; index < UNIQUE; index = index + 1) begin : g_tap
-        localparam integer COEF_W = coef_width(index);
-        localparam integer PROD_W = SMP_W + COEF_W;
+        localparam integer COEF_W = rsmp_droop_width(index);
 
-        wire signed [COEF_W-1:0] tap_coef = coef[index*SLOT_W+:COEF_W];
-        wire signed [PROD_W-1:0] prod = pair_reg[index] * tap_coef;
-
-        assign prod_ext[index] = {{(SUM_W - PROD_W) {prod[PROD_W-1]}}, prod};
+        hhb_rsmp_booth #(
+            .DATA_W(PAIR_W),
+            .COEF_W(COEF_W),
+            .OUT_W (SUM_W)
+        ) u_product (
+            .data   (pair_reg[index]),
+            .coef   (coef[index*SLOT_W+:COEF_W]),
+            .product(prod_ext[index])
+        );
       end
 
       always @(posedge clk) begin

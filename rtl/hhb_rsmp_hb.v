@@ -11,10 +11,7 @@ module hhb_rsmp_hb #(
     output wire [31:0] m_data
 );
 
-  // the table's functions and widths are used elsewhere
-  /* verilator lint_off UNUSEDPARAM */
   `include "gen/hhb_rsmp_tables.vh"
-  /* verilator lint_on UNUSEDPARAM */
 
   localparam integer SMP_W = 16;
   localparam integer UNIQUE = 5;
@@ -29,19 +26,6 @@ module hhb_rsmp_hb #(
   localparam integer LANES = (SHARED != 0) ? 1 : 2;
   localparam integer LATENCY = (SHARED != 0) ? 5 : 4;
   localparam signed [SUM_W-1:0] ROUND = 33'sd32768;
-
-  function signed [COEF_SLOT_W-1:0] coef_at;
-    input integer index;
-    begin
-      case (index)
-        0: coef_at = RSMP_HB_C0;
-        1: coef_at = RSMP_HB_C1;
-        2: coef_at = RSMP_HB_C2;
-        3: coef_at = RSMP_HB_C3;
-        default: coef_at = RSMP_HB_C4;
-      endcase
-    end
-  endfunction
 
   // digit of the non-adjacent form, -1, 0 or 1 at each power of two
   function integer signed_digit;
@@ -196,7 +180,7 @@ module hhb_rsmp_hb #(
       // each product is a sum of shifted pairs, one per non-zero digit, which
       // takes fewer adders than the binary digits of the taps
       for (index = 0; index < UNIQUE; index = index + 1) begin : g_tap
-        localparam signed [COEF_SLOT_W-1:0] COEF = coef_at(index);
+        localparam signed [COEF_SLOT_W-1:0] COEF = rsmp_hb_tap(index);
 
         wire signed [SUM_W-1:0] pair_ext = {
           {(SUM_W - PAIR_W) {pair_in[index][PAIR_W-1]}}, pair_in[index]

@@ -18,10 +18,10 @@ module hhb_rsmp_post (
   localparam integer SMP_W = 16;
   localparam integer COMBS = 4;
   localparam integer GAIN_W = 16;
-  localparam integer PROD_W = SMP_W + GAIN_W + 1;
+  localparam integer PROD_W = SMP_W + GAIN_W - 1;
   localparam integer GAIN_SHIFT = 14;
-  localparam signed [PROD_W-1:0] SAT_MAX = 33'sh000007fff;
-  localparam signed [PROD_W-1:0] SAT_MIN = -33'sh000008000;
+  localparam signed [PROD_W-1:0] SAT_MAX = (1 <<< (SMP_W - 1)) - 1;
+  localparam signed [PROD_W-1:0] SAT_MIN = -(1 <<< (SMP_W - 1));
 
   // input register
   reg        in_valid_reg;
@@ -118,29 +118,38 @@ module hhb_rsmp_post (
     shift_out_reg[1] <= shifted_q[SMP_W-1:0];
   end
 
-  // fine gain
-  reg                     prod_valid_reg;
-  reg signed [PROD_W-1:0] prod_reg       [0:1];
-  reg                     gain_valid_reg;
-  reg signed [ SMP_W-1:0] gain_out_reg   [0:1];
-  reg signed [PROD_W-1:0] rounded        [0:1];
+  // fine gain, G_R lies in 2^14..2^15 - 1 and so is a positive 16-bit coefficient
+  reg                      gain_valid_reg;
+  reg signed  [ SMP_W-1:0] gain_out_reg   [0:1];
+  wire signed [PROD_W-1:0] gain_prod      [0:1];
+  reg signed  [PROD_W-1:0] rounded        [0:1];
 
   always @(posedge clk) begin
     if (rst) begin
-      prod_valid_reg <= 1'b0;
       gain_valid_reg <= 1'b0;
     end else begin
-      prod_valid_reg <= shift_valid_reg;
-      gain_valid_reg <= prod_valid_reg;
-    end
-    for (part = 0; part < 2; part = part + 1) begin
-      prod_reg[part] <= shift_out_reg[part] * $signed({1'b0, cfg_gain});
+      gain_valid_reg <= shift_valid_reg;
     end
   end
 
+  genvar gain_part;
+  generate
+    for (gain_part = 0; gain_part < 2; gain_part = gain_part + 1) begin : g_gain
+      hhb_rsmp_booth #(
+          .DATA_W(SMP_W),
+          .COEF_W(GAIN_W),
+          .OUT_W (PROD_W)
+      ) u_product (
+          .data   (shift_out_reg[gain_part]),
+          .coef   (cfg_gain),
+          .product(gain_prod[gain_part])
+      );
+    end
+  endgenerate
+
   always @(*) begin
     for (part = 0; part < 2; part = part + 1) begin
-      rounded[part] = (prod_reg[part] + (1 <<< (GAIN_SHIFT - 1))) >>> GAIN_SHIFT;
+      rounded[part] = (gain_prod[part] + (1 <<< (GAIN_SHIFT - 1))) >>> GAIN_SHIFT;
     end
   end
 

@@ -31,6 +31,7 @@ rtl/hhb_out_pack_hub.v
 rtl/hhb_out_pack_soft.v
 rtl/hhb_rsmp.v
 rtl/hhb_rsmp_cic.v
+rtl/hhb_rsmp_booth.v
 rtl/hhb_rsmp_fir.v
 rtl/hhb_rsmp_hb.v
 rtl/hhb_rsmp_post.v

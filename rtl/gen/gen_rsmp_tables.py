@@ -135,11 +135,40 @@ def verilog_text(tables):
         value = taps[index]
         literal = f"-16'sd{-value}" if value < 0 else f"16'sd{value}"
         lines.append(f"localparam signed [15:0] RSMP_HB_C{index // 2} = {literal};")
-    lines.append("")
+    lines += [
+        "",
+        "function signed [15:0] rsmp_hb_tap;",
+        "  input integer index;",
+        "  begin",
+        "    case (index)",
+    ]
+    last = (HB_TAPS - 1) // 4
+    for unique in range(last):
+        lines.append(f"      {unique}: rsmp_hb_tap = RSMP_HB_C{unique};")
+    lines += [
+        f"      default: rsmp_hb_tap = RSMP_HB_C{last};",
+        "    endcase",
+        "  end",
+        "endfunction",
+        "",
+        "function integer rsmp_droop_width;",
+        "  input integer tap;",
+        "  begin",
+        "    case (tap)",
+    ]
     for tap in range(half + 1):
         largest = max(abs(tables["droop"][r][tap]) for r in range(2, R_MAX + 1))
-        lines.append(f"localparam integer RSMP_DROOP_W{tap} = {largest.bit_length() + 1};")
-    lines.append("")
+        width = largest.bit_length() + 1
+        if tap < half:
+            lines.append(f"      {tap}: rsmp_droop_width = {width};")
+        else:
+            lines.append(f"      default: rsmp_droop_width = {width};")
+    lines += [
+        "    endcase",
+        "  end",
+        "endfunction",
+        "",
+    ]
     return "\n".join(lines)
 
 

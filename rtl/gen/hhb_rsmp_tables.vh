@@ -126,7 +126,27 @@ localparam signed [15:0] RSMP_HB_C2 = 16'sd2040;
 localparam signed [15:0] RSMP_HB_C3 = -16'sd5422;
 localparam signed [15:0] RSMP_HB_C4 = 16'sd20290;
 
-localparam integer RSMP_DROOP_W0 = 8;
-localparam integer RSMP_DROOP_W1 = 12;
-localparam integer RSMP_DROOP_W2 = 14;
-localparam integer RSMP_DROOP_W3 = 16;
+function signed [15:0] rsmp_hb_tap;
+  input integer index;
+  begin
+    case (index)
+      0: rsmp_hb_tap = RSMP_HB_C0;
+      1: rsmp_hb_tap = RSMP_HB_C1;
+      2: rsmp_hb_tap = RSMP_HB_C2;
+      3: rsmp_hb_tap = RSMP_HB_C3;
+      default: rsmp_hb_tap = RSMP_HB_C4;
+    endcase
+  end
+endfunction
+
+function integer rsmp_droop_width;
+  input integer tap;
+  begin
+    case (tap)
+      0: rsmp_droop_width = 8;
+      1: rsmp_droop_width = 12;
+      2: rsmp_droop_width = 14;
+      default: rsmp_droop_width = 16;
+    endcase
+  end
+endfunction
