@@ -287,3 +287,8 @@ The move of the descriptor queue from flops into one 2P 256x32 macro, and the re
      - The testbench's APB master checks the wait of every access against the store rule.
      - ``apb_wait_push``, ``apb_wait_desc9``, ``apb_wait_full``, ``apb_wait_late``
      - passes
+   * - Two descriptors whose starts lie two samples apart. ``hhb_rsmp`` takes no job in the two cycles after one, so the design reported the second burst LATE, while the reference model started it.
+     - medium
+     - Starts must lie at least three samples apart. ``hhb_ctl`` makes no offer in the two samples after an offer, and the model follows the same rule, so such a descriptor is popped late in both.
+     - ``apb_wait_close_starts``
+     - passes
