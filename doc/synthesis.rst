@@ -266,6 +266,31 @@ The worst path runs through an adder chain after a macro clock-to-output time
 of about 5.3 ns, so wires can take much of its slack. It is the first path to
 check after placement, and a register on the delay-line output would remove it.
 
+``hhb_rsmp`` was reworked for area after the full run above. The filters are
+folded with exact widths, the second halfband shares its multipliers between I
+and Q, and the variable products use radix-4 digits. The unit on its own
+(``make synth SYNTH_TOP=hhb_rsmp``) gives the figures below before and after
+the rework.
+
+.. list-table::
+   :header-rows: 1
+
+   * - ``hhb_rsmp``
+     - Cells
+     - Flops
+     - Cell area (um²)
+     - Worst setup slack (ns)
+   * - before
+     - 53,063
+     - 6,282
+     - 792,746
+     - +4.37
+   * - after
+     - 36,398
+     - 4,952
+     - 575,385
+     - +4.14
+
 The run does not cover placement, routing, wire parasitics, the clock tree,
 hold timing, the fast corner or the timing of the two resets.
 
