@@ -295,3 +295,8 @@ The move of the descriptor queue from flops into one 2P 256x32 macro, and the re
      - The read is issued one stage early and its data registered, so the adders start from a flop and no latency changes.
      - ``make synth SYNTH_TOP=hhb_acq`` (worst slack +1.59 ns, no path from the macro among the worst endpoints); unit bench of ``hhb_acq`` in both simulators and ``short_qpsk``, bit exact
      - passes
+   * - Two descriptors whose starts lie two samples apart. ``hhb_rsmp`` takes no job in the two cycles after one, so the design reported the second burst LATE, while the reference model started it.
+     - medium
+     - Starts must lie at least three samples apart. ``hhb_ctl`` makes no offer in the two samples after an offer, and the model follows the same rule, so such a descriptor is popped late in both.
+     - ``apb_wait_close_starts``
+     - passes

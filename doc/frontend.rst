@@ -200,6 +200,79 @@ is exactly one.
      - 20290
      - 32768
 
+Datapath
+--------
+
+The droop FIR and the halfbands are folded. Each adds the two samples that
+share a coefficient before the multiply. A halfband holds only the
+odd-indexed samples that meet a non-zero tap, and takes its centre sample
+from a line of the five newest even-indexed samples. Every product and sum is
+held in a width that carries its full range, so the folded form gives exactly
+the values of `Arithmetic`_. A pre-added pair lies in -2^16..2^16 - 2.
+
+The droop FIR multiplies each pair by the radix-4 digits (-2 to 2) of its
+coefficient, which are decoded from the coefficient register of the burst.
+A coefficient of width w has w / 2 digits. The width w is the smallest for
+which the largest magnitude of the coefficient over every R lies below
+2^(w - 1), and the generator writes it with the tables (function
+``rsmp_droop_width``). The fine gain uses the same multiplier, with G_R as a
+positive 16-bit coefficient of eight digits, because G_R lies in
+2^14..2^15 - 1. A halfband tap is a constant, so its product is formed as
+a sum of shifted pairs, one for each non-zero digit of the tap in
+non-adjacent form.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Filter
+     - Coefficient widths (bits)
+     - Digits per coefficient
+     - Sum width (bits)
+   * - droop FIR, a_R[0] to a_R[3]
+     - 8, 12, 14, 16
+     - 4, 6, 7, 8
+     - 32
+   * - halfband, h[0], h[2], h[4], h[6], h[8]
+     - constants
+     - 3, 5, 2, 6, 5
+     - 33
+
+The combs and every later stage are shared by the bursts and take up to one
+item per clock, which they need while a burst is being finished. Each
+multiplier has registered operands, and in the filters its products are summed
+in the same clock.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Stage
+     - Clocks per output, at least
+     - Multipliers
+     - Latency (clocks)
+   * - fine gain
+     - 1
+     - 2
+     - 1
+   * - droop FIR
+     - 1
+     - 8, one set for I and one for Q
+     - 4
+   * - first halfband
+     - 1 at R = 1, 2 otherwise
+     - 10, one set for I and one for Q
+     - 4
+   * - second halfband
+     - 2
+     - 5, shared by I and Q
+     - 5
+
+The second halfband computes I in the clock after its samples are complete
+and Q in the next, and I waits one clock in a register. The droop FIR and
+the first halfband are not shared, because they must run at one item per
+clock while a burst is being finished. The shared stages have to empty the
+sample queue faster than a burst at M = 2 fills it, which takes more than one
+item every two clocks.
+
 Burst length and flush
 ----------------------
 
@@ -303,7 +376,9 @@ the previous cycle:
 - if a burst was active and did not end, or started, the shadow copy was idle
   and not being loaded, and its output queue held at most four entries.
 
-After a start ``s_job_ready`` is therefore low for at least two cycles. The
+After a start ``s_job_ready`` is therefore low for at least two cycles.
+``hhb_ctl`` makes no offer in the two samples after an offer (`Control`,
+section Burst issue), so a start is never refused for this. The
 shadow copy is busy for 4R - 1 cycles after each burst end (R of the ending
 burst). The worst case for the queue follows a burst at R = 16 and HB = 2
 with a burst at R = 1, where the outgoing burst needs about 150 cycles in the
