@@ -537,6 +537,15 @@ while the datapath and the 32-entry output queue together hold fewer than 32
 beats, so backpressure on ``m_llr`` stops the input without changing any value.
 Output values depend only on the input symbols and the job.
 
+The demapper takes two clocks per symbol. Its ring scaling, projections,
+metrics, minima and noise scaling are built once for eight labels and two
+bits, and each symbol passes through them twice, with labels 0 to 7 and bits
+0 and 1 in the first clock and labels 8 to 15 and bits 2 and 3 in the second.
+For QPSK and 8PSK the first pass takes its points from the outer-ring values,
+which equal the inner-ring values because R1 = R2 = 16384. Markers and zero
+beats use none of the shared stages, so they may follow a symbol in the next
+clock. Every beat leaves the demapper 11 clocks after it enters.
+
 Resets
 ------
 

@@ -222,9 +222,10 @@ module hhb_trk (
       .freq_track  (freq_track)
   );
 
-  // demapper
-  wire                  demap_valid;
-  wire [    INFO_W-1:0] demap_info;
+  // demapper, markers take no demapper clock
+  wire demap_skip = pll_info[INFO_FILL] || (pll_info[INFO_W-1:INFO_KIND_LSB] != `HHB_KIND_DATA);
+  wire demap_valid;
+  wire [INFO_W-1:0] demap_info;
   wire [LLR_BEAT_W-1:0] demap_llr;
 
   hhb_trk_demap #(
@@ -240,7 +241,7 @@ module hhb_trk (
       .snr         (work_job_reg[`HHB_JOB_SNR]),
       .s_valid     (pll_valid),
       .s_info      (pll_info),
-      .s_zero      (pll_info[INFO_FILL]),
+      .s_zero      (demap_skip),
       .s_w_i       (pll_w_i),
       .s_w_q       (pll_w_q),
       .m_valid     (demap_valid),
