@@ -49,11 +49,11 @@ Ports
      - DATA, SOB, EOB, SOR or EOP
    * - ``s_job_valid``, ``s_job_ready``, ``s_job_data``
      - in, out, in
-     - 1, 1, 544
+     - 1, 1, 266
      - job from ``hhb_tim``
    * - ``m_job_valid``, ``m_job_ready``, ``m_job_data``
      - out, in, out
-     - 1, 1, 544
+     - 1, 1, 238
      - job to ``hhb_trk``
    * - ``m_uw_valid``, ``m_uw_ready``
      - out, in
@@ -110,7 +110,9 @@ Job fields
    * - ``FREQ_COARSE``, ``PHASE``, ``AMP``, ``INV_AMP``, ``SNR``
      - written by the estimation, only when pass 2 takes place
 
-Every other field is passed on unchanged. Below, L = ``UW_LEN`` + 1 is the
+The upper part of the record, from ``NCW`` on, is passed on unchanged. The
+unique-word fields end here, and the results are added as `Interface`
+(section Job records) lays out. Below, L = ``UW_LEN`` + 1 is the
 unique-word length in symbols, b_k is bit k of ``UW`` and W = ``SEARCH`` + 1 is
 the search window in symbols.
 

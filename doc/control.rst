@@ -48,7 +48,7 @@ Ports
      - end of the active burst
    * - ``m_job_valid``, ``m_job_ready``, ``m_job_data``
      - out, in, out
-     - 1, 1, 544
+     - 1, 1, 376
      - job of the burst that starts or is popped late
    * - ``soft_rst``
      - out
@@ -380,8 +380,8 @@ Job fields
 
 The job carries the descriptor fields of the head, with the names of
 `Interface` (section Job handshake), and the settings below as they are in the
-cycle the job is offered. Every result field and the reserved bits are zero.
-``LATE`` is set for a late pop only.
+cycle the job is offered. The record carries no result fields. ``LATE`` is set
+for a late pop only.
 
 .. list-table::
    :header-rows: 1

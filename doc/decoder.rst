@@ -151,11 +151,11 @@ The port list is that of the instance in ``rtl/hhb_top.v``.
      - beat kind
    * - ``s_job_valid``, ``s_job_ready``, ``s_job_data``
      - in, out, in
-     - 1, 1, 544
+     - 1, 1, 129
      - job from ``hhb_dil``
    * - ``m_job_valid``, ``m_job_ready``, ``m_job_data``
      - out, in, out
-     - 1, 1, 544
+     - 1, 1, 147
      - job to ``hhb_out``
    * - ``m_dec_tvalid``, ``m_dec_tready``
      - out, in
@@ -210,8 +210,8 @@ For every burst the unit sends, in this order:
      - [15:0] tag of the input EOB, other bits zero
 
 An empty burst therefore produces SOB and EOB only. The job is passed on after
-the EOB has left, with all fields unchanged except the four below, which the
-unit overwrites.
+the EOB has left. ``RATE``, ``MAX_ITER`` and ``OFFSET`` end here, the other
+fields pass unchanged, and the three fields below are added on top.
 
 .. list-table::
    :header-rows: 1
@@ -220,17 +220,14 @@ unit overwrites.
      - Bits
      - Value
    * - ``CW_FAIL``
-     - [513:506]
+     - [124:117]
      - codewords of the burst whose CWE bit 8 is 0, saturated at 255
    * - ``ITER_MAX``
-     - [519:514]
+     - [130:125]
      - largest iteration count of the burst, 0 for an empty burst
    * - ``ITER_TOTAL``
-     - [535:520]
+     - [146:131]
      - sum of the iteration counts, saturated at 65535
-   * - ``CW_DONE``
-     - [543:536]
-     - codewords decoded, saturated at 255
 
 ``busy`` is high while the unit holds a job, a beat or a codeword and low
 otherwise. It rises in the cycle after the transfer that brings in a job, an
@@ -336,9 +333,9 @@ Queues
 ~~~~~~
 
 Jobs from ``hhb_dil`` enter a two-entry queue. An accepted SOB moves the head
-job into a job store of 16 entries. The store keeps bits [505:0] of the job,
-the fields below ``CW_FAIL``, because the four result fields are rewritten on
-the way out. A job is written as 16 words of 32 bits in 16 cycles, during which
+job into a job store of 16 entries. The store keeps the 117 bits that are
+passed on, ``HHB_DIL_JOB_ONWARD``, because the decoder fields are read at the
+SOB and the results are added on the way out. A job is written as 16 words of 32 bits in 16 cycles, during which
 the next SOB waits. The oldest job is read back in the same way into the job
 register once all its words are written and the register is empty. The burst's
 SOB leaves only when its job is in the register, and the job is passed on from
@@ -516,9 +513,9 @@ slot's half while the update reads the other's.
      - one job of 16 words in and one out at a time
    * - job input queue
      - ``u_job_in``
-     - 2 x 544
+     - 2 x 129
      - 1
-     - 1,088
+     - 258
      - flops
      - under 4,096 bits
    * - retirement queue

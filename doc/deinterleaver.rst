@@ -36,12 +36,12 @@ Ports
      - DATA, SOB or EOB
    * - ``s_job_valid``, ``s_job_ready``, ``s_job_data``
      - in, out, in
-     - 1, 1, 544
+     - 1, 1, 134
      - jobs from ``hhb_trk``
    * - ``m_job_valid``, ``m_job_ready``, ``m_job_data``
      - out, in, out
-     - 1, 1, 544
-     - jobs to ``hhb_ldpc`` (hub) or ``hhb_out`` (soft)
+     - 1, 1, 129
+     - jobs to ``hhb_ldpc`` (hub) or ``hhb_out`` (soft), without ``MOD`` and ``DEPTH``
    * - ``m_cw_tvalid``, ``m_cw_tready``
      - out, in
      - 1 each
@@ -177,9 +177,9 @@ move up to eight LLRs per read.
      - 1P 256x48 macro, bit mask
      - 2,048 LLRs per bank, one port per macro because halves never read and write at once
    * - job slots
-     - 2 x 544
+     - 2 x 134
      - 1
-     - 1,088
+     - 268
      - flops
      - two jobs, read field by field
    * - output beat register

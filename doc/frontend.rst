@@ -42,11 +42,11 @@ Ports
      - end of the active burst, as `Control` (section Markers and job port) defines it
    * - ``s_job_valid``, ``s_job_ready``, ``s_job_data``
      - in, out, in
-     - 1, 1, 544
+     - 1, 1, 376
      - jobs from ``hhb_ctl``
    * - ``m_job_valid``, ``m_job_ready``, ``m_job_data``
      - out, in, out
-     - 1, 1, 544
+     - 1, 1, 369
      - jobs to ``hhb_tim``, each ahead of its burst's SOB
    * - ``m_smp_tvalid``, ``m_smp_tdata``, ``m_smp_tkind``
      - out
@@ -275,7 +275,7 @@ Jobs
 
 The unit reads the fields ``TAG``, ``CIC_R``, ``HB`` and ``LATE`` and writes
 no field. A job is taken at the handshake with ``hhb_ctl`` and is offered to
-``hhb_tim`` unchanged from the next cycle on. The burst's SOB leaves
+``hhb_tim`` from the next cycle on, without ``CIC_R`` and ``HB``. The burst's SOB leaves
 ``m_smp`` only after its job has been transferred. While ``m_job_ready`` is
 low, the SOB and every beat after it wait in the sample queue, and the input
 is taken as usual.

@@ -530,74 +530,164 @@ status record. A unit holds its EOB while its record cannot be pushed.
 ``hhb_out`` reports OVF as the OR of the job's OVF bit and the record's, and
 takes TRUNC, the tracked frequency and the timing rate offset from the records.
 
+Job records
+~~~~~~~~~~~
+
+Each link carries only the fields that a later unit or the status record
+reads, so the record shrinks along the chain. The fields of a record are
+stacked from bit 0 in the order in which they are dropped. The fields that the
+receiving unit is the last to read lie at the bottom, and the fields that reach
+``hhb_out`` lie at the top. A unit passes on the upper part of its input record
+unchanged and adds its results to it: ``hhb_tim`` places OVF on top,
+``hhb_acq`` places PHASE and INV_AMP below the passed part and its other
+results on top, and ``hhb_ldpc`` places its three counts on top. In the soft
+build ``hhb_top`` forms the record for ``hhb_out`` from the deinterleaver's
+record with the three counts at zero. The tag travels on every link, so that
+the checkers and the testbench can match each record with its burst. The
+macros ``HHB_<link>_JOB_<field>`` of ``rtl/hhb_defs.vh`` give every position,
+and ``HHB_<link>_JOB_ONWARD`` gives the part that the receiving unit passes on.
+
 .. list-table::
    :header-rows: 1
 
-   * - Bits
-     - Field
+   * - Field
+     - Bits
+     - Value
      - Written by
-   * - [15:0]
-     - tag
+     - Last read by
+   * - CIC_R, HB, STEP
+     - 5, 2, 24
+     - descriptor
      - ctl
-   * - [20:16], [22:21], [46:23]
-     - CIC_R, HB, STEP
-     - ctl
-   * - [48:47], [50:49], [52:51], [55:53]
-     - MOD, RATE, ZSEL, DEPTH
-     - ctl
-   * - [62:56], [68:63], [76:69]
-     - UW_LEN, SEARCH, NCW
-     - ctl
-   * - [88:77], [92:89], [220:93]
-     - PILOT_NP, PILOT_LP, UW
-     - ctl
-   * - [236:221], [252:237]
+     - rsmp, rsmp, tim
+   * - TIM_K1, TIM_K2
+     - 16 each
      - timing loop K1, K2
      - ctl
-   * - [268:253], [284:269], [300:285]
+     - tim
+   * - AGC_K, AGC_TARGET, AGC_FLOOR
+     - 16 each
      - AGC gain, target, floor
      - ctl
-   * - [316:301], [332:317]
-     - PLL K1, K2
-     - ctl
-   * - [348:333], [364:349]
-     - UW threshold, 16APSK ring ratio
-     - ctl
-   * - [370:365], [374:371]
-     - iteration limit, offset
-     - ctl
-   * - [375]
-     - LATE
-     - ctl
-   * - [376]
-     - NO_UW
-     - acq
-   * - [377]
-     - OVF
      - tim
-   * - [393:378], [409:394], [425:410]
-     - UW metric, UW position, fractional timing
+   * - UW, UW_LEN, SEARCH
+     - 128, 7, 6
+     - descriptor
+     - ctl
      - acq
-   * - [441:426]
-     - coarse frequency, signed, cycles per symbol, LSB 2^-16
+   * - UW_THR
+     - 16
+     - UW threshold
+     - ctl
      - acq
-   * - [457:442]
+   * - NCW, PILOT_NP, PILOT_LP
+     - 8, 12, 4
+     - descriptor
+     - ctl
+     - trk
+   * - PLL_K1, PLL_K2, RING
+     - 16 each
+     - PLL K1, K2, 16APSK ring ratio
+     - ctl
+     - trk
+   * - MOD, DEPTH
+     - 2, 3
+     - descriptor
+     - ctl
+     - dil
+   * - RATE, MAX_ITER, OFFSET
+     - 2, 6, 4
+     - code rate, iteration limit, offset
+     - ctl
+     - ldpc
+   * - TAG, ZSEL
+     - 16, 2
+     - descriptor
+     - ctl
+     - out
+   * - LATE
+     - 1
+     - the burst started late
+     - ctl
+     - out
+   * - OVF
+     - 1
+     - a sample of the burst was dropped
+     - tim
+     - out
+   * - PHASE
+     - 16
      - initial phase, signed, LSB pi 2^-15
      - acq
-   * - [473:458]
-     - amplitude A, in matched-stream LSBs
-     - acq
-   * - [489:474]
+     - trk
+   * - INV_AMP
+     - 16
      - inverse amplitude, round(2^24 / A) saturated to 65535
      - acq
-   * - [505:490]
-     - SNR A^2 / sigma^2, unsigned, LSB 2^-8, saturated
+     - trk
+   * - NO_UW
+     - 1
+     - no unique word found
      - acq
-   * - [513:506], [519:514], [535:520], [543:536]
-     - failed codewords, largest and total iterations, codewords decoded
+     - out
+   * - UW_METRIC, UW_POS, UW_FRAC
+     - 16 each
+     - UW metric, UW position, fractional timing
+     - acq
+     - out
+   * - FREQ_COARSE
+     - 16
+     - coarse frequency, signed, cycles per symbol, LSB 2^-16
+     - acq
+     - out
+   * - AMP
+     - 16
+     - amplitude A, in matched-stream LSBs
+     - acq
+     - out
+   * - SNR
+     - 16
+     - A^2 / sigma^2, unsigned, LSB 2^-8, saturated
+     - acq
+     - out
+   * - CW_FAIL, ITER_MAX, ITER_TOTAL
+     - 8, 6, 16
+     - failed codewords, largest and total iterations
      - ldpc
+     - out
 
-The macros of ``rtl/hhb_defs.vh`` name every field.
+The fields of each link, from bit 0:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Link
+     - Width
+     - Fields
+   * - ``hhb_ctl`` to ``hhb_rsmp``
+     - 376
+     - CIC_R, HB, STEP, TIM_K1, TIM_K2, AGC_K, AGC_TARGET, AGC_FLOOR, UW,
+       UW_LEN, SEARCH, UW_THR, NCW, PILOT_NP, PILOT_LP, PLL_K1, PLL_K2, RING,
+       MOD, DEPTH, RATE, MAX_ITER, OFFSET, TAG, LATE, ZSEL
+   * - ``hhb_rsmp`` to ``hhb_tim``
+     - 369
+     - the previous link from STEP on
+   * - ``hhb_tim`` to ``hhb_acq``
+     - 266
+     - the previous link from UW on, then OVF
+   * - ``hhb_acq`` to ``hhb_trk``
+     - 238
+     - PHASE, INV_AMP, the previous link from NCW on, then NO_UW, UW_METRIC,
+       UW_POS, UW_FRAC, FREQ_COARSE, AMP, SNR
+   * - ``hhb_trk`` to ``hhb_dil``
+     - 134
+     - the previous link from MOD on
+   * - ``hhb_dil`` to ``hhb_ldpc``, or to ``hhb_out`` in the soft build
+     - 129
+     - the previous link from RATE on
+   * - ``hhb_ldpc`` to ``hhb_out``
+     - 147
+     - the previous link from TAG on, then CW_FAIL, ITER_MAX, ITER_TOTAL
 
 Status record
 -------------

@@ -16,10 +16,12 @@ A stream is a list of ``(kind, data)`` tuples, with the kind codes of
 `Interface` (section Internal streams) and ``data`` a non-negative integer of
 the stream's width. I/Q data carries I in [15:0] and Q in [31:16], each in two's
 complement. A job is a dictionary keyed by the lower-case field names of
-``rtl/hhb_defs.vh`` without the ``HHB_JOB_`` prefix, holding the register-format
-integers, with the signed fields as signed integers. ``pack_job()`` and
-``unpack_job()`` in ``job.py`` convert between the dictionary and the 544-bit
-record.
+``rtl/hhb_defs.vh`` without the ``HHB_<link>_JOB_`` prefix, holding the
+register-format integers, with the signed fields as signed integers. The
+dictionary keeps every field along the chain. ``pack_job()`` and
+``unpack_job()`` in ``job.py`` convert between the dictionary and the record of
+one link, named by the unit that sends it (``ctl`` to ``dec``), and leave out
+the fields that the link does not carry.
 
 Every unit model is a function over a whole sequence of bursts,
 ``run(jobs, stream_in)``, which returns the jobs and the stream after the

@@ -30,7 +30,7 @@ Ports
      - codeword stream (soft build)
    * - ``s_job_valid``, ``s_job_ready``, ``s_job_data``
      - in, out, in
-     - 1, 1, 544
+     - 1, 1, 147
      - job of the burst
    * - ``s_tres_valid``, ``s_tres_ready``, ``s_tres_data``
      - in, out, in

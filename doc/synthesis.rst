@@ -356,13 +356,18 @@ stores and are not listed.
      - flops
      - 4,096 bits or less
    * - ``u_tim.u_job_fifo``
-     - 4 x 544
-     - 2,176
+     - 4 x 369
+     - 1,476
      - flops
      - 4,096 bits or less
-   * - ``u_acq.u_job_queue``, ``u_trk.u_job_fifo``, ``u_dil`` (``job_slot_reg``), ``u_ldpc.u_job_in``
-     - 2 x 544 each
-     - 1,088 each
+   * - ``u_acq.u_job_queue``, ``u_trk.u_job_fifo``
+     - 2 x 238 each
+     - 476 each
+     - flops
+     - 4,096 bits or less
+   * - ``u_dil`` (``job_slot_reg``), ``u_ldpc.u_job_in``
+     - 2 x 134, 2 x 129
+     - 268, 258
      - flops
      - 4,096 bits or less
    * - ``u_trk.u_out_fifo``

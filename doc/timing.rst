@@ -36,11 +36,11 @@ Ports
      - resampled stream, I [15:0] and Q [31:16] in Q1.15, no backpressure
    * - ``s_job_valid``, ``s_job_ready``, ``s_job_data``
      - in, out, in
-     - 1, 1, 544
+     - 1, 1, 369
      - jobs from ``hhb_rsmp``
    * - ``m_job_valid``, ``m_job_ready``, ``m_job_data``
      - out, in, out
-     - 1, 1, 544
+     - 1, 1, 266
      - jobs to ``hhb_acq``
    * - ``m_mf_tvalid``, ``m_mf_tready``, ``m_mf_tdata``, ``m_mf_tkind``
      - out, in, out, out
@@ -488,9 +488,9 @@ would deadlock, because ``hhb_acq`` waits for the job at the SOB and answers
 only after pass 1, while the EOB waits for the answer.
 
 The job is passed on with ``OVF`` set when a
-sample of the burst had been dropped by then (the flag is ORed, the other
-fields pass unchanged). A later drop shows on ``ovf_sample`` and in the
-burst's result record.
+sample of the burst had been dropped by then. The timing fields end here, and
+the record from ``UW`` on passes unchanged with ``OVF`` on top. A later drop
+shows on ``ovf_sample`` and in the burst's result record.
 
 Result record
 -------------

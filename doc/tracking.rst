@@ -48,11 +48,11 @@ Ports
      - DATA, SOB or EOB
    * - ``s_job_valid``, ``s_job_ready``, ``s_job_data``
      - in, out, in
-     - 1, 1, 544
+     - 1, 1, 238
      - job from ``hhb_acq``
    * - ``m_job_valid``, ``m_job_ready``, ``m_job_data``
      - out, in, out
-     - 1, 1, 544
+     - 1, 1, 134
      - job to ``hhb_dil``
    * - ``m_llr_tvalid``, ``m_llr_tready``
      - out, in
@@ -103,12 +103,9 @@ Job fields
      - loop gains
    * - ``RING``
      - 16APSK ring ratio
-   * - ``TRUNC``
-     - written as 0
-   * - ``FREQ_TRACK``
-     - written as ``FREQ_COARSE``
 
-Every other field is passed on unchanged. The input queue holds two jobs. The
+The record from ``MOD`` on is passed on unchanged. ``NCW``, the pilot pattern,
+``PHASE``, ``INV_AMP``, the loop gains and ``RING`` end here. The input queue holds two jobs. The
 head job is taken when the SOB of its burst reaches the input, and it is
 offered on ``m_job`` when the SOB is accepted. The SOB leaves ``m_llr`` only
 after the job has been transferred. The job is passed ahead of the burst

@@ -116,7 +116,7 @@ and the longest wait on a ``figure:`` line.
      - 17-bit record
    * - ``ctl_job.txt`` to ``dec_job.txt``
      - the seven job ports
-     - 544-bit job
+     - job record of the link
    * - ``out.txt``
      - ``m_axis``
      - {tuser, tlast, tdata}

@@ -10,10 +10,10 @@ module hhb_acq (
     input  wire [`HHB_KIND_W-1:0] s_mf_tkind,
     input  wire                   s_job_valid,
     output wire                   s_job_ready,
-    input  wire [`HHB_JOB_W-1:0] s_job_data,
+    input  wire [`HHB_TIM_JOB_W-1:0] s_job_data,
     output wire                   m_job_valid,
     input  wire                   m_job_ready,
-    output wire [`HHB_JOB_W-1:0] m_job_data,
+    output wire [`HHB_ACQ_JOB_W-1:0] m_job_data,
     output wire                   m_uw_valid,
     input  wire                   m_uw_ready,
     output wire                   m_uw_found,
@@ -26,7 +26,7 @@ module hhb_acq (
     output wire                   busy
 );
 
-  localparam integer JOB_W = `HHB_JOB_W;
+  localparam integer JOB_W = `HHB_ACQ_JOB_W;
   localparam integer IQ_W = `HHB_IQ_W;
   localparam integer TAG_W = `HHB_TAG_W;
   localparam integer UW_MAX = 128;
@@ -58,14 +58,17 @@ module hhb_acq (
   // job taken from hhb_tim, with the correlator taps derived on load
   reg job_valid_reg;
   reg [JOB_W-1:0] job_reg;
+  reg [UW_MAX-1:0] uw_reg;
+  reg [6:0] uw_last_reg;
+  reg [15:0] uw_threshold_reg;
   reg [TAPS-1:0] tap_sign_reg;
   reg [TAPS-1:0] tap_enable_reg;
   reg [7:0] pair_delay_reg;
   reg [15:0] window_last_reg;
 
-  wire [UW_MAX-1:0] load_uw = s_job_data[`HHB_JOB_UW];
-  wire [6:0] load_last = s_job_data[`HHB_JOB_UW_LEN];
-  wire [5:0] load_search = s_job_data[`HHB_JOB_SEARCH];
+  wire [UW_MAX-1:0] load_uw = s_job_data[`HHB_TIM_JOB_UW];
+  wire [6:0] load_last = s_job_data[`HHB_TIM_JOB_UW_LEN];
+  wire [5:0] load_search = s_job_data[`HHB_TIM_JOB_SEARCH];
   wire [UW_MAX-1:0] load_change = (load_uw ^ {load_uw[UW_MAX-2:0], 1'b0}) &
       {{(UW_MAX - 1) {1'b1}}, 1'b0};
   wire [UW_MAX-1:0] change_reversed;
@@ -95,7 +98,7 @@ module hhb_acq (
   reg         job_pushed_reg;
   reg  [ 7:0] beat_count_reg;
 
-  wire [ 6:0] uw_last = job_reg[`HHB_JOB_UW_LEN];
+  wire [ 6:0] uw_last = uw_last_reg;
   wire [ 7:0] uw_end = REPLAY_LEAD + {1'b0, uw_last};
   wire        is_data = (s_mf_tkind == `HHB_KIND_DATA);
   wire        is_sob = (s_mf_tkind == `HHB_KIND_SOB);
@@ -245,28 +248,32 @@ module hhb_acq (
 
   always @(posedge clk) begin
     if (job_take) begin
-      job_reg         <= s_job_data;
+      job_reg         <= {JOB_W{1'b0}};
+      job_reg[`HHB_ACQ_JOB_FROM_TIM] <= s_job_data[`HHB_TIM_JOB_ONWARD];
+      uw_reg          <= load_uw;
+      uw_last_reg     <= load_last;
+      uw_threshold_reg <= s_job_data[`HHB_TIM_JOB_UW_THR];
       tap_sign_reg    <= tap_sign_next[TAPS-1:0];
       tap_enable_reg  <= tap_enable_next;
       pair_delay_reg  <= {load_last, 1'b0};
       window_last_reg <= window_next;
     end else begin
       if (in_state_reg == IN_DRAIN && drained && answer_due_reg) begin
-        job_reg[`HHB_JOB_NO_UW]     <= 1'b1;
-        job_reg[`HHB_JOB_UW_METRIC] <= peak_metric;
-        job_reg[`HHB_JOB_UW_POS]    <= peak_position;
-        job_reg[`HHB_JOB_UW_FRAC]   <= peak_fraction;
+        job_reg[`HHB_ACQ_JOB_NO_UW]     <= 1'b1;
+        job_reg[`HHB_ACQ_JOB_UW_METRIC] <= peak_metric;
+        job_reg[`HHB_ACQ_JOB_UW_POS]    <= peak_position;
+        job_reg[`HHB_ACQ_JOB_UW_FRAC]   <= peak_fraction;
       end
       if (write_fields) begin
-        job_reg[`HHB_JOB_NO_UW]       <= 1'b0;
-        job_reg[`HHB_JOB_UW_METRIC]   <= peak_metric;
-        job_reg[`HHB_JOB_UW_POS]      <= peak_position;
-        job_reg[`HHB_JOB_UW_FRAC]     <= peak_fraction;
-        job_reg[`HHB_JOB_FREQ_COARSE] <= est_freq;
-        job_reg[`HHB_JOB_PHASE]       <= est_phase;
-        job_reg[`HHB_JOB_AMP]         <= est_amp;
-        job_reg[`HHB_JOB_INV_AMP]     <= est_inv_amp;
-        job_reg[`HHB_JOB_SNR]         <= est_snr;
+        job_reg[`HHB_ACQ_JOB_NO_UW]       <= 1'b0;
+        job_reg[`HHB_ACQ_JOB_UW_METRIC]   <= peak_metric;
+        job_reg[`HHB_ACQ_JOB_UW_POS]      <= peak_position;
+        job_reg[`HHB_ACQ_JOB_UW_FRAC]     <= peak_fraction;
+        job_reg[`HHB_ACQ_JOB_FREQ_COARSE] <= est_freq;
+        job_reg[`HHB_ACQ_JOB_PHASE]       <= est_phase;
+        job_reg[`HHB_ACQ_JOB_AMP]         <= est_amp;
+        job_reg[`HHB_ACQ_JOB_INV_AMP]     <= est_inv_amp;
+        job_reg[`HHB_ACQ_JOB_SNR]         <= est_snr;
       end
     end
   end
@@ -302,7 +309,7 @@ module hhb_acq (
       .clk        (clk),
       .rst        (reset),
       .clear      (burst_start),
-      .threshold  (job_reg[`HHB_JOB_UW_THR]),
+      .threshold  (uw_threshold_reg),
       .first_index({8'd0, pair_delay_reg}),
       .window_last(window_last_reg),
       .in_valid   (corr_valid),
@@ -332,7 +339,7 @@ module hhb_acq (
       .clk     (clk),
       .rst     (reset),
       .clear   (burst_start),
-      .uw_bits (job_reg[`HHB_JOB_UW]),
+      .uw_bits (uw_reg),
       .uw_last (uw_last),
       .in_valid(word_sample),
       .in_data (s_mf_tdata),
@@ -421,7 +428,7 @@ module hhb_acq (
         OUT_JOB: begin
           if (m_job_valid && m_job_ready) begin
             out_state_reg <= OUT_SOB;
-            out_tag_reg   <= jobq_m_data[`HHB_JOB_TAG];
+            out_tag_reg   <= jobq_m_data[`HHB_ACQ_JOB_TAG];
           end
         end
         OUT_SOB: begin

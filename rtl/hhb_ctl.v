@@ -27,7 +27,7 @@ module hhb_ctl #(
     output wire                  m_smp_eob,
     output wire                  m_job_valid,
     input  wire                  m_job_ready,
-    output wire [`HHB_JOB_W-1:0] m_job_data,
+    output wire [`HHB_CTL_JOB_W-1:0] m_job_data,
     output wire                  soft_rst,
     input  wire [           6:0] unit_busy,
     input  wire                  ovf_sample,

@@ -36,11 +36,11 @@ module hhb_ctl_issue #(
     output wire                  m_smp_eob,
     output wire                  m_job_valid,
     input  wire                  m_job_ready,
-    output wire [`HHB_JOB_W-1:0] m_job_data,
+    output wire [`HHB_CTL_JOB_W-1:0] m_job_data,
     output wire                  burst_active
 );
 
-  localparam integer JOB_W = `HHB_JOB_W;
+  localparam integer JOB_W = `HHB_CTL_JOB_W;
   localparam integer COUNT_W = 48;
   localparam integer LEN_W = 32;
   localparam integer IQ_W = `HHB_IQ_W;
@@ -121,32 +121,32 @@ module hhb_ctl_issue #(
   reg [JOB_W-1:0] job_next;
   always @(*) begin
     job_next = {JOB_W{1'b0}};
-    job_next[`HHB_JOB_TAG] = desc1[31:16];
-    job_next[`HHB_JOB_CIC_R] = desc2[4:0];
-    job_next[`HHB_JOB_HB] = desc2[6:5];
-    job_next[`HHB_JOB_STEP] = desc3[23:0];
-    job_next[`HHB_JOB_MOD] = desc2[9:8];
-    job_next[`HHB_JOB_RATE] = desc2[11:10];
-    job_next[`HHB_JOB_ZSEL] = desc2[13:12];
-    job_next[`HHB_JOB_DEPTH] = desc2[16:14];
-    job_next[`HHB_JOB_UW_LEN] = desc2[23:17];
-    job_next[`HHB_JOB_SEARCH] = desc2[29:24];
-    job_next[`HHB_JOB_NCW] = desc3[31:24];
-    job_next[`HHB_JOB_PILOT_NP] = desc4[11:0];
-    job_next[`HHB_JOB_PILOT_LP] = desc4[15:12];
-    job_next[`HHB_JOB_UW] = head_uw;
-    job_next[`HHB_JOB_TIM_K1] = tim_k1;
-    job_next[`HHB_JOB_TIM_K2] = tim_k2;
-    job_next[`HHB_JOB_AGC_K] = agc_k;
-    job_next[`HHB_JOB_AGC_TARGET] = agc_level[15:0];
-    job_next[`HHB_JOB_AGC_FLOOR] = agc_level[31:16];
-    job_next[`HHB_JOB_PLL_K1] = pll_k1;
-    job_next[`HHB_JOB_PLL_K2] = pll_k2;
-    job_next[`HHB_JOB_UW_THR] = uw_threshold;
-    job_next[`HHB_JOB_RING] = apsk_ring;
-    job_next[`HHB_JOB_MAX_ITER] = decoder[5:0];
-    job_next[`HHB_JOB_OFFSET] = decoder[11:8];
-    job_next[`HHB_JOB_LATE] = late_next;
+    job_next[`HHB_CTL_JOB_TAG] = desc1[31:16];
+    job_next[`HHB_CTL_JOB_CIC_R] = desc2[4:0];
+    job_next[`HHB_CTL_JOB_HB] = desc2[6:5];
+    job_next[`HHB_CTL_JOB_STEP] = desc3[23:0];
+    job_next[`HHB_CTL_JOB_MOD] = desc2[9:8];
+    job_next[`HHB_CTL_JOB_RATE] = desc2[11:10];
+    job_next[`HHB_CTL_JOB_ZSEL] = desc2[13:12];
+    job_next[`HHB_CTL_JOB_DEPTH] = desc2[16:14];
+    job_next[`HHB_CTL_JOB_UW_LEN] = desc2[23:17];
+    job_next[`HHB_CTL_JOB_SEARCH] = desc2[29:24];
+    job_next[`HHB_CTL_JOB_NCW] = desc3[31:24];
+    job_next[`HHB_CTL_JOB_PILOT_NP] = desc4[11:0];
+    job_next[`HHB_CTL_JOB_PILOT_LP] = desc4[15:12];
+    job_next[`HHB_CTL_JOB_UW] = head_uw;
+    job_next[`HHB_CTL_JOB_TIM_K1] = tim_k1;
+    job_next[`HHB_CTL_JOB_TIM_K2] = tim_k2;
+    job_next[`HHB_CTL_JOB_AGC_K] = agc_k;
+    job_next[`HHB_CTL_JOB_AGC_TARGET] = agc_level[15:0];
+    job_next[`HHB_CTL_JOB_AGC_FLOOR] = agc_level[31:16];
+    job_next[`HHB_CTL_JOB_PLL_K1] = pll_k1;
+    job_next[`HHB_CTL_JOB_PLL_K2] = pll_k2;
+    job_next[`HHB_CTL_JOB_UW_THR] = uw_threshold;
+    job_next[`HHB_CTL_JOB_RING] = apsk_ring;
+    job_next[`HHB_CTL_JOB_MAX_ITER] = decoder[5:0];
+    job_next[`HHB_CTL_JOB_OFFSET] = decoder[11:8];
+    job_next[`HHB_CTL_JOB_LATE] = late_next;
   end
 
   assign counter      = counter_reg;

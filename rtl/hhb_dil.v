@@ -10,10 +10,10 @@ module hhb_dil (
     input  wire [    `HHB_KIND_W-1:0] s_llr_tkind,
     input  wire                       s_job_valid,
     output wire                       s_job_ready,
-    input  wire [     `HHB_JOB_W-1:0] s_job_data,
+    input  wire [ `HHB_TRK_JOB_W-1:0] s_job_data,
     output wire                       m_job_valid,
     input  wire                       m_job_ready,
-    output wire [     `HHB_JOB_W-1:0] m_job_data,
+    output wire [ `HHB_DIL_JOB_W-1:0] m_job_data,
     output wire                       m_cw_tvalid,
     input  wire                       m_cw_tready,
     output wire [ `HHB_CW_BEAT_W-1:0] m_cw_tdata,
@@ -21,7 +21,7 @@ module hhb_dil (
     output wire                       busy
 );
 
-  localparam integer JOB_W = `HHB_JOB_W;
+  localparam integer JOB_W = `HHB_TRK_JOB_W;
   localparam integer LLR_W = `HHB_LLR_W;
   localparam integer LLRS = 4;
   localparam integer IDX_W = 11;
@@ -88,7 +88,7 @@ module hhb_dil (
 
   assign s_job_ready = (job_count_reg != 2'd2) && !rst;
   assign m_job_valid = job_offer && !rst;
-  assign m_job_data  = job_slot_reg[job_out_ptr_reg];
+  assign m_job_data  = job_slot_reg[job_out_ptr_reg][`HHB_TRK_JOB_ONWARD];
 
   // only MOD, ZSEL and DEPTH are read at the input
   /* verilator lint_off UNUSEDSIGNAL */
@@ -174,8 +174,8 @@ module hhb_dil (
       .last     (sym_is_last)
   );
 
-  wire [2:0] job_mod = {1'b0, job_in[`HHB_JOB_MOD]} + 3'd2;
-  wire [3:0] job_depth = {1'b0, job_in[`HHB_JOB_DEPTH]} + 4'd1;
+  wire [2:0] job_mod = {1'b0, job_in[`HHB_TRK_JOB_MOD]} + 3'd2;
+  wire [3:0] job_depth = {1'b0, job_in[`HHB_TRK_JOB_DEPTH]} + 4'd1;
   wire [COL_W-1:0] job_cols = (job_mod == 3'd2) ? {1'b0, job_depth, 1'b0} :
       (job_mod == 3'd3) ? {1'b0, job_depth, 1'b0} + {2'd0, job_depth} : {job_depth, 2'b00};
 
@@ -218,8 +218,8 @@ module hhb_dil (
     if (sob_take) begin
       mod_reg <= job_mod;
       cols_reg <= job_cols;
-      zsel_reg <= job_in[`HHB_JOB_ZSEL];
-      div_num_reg <= {2'b00, 10'd768} << job_in[`HHB_JOB_ZSEL];
+      zsel_reg <= job_in[`HHB_TRK_JOB_ZSEL];
+      div_num_reg <= {2'b00, 10'd768} << job_in[`HHB_TRK_JOB_ZSEL];
       div_rem_reg <= {COL_W{1'b0}};
     end else if (fill_reg == FILL_SETUP && div_count_reg != 4'd0) begin
       div_num_reg <= {div_num_reg[DIV_W-2:0], div_fits};

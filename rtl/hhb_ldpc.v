@@ -10,10 +10,10 @@ module hhb_ldpc (
     input  wire [    `HHB_KIND_W-1:0] s_cw_tkind,
     input  wire                       s_job_valid,
     output wire                       s_job_ready,
-    input  wire [     `HHB_JOB_W-1:0] s_job_data,
+    input  wire [ `HHB_DIL_JOB_W-1:0] s_job_data,
     output wire                       m_job_valid,
     input  wire                       m_job_ready,
-    output wire [     `HHB_JOB_W-1:0] m_job_data,
+    output wire [ `HHB_DEC_JOB_W-1:0] m_job_data,
     output wire                       m_dec_tvalid,
     input  wire                       m_dec_tready,
     output wire [`HHB_DEC_BEAT_W-1:0] m_dec_tdata,
@@ -21,7 +21,7 @@ module hhb_ldpc (
     output wire                       busy
 );
 
-  localparam integer JOB_W = `HHB_JOB_W;
+  localparam integer JOB_W = `HHB_DIL_JOB_W;
   localparam integer KIND_W = `HHB_KIND_W;
   localparam integer TAG_W = `HHB_TAG_W;
   localparam integer DEC_W = `HHB_DEC_BEAT_W;
@@ -47,8 +47,8 @@ module hhb_ldpc (
   localparam integer OUT_W = `HHB_KIND_W + `HHB_DEC_BEAT_W;
   localparam integer OUT_DEPTH = 2;
   localparam integer OUT_LEVEL_W = 2;
-  // the job store keeps the fields below CW_FAIL, the results are written on the way out
-  localparam integer JOB_KEEP_W = 506;
+  // the job store keeps the fields passed on, the results are added on the way out
+  localparam integer JOB_KEEP_W = `HHB_DIL_JOB_ONWARD_W;
 
   // retirement states
   localparam [1:0] RS_HEAD = 2'd0;
@@ -206,7 +206,7 @@ module hhb_ldpc (
     end else begin
       rq_push_data = {
         2'b00,
-        in_sob ? job_in_data[`HHB_JOB_ZSEL] : 2'b00,
+        in_sob ? job_in_data[`HHB_DIL_JOB_ZSEL] : 2'b00,
         3'b000,
         s_cw_tdata[TAG_W-1:0],
         in_sob ? RQ_SOB : RQ_EOB
@@ -215,7 +215,7 @@ module hhb_ldpc (
   end
 
   // iteration limit of 0 runs once, above 32 runs 32
-  wire [ITER_W-1:0] job_max_iter = job_in_data[`HHB_JOB_MAX_ITER];
+  wire [ITER_W-1:0] job_max_iter = job_in_data[`HHB_DIL_JOB_MAX_ITER];
   wire [ITER_W-1:0] max_iter_clamped = (job_max_iter == {ITER_W{1'b0}}) ? 6'd1 :
       (job_max_iter > ITER_LIMIT) ? ITER_LIMIT : job_max_iter;
 
@@ -232,10 +232,10 @@ module hhb_ldpc (
       cur_offset_reg   <= {OFFSET_W{1'b0}};
     end else begin
       if (accept_sob) begin
-        cur_rate_reg     <= job_in_data[`HHB_JOB_RATE];
-        cur_zsel_reg     <= job_in_data[`HHB_JOB_ZSEL];
+        cur_rate_reg     <= job_in_data[`HHB_DIL_JOB_RATE];
+        cur_zsel_reg     <= job_in_data[`HHB_DIL_JOB_ZSEL];
         cur_max_iter_reg <= max_iter_clamped;
-        cur_offset_reg   <= job_in_data[`HHB_JOB_OFFSET];
+        cur_offset_reg   <= job_in_data[`HHB_DIL_JOB_OFFSET];
       end
       if (accept_first) begin
         loading_reg   <= 1'b1;
@@ -376,7 +376,7 @@ module hhb_ldpc (
       .rst      (rst),
       .s_valid  (accept_sob),
       .s_ready  (job_held_ready),
-      .s_data   (job_in_data[JOB_KEEP_W-1:0]),
+      .s_data   (job_in_data[`HHB_DIL_JOB_ONWARD]),
       .m_valid  (job_held_valid),
       .m_ready  (job_held_pop),
       .m_data   (job_held_data),
@@ -389,7 +389,6 @@ module hhb_ldpc (
   reg [7:0] fail_reg;
   reg [ITER_W-1:0] iter_max_reg;
   reg [15:0] iter_total_reg;
-  reg [7:0] done_reg;
 
   // output queue
   wire out_push;
@@ -470,7 +469,6 @@ module hhb_ldpc (
       fail_reg       <= 8'd0;
       iter_max_reg   <= {ITER_W{1'b0}};
       iter_total_reg <= 16'd0;
-      done_reg       <= 8'd0;
     end else begin
       beat_valid_reg <= ret_sob || ret_eob || ret_data || ret_cwe;
       case (ret_state_reg)
@@ -481,7 +479,6 @@ module hhb_ldpc (
             fail_reg       <= 8'd0;
             iter_max_reg   <= {ITER_W{1'b0}};
             iter_total_reg <= 16'd0;
-            done_reg       <= 8'd0;
           end else if (ret_eob) begin
             beat_kind_reg <= `HHB_KIND_EOB;
             beat_data_reg <= {{(DEC_W - TAG_W) {1'b0}}, rq_tag};
@@ -512,9 +509,6 @@ module hhb_ldpc (
             end
             iter_total_reg <= ({10'd0, head_iter} > (16'hffff - iter_total_reg)) ? 16'hffff :
                 iter_total_reg + {10'd0, head_iter};
-            if (done_reg != 8'hff) begin
-              done_reg <= done_reg + 1'b1;
-            end
             ret_state_reg <= RS_HEAD;
           end
         end
@@ -554,13 +548,12 @@ module hhb_ldpc (
   assign m_dec_tkind  = out_data[OUT_W-1:DEC_W];
 
   // job with the decoding results
-  reg [JOB_W-1:0] job_result;
+  reg [`HHB_DEC_JOB_W-1:0] job_result;
   always @(*) begin
-    job_result = {{(JOB_W - JOB_KEEP_W) {1'b0}}, job_held_data};
-    job_result[`HHB_JOB_CW_FAIL] = fail_reg;
-    job_result[`HHB_JOB_ITER_MAX] = iter_max_reg;
-    job_result[`HHB_JOB_ITER_TOTAL] = iter_total_reg;
-    job_result[`HHB_JOB_CW_DONE] = done_reg;
+    job_result = {{(`HHB_DEC_JOB_W - JOB_KEEP_W) {1'b0}}, job_held_data};
+    job_result[`HHB_DEC_JOB_CW_FAIL] = fail_reg;
+    job_result[`HHB_DEC_JOB_ITER_MAX] = iter_max_reg;
+    job_result[`HHB_DEC_JOB_ITER_TOTAL] = iter_total_reg;
   end
 
   assign m_job_valid = job_out;

@@ -21,7 +21,7 @@ module hhb_out #(
     output wire                       s_job_ready,
     // the status record reads only the result fields of the job
     /* verilator lint_off UNUSEDSIGNAL */
-    input  wire [     `HHB_JOB_W-1:0] s_job_data,
+    input  wire [ `HHB_DEC_JOB_W-1:0] s_job_data,
     /* verilator lint_on UNUSEDSIGNAL */
     input  wire                       s_tres_valid,
     output wire                       s_tres_ready,
@@ -306,7 +306,7 @@ module hhb_out #(
       job_zsel_reg <= 2'd0;
     end else if (job_take) begin
       have_job_reg <= 1'b1;
-      job_zsel_reg <= s_job_data[`HHB_JOB_ZSEL];
+      job_zsel_reg <= s_job_data[`HHB_DEC_JOB_ZSEL];
     end else if (result_pop) begin
       have_job_reg <= 1'b0;
     end
@@ -329,17 +329,20 @@ module hhb_out #(
       iter_total_reg  <= 16'd0;
     end else if (job_take) begin
       flags_reg <= {
-        s_job_data[`HHB_JOB_OVF], 1'b0, s_job_data[`HHB_JOB_NO_UW], s_job_data[`HHB_JOB_LATE]
+        s_job_data[`HHB_DEC_JOB_OVF],
+        1'b0,
+        s_job_data[`HHB_DEC_JOB_NO_UW],
+        s_job_data[`HHB_DEC_JOB_LATE]
       };
-      uw_metric_reg <= s_job_data[`HHB_JOB_UW_METRIC];
-      uw_pos_reg <= s_job_data[`HHB_JOB_UW_POS];
-      freq_coarse_reg <= s_job_data[`HHB_JOB_FREQ_COARSE];
-      uw_frac_reg <= s_job_data[`HHB_JOB_UW_FRAC];
-      snr_reg <= s_job_data[`HHB_JOB_SNR];
-      amp_reg <= s_job_data[`HHB_JOB_AMP];
-      cw_fail_reg <= s_job_data[`HHB_JOB_CW_FAIL];
-      iter_max_reg <= s_job_data[`HHB_JOB_ITER_MAX];
-      iter_total_reg <= s_job_data[`HHB_JOB_ITER_TOTAL];
+      uw_metric_reg <= s_job_data[`HHB_DEC_JOB_UW_METRIC];
+      uw_pos_reg <= s_job_data[`HHB_DEC_JOB_UW_POS];
+      freq_coarse_reg <= s_job_data[`HHB_DEC_JOB_FREQ_COARSE];
+      uw_frac_reg <= s_job_data[`HHB_DEC_JOB_UW_FRAC];
+      snr_reg <= s_job_data[`HHB_DEC_JOB_SNR];
+      amp_reg <= s_job_data[`HHB_DEC_JOB_AMP];
+      cw_fail_reg <= s_job_data[`HHB_DEC_JOB_CW_FAIL];
+      iter_max_reg <= s_job_data[`HHB_DEC_JOB_ITER_MAX];
+      iter_total_reg <= s_job_data[`HHB_DEC_JOB_ITER_TOTAL];
     end else if (result_pop) begin
       flags_reg[FLAG_OVF] <= flags_reg[FLAG_OVF] || tres_data[RES_FLAG];
       flags_reg[FLAG_TRUNC] <= kres_data[RES_FLAG];

@@ -13,17 +13,17 @@ module hhb_rsmp (
     input  wire                  s_smp_eob,
     input  wire                  s_job_valid,
     output wire                  s_job_ready,
-    input  wire [`HHB_JOB_W-1:0] s_job_data,
+    input  wire [`HHB_CTL_JOB_W-1:0] s_job_data,
     output wire                  m_job_valid,
     input  wire                  m_job_ready,
-    output wire [`HHB_JOB_W-1:0] m_job_data,
+    output wire [`HHB_RSMP_JOB_W-1:0] m_job_data,
     output wire                  m_smp_tvalid,
     output wire [          31:0] m_smp_tdata,
     output wire [           2:0] m_smp_tkind,
     output wire                  busy
 );
 
-  localparam integer JOB_W = `HHB_JOB_W;
+  localparam integer JOB_W = `HHB_RSMP_JOB_W;
 
   // the halfband taps of the shared table are used in hhb_rsmp_hb only
   /* verilator lint_off UNUSEDPARAM */
@@ -80,7 +80,7 @@ module hhb_rsmp (
   wire late = job_take && !s_smp_sob;
   wire switch_burst = start && active_reg;
   wire end_alone = s_smp_eob && active_reg && !start;
-  wire [4:0] new_ratio = s_job_data[`HHB_JOB_CIC_R];
+  wire [4:0] new_ratio = s_job_data[`HHB_CTL_JOB_CIC_R];
   wire own_sample = active_reg && s_smp_tvalid && !s_smp_eob && !start;
   wire old_unit = (ratio_reg == 5'd1);
 
@@ -329,7 +329,7 @@ module hhb_rsmp (
       .rst    (rst),
       .s_valid(job_take),
       .s_ready(cfg_room),
-      .s_data ({s_job_data[`HHB_JOB_HB], new_ratio, s_job_data[`HHB_JOB_TAG]}),
+      .s_data ({s_job_data[`HHB_CTL_JOB_HB], new_ratio, s_job_data[`HHB_CTL_JOB_TAG]}),
       .m_valid(cfg_valid),
       .m_ready(cfg_pop),
       .m_data (cfg_head),
@@ -353,7 +353,7 @@ module hhb_rsmp (
 
   always @(posedge clk) begin
     if (job_take) begin
-      job_data_reg <= s_job_data;
+      job_data_reg <= s_job_data[`HHB_CTL_JOB_ONWARD];
     end
   end
 

@@ -9,10 +9,10 @@ module hhb_tim (
     input  wire [           2:0] s_smp_tkind,
     input  wire                  s_job_valid,
     output wire                  s_job_ready,
-    input  wire [`HHB_JOB_W-1:0] s_job_data,
+    input  wire [`HHB_RSMP_JOB_W-1:0] s_job_data,
     output wire                  m_job_valid,
     input  wire                  m_job_ready,
-    output wire [`HHB_JOB_W-1:0] m_job_data,
+    output wire [`HHB_TIM_JOB_W-1:0] m_job_data,
     output wire                  m_mf_tvalid,
     input  wire                  m_mf_tready,
     output wire [          31:0] m_mf_tdata,
@@ -29,7 +29,7 @@ module hhb_tim (
     output wire                  busy
 );
 
-  localparam integer JOB_W = `HHB_JOB_W;
+  localparam integer JOB_W = `HHB_RSMP_JOB_W;
   localparam integer KIND_W = `HHB_KIND_W;
   localparam integer TAG_W = `HHB_TAG_W;
   localparam integer ADDR_W = 10;

@@ -20,10 +20,10 @@ module hhb_tim_seq #(
     input  wire [           31:0] rd_data,
     input  wire                   s_job_valid,
     output wire                   s_job_ready,
-    input  wire [ `HHB_JOB_W-1:0] s_job_data,
+    input  wire [`HHB_RSMP_JOB_W-1:0] s_job_data,
     output wire                   m_job_valid,
     input  wire                   m_job_ready,
-    output wire [ `HHB_JOB_W-1:0] m_job_data,
+    output wire [`HHB_TIM_JOB_W-1:0] m_job_data,
     input  wire                   s_uw_valid,
     output wire                   s_uw_ready,
     input  wire                   s_uw_found,
@@ -109,7 +109,7 @@ module hhb_tim_seq #(
   wire end_known = s_mark_valid && mark_is_end;
 
   reg [3:0] state_reg;
-  reg [`HHB_JOB_W-1:0] job_reg;
+  reg [`HHB_RSMP_JOB_W-1:0] job_reg;
   reg [TAG_W-1:0] tag_reg;
   reg [COUNT_W-1:0] base_reg;
   reg [COUNT_W-1:0] free_reg;
@@ -120,15 +120,15 @@ module hhb_tim_seq #(
   reg [POS_W-1:0] back_reg;
   reg [POS_W-1:0] uw_start_reg;
 
-  wire [23:0] step_field = job_reg[`HHB_JOB_STEP];
+  wire [23:0] step_field = job_reg[`HHB_RSMP_JOB_STEP];
   wire [STEP_W-1:0] nominal_step = {step_field, 2'b00};
 
   assign ratio = step_field;
-  assign tim_k1 = job_reg[`HHB_JOB_TIM_K1];
-  assign tim_k2 = job_reg[`HHB_JOB_TIM_K2];
-  assign agc_k = job_reg[`HHB_JOB_AGC_K];
-  assign agc_target = job_reg[`HHB_JOB_AGC_TARGET];
-  assign agc_floor = job_reg[`HHB_JOB_AGC_FLOOR];
+  assign tim_k1 = job_reg[`HHB_RSMP_JOB_TIM_K1];
+  assign tim_k2 = job_reg[`HHB_RSMP_JOB_TIM_K2];
+  assign agc_k = job_reg[`HHB_RSMP_JOB_AGC_K];
+  assign agc_target = job_reg[`HHB_RSMP_JOB_AGC_TARGET];
+  assign agc_floor = job_reg[`HHB_RSMP_JOB_AGC_FLOOR];
   assign free_count = free_reg;
 
   // output credit, every token holds one place until its beat is in the FIFO
@@ -475,11 +475,10 @@ module hhb_tim_seq #(
   end
 
   // outgoing job
-  reg [`HHB_JOB_W-1:0] job_out;
+  reg [`HHB_TIM_JOB_W-1:0] job_out;
 
   always @(*) begin
-    job_out = job_reg;
-    job_out[`HHB_JOB_OVF] = job_reg[`HHB_JOB_OVF] || (end_known ? mark_ovf : write_ovf);
+    job_out = {end_known ? mark_ovf : write_ovf, job_reg[`HHB_RSMP_JOB_ONWARD]};
   end
 
   assign m_job_data = job_out;

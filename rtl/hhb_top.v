@@ -26,7 +26,6 @@ module hhb_top #(
     output wire        irq
 );
 
-  localparam integer JOB_W = `HHB_JOB_W;
   localparam integer KIND_W = `HHB_KIND_W;
   localparam integer IQ_W = `HHB_IQ_W;
   localparam integer LLR_BEAT_W = `HHB_LLR_BEAT_W;
@@ -43,99 +42,102 @@ module hhb_top #(
   localparam integer BUSY_LDPC = 5;
   localparam integer BUSY_OUT = 6;
 
-  wire                  soft_rst;
-  wire [     UNITS-1:0] unit_busy;
+  wire                       soft_rst;
+  wire [          UNITS-1:0] unit_busy;
 
   // input samples
-  wire                  in_tvalid;
-  wire [      IQ_W-1:0] in_tdata;
-  wire                  in_sob;
-  wire                  in_eob;
+  wire                       in_tvalid;
+  wire [           IQ_W-1:0] in_tdata;
+  wire                       in_sob;
+  wire                       in_eob;
 
   // jobs
-  wire                  ctl_job_valid;
-  wire                  ctl_job_ready;
-  wire [     JOB_W-1:0] ctl_job_data;
-  wire                  rsmp_job_valid;
-  wire                  rsmp_job_ready;
-  wire [     JOB_W-1:0] rsmp_job_data;
-  wire                  tim_job_valid;
-  wire                  tim_job_ready;
-  wire [     JOB_W-1:0] tim_job_data;
-  wire                  acq_job_valid;
-  wire                  acq_job_ready;
-  wire [     JOB_W-1:0] acq_job_data;
-  wire                  trk_job_valid;
-  wire                  trk_job_ready;
-  wire [     JOB_W-1:0] trk_job_data;
-  wire                  dil_job_valid;
-  wire                  dil_job_ready;
-  wire [     JOB_W-1:0] dil_job_data;
-  wire                  dec_job_valid;
-  wire                  dec_job_ready;
-  wire [     JOB_W-1:0] dec_job_data;
+  wire                       ctl_job_valid;
+  wire                       ctl_job_ready;
+  wire [ `HHB_CTL_JOB_W-1:0] ctl_job_data;
+  wire                       rsmp_job_valid;
+  wire                       rsmp_job_ready;
+  wire [`HHB_RSMP_JOB_W-1:0] rsmp_job_data;
+  wire                       tim_job_valid;
+  wire                       tim_job_ready;
+  wire [ `HHB_TIM_JOB_W-1:0] tim_job_data;
+  wire                       acq_job_valid;
+  wire                       acq_job_ready;
+  wire [ `HHB_ACQ_JOB_W-1:0] acq_job_data;
+  wire                       trk_job_valid;
+  wire                       trk_job_ready;
+  wire [ `HHB_TRK_JOB_W-1:0] trk_job_data;
+  wire                       dil_job_valid;
+  wire                       dil_job_ready;
+  // the soft build drops the decoder fields
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [ `HHB_DIL_JOB_W-1:0] dil_job_data;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire                       dec_job_valid;
+  wire                       dec_job_ready;
+  wire [ `HHB_DEC_JOB_W-1:0] dec_job_data;
 
   // resampled stream
-  wire                  rsmp_tvalid;
-  wire [      IQ_W-1:0] rsmp_tdata;
-  wire [    KIND_W-1:0] rsmp_tkind;
+  wire                       rsmp_tvalid;
+  wire [           IQ_W-1:0] rsmp_tdata;
+  wire [         KIND_W-1:0] rsmp_tkind;
 
   // matched stream and replay request
-  wire                  mf_tvalid;
-  wire                  mf_tready;
-  wire [      IQ_W-1:0] mf_tdata;
-  wire [    KIND_W-1:0] mf_tkind;
-  wire                  uw_valid;
-  wire                  uw_ready;
-  wire                  uw_found;
-  wire [          15:0] uw_pos;
-  wire [          15:0] uw_frac;
-  wire                  ovf_sample;
+  wire                       mf_tvalid;
+  wire                       mf_tready;
+  wire [           IQ_W-1:0] mf_tdata;
+  wire [         KIND_W-1:0] mf_tkind;
+  wire                       uw_valid;
+  wire                       uw_ready;
+  wire                       uw_found;
+  wire [               15:0] uw_pos;
+  wire [               15:0] uw_frac;
+  wire                       ovf_sample;
 
   // symbols
-  wire                  sym_tvalid;
-  wire                  sym_tready;
-  wire [      IQ_W-1:0] sym_tdata;
-  wire [    KIND_W-1:0] sym_tkind;
+  wire                       sym_tvalid;
+  wire                       sym_tready;
+  wire [           IQ_W-1:0] sym_tdata;
+  wire [         KIND_W-1:0] sym_tkind;
 
   // LLRs
-  wire                  llr_tvalid;
-  wire                  llr_tready;
-  wire [LLR_BEAT_W-1:0] llr_tdata;
-  wire [    KIND_W-1:0] llr_tkind;
+  wire                       llr_tvalid;
+  wire                       llr_tready;
+  wire [     LLR_BEAT_W-1:0] llr_tdata;
+  wire [         KIND_W-1:0] llr_tkind;
 
   // codewords
-  wire                  cw_tvalid;
-  wire                  cw_tready;
+  wire                       cw_tvalid;
+  wire                       cw_tready;
   // only one of the output unit's two inputs is used in a build
   /* verilator lint_off UNUSEDSIGNAL */
-  wire                  cw_tready_out;
-  wire                  dec_tready_out;
+  wire                       cw_tready_out;
+  wire                       dec_tready_out;
   /* verilator lint_on UNUSEDSIGNAL */
-  wire [ CW_BEAT_W-1:0] cw_tdata;
-  wire [    KIND_W-1:0] cw_tkind;
+  wire [      CW_BEAT_W-1:0] cw_tdata;
+  wire [         KIND_W-1:0] cw_tkind;
 
   // decoded bits
-  wire                  dec_tvalid;
+  wire                       dec_tvalid;
   /* verilator lint_off UNUSEDSIGNAL */
   // the soft build has no decoder to read it
-  wire                  dec_tready;
+  wire                       dec_tready;
   /* verilator lint_on UNUSEDSIGNAL */
-  wire [DEC_BEAT_W-1:0] dec_tdata;
-  wire [    KIND_W-1:0] dec_tkind;
+  wire [     DEC_BEAT_W-1:0] dec_tdata;
+  wire [         KIND_W-1:0] dec_tkind;
 
   // end-of-burst results
-  wire                  tim_res_valid;
-  wire                  tim_res_ready;
-  wire [          16:0] tim_res_data;
-  wire                  trk_res_valid;
-  wire                  trk_res_ready;
-  wire [          16:0] trk_res_data;
+  wire                       tim_res_valid;
+  wire                       tim_res_ready;
+  wire [               16:0] tim_res_data;
+  wire                       trk_res_valid;
+  wire                       trk_res_ready;
+  wire [               16:0] trk_res_data;
 
   // status events
-  wire                  status_valid;
-  wire [           3:0] status_flags;
-  wire [           7:0] status_cw_fail;
+  wire                       status_valid;
+  wire [                3:0] status_flags;
+  wire [                7:0] status_cw_fail;
 
   hhb_ctl #(
       .BUILD(BUILD)
@@ -318,7 +320,9 @@ module hhb_top #(
       // the output unit takes codewords straight from the deinterleaver
       assign dec_job_valid = dil_job_valid;
       assign dil_job_ready = dec_job_ready;
-      assign dec_job_data = dil_job_data;
+      assign dec_job_data = {
+        {(`HHB_DEC_JOB_W - `HHB_DIL_JOB_ONWARD_W) {1'b0}}, dil_job_data[`HHB_DIL_JOB_ONWARD]
+      };
       assign dec_tvalid = 1'b0;
       assign dec_tdata = {DEC_BEAT_W{1'b0}};
       assign dec_tkind = `HHB_KIND_DATA;

@@ -10,10 +10,10 @@ module hhb_trk (
     input  wire [    `HHB_KIND_W-1:0] s_sym_tkind,
     input  wire                       s_job_valid,
     output wire                       s_job_ready,
-    input  wire [     `HHB_JOB_W-1:0] s_job_data,
+    input  wire [ `HHB_ACQ_JOB_W-1:0] s_job_data,
     output wire                       m_job_valid,
     input  wire                       m_job_ready,
-    output wire [     `HHB_JOB_W-1:0] m_job_data,
+    output wire [ `HHB_TRK_JOB_W-1:0] m_job_data,
     output wire                       m_llr_tvalid,
     input  wire                       m_llr_tready,
     output wire [`HHB_LLR_BEAT_W-1:0] m_llr_tdata,
@@ -24,7 +24,7 @@ module hhb_trk (
     output wire                       busy
 );
 
-  localparam integer JOB_W = `HHB_JOB_W;
+  localparam integer JOB_W = `HHB_ACQ_JOB_W;
   localparam integer KIND_W = `HHB_KIND_W;
   localparam integer IQ_W = `HHB_IQ_W;
   localparam integer LLR_BEAT_W = `HHB_LLR_BEAT_W;
@@ -78,8 +78,10 @@ module hhb_trk (
 
   assign s_job_ready = job_fifo_ready && !rst;
 
-  // job of the burst in progress
+  // job of the burst in progress, whose ring ratio was read at the queue head
+  /* verilator lint_off UNUSEDSIGNAL */
   reg [JOB_W-1:0] work_job_reg;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   always @(posedge clk) begin
     if (job_pop) begin
@@ -87,21 +89,21 @@ module hhb_trk (
     end
   end
 
-  wire [       1:0] work_mod = work_job_reg[`HHB_JOB_MOD];
-  wire              work_empty = work_job_reg[`HHB_JOB_NO_UW] || work_job_reg[`HHB_JOB_LATE];
+  wire [1:0] work_mod = work_job_reg[`HHB_ACQ_JOB_MOD];
+  wire work_empty = work_job_reg[`HHB_ACQ_JOB_NO_UW] || work_job_reg[`HHB_ACQ_JOB_LATE];
 
   // input control
-  wire              eob_pending;
-  wire              credit_ok;
-  wire              setup_done;
-  wire              burst_start;
-  wire              trunc;
-  wire              p_valid;
+  wire eob_pending;
+  wire credit_ok;
+  wire setup_done;
+  wire burst_start;
+  wire trunc;
+  wire p_valid;
   wire [KIND_W-1:0] p_kind;
-  wire              p_pilot;
-  wire              p_fill;
-  wire [  IQ_W-1:0] p_data;
-  wire              ctrl_active;
+  wire p_pilot;
+  wire p_fill;
+  wire [IQ_W-1:0] p_data;
+  wire ctrl_active;
 
   hhb_trk_ctrl u_ctrl (
       .clk         (clk),
@@ -115,10 +117,10 @@ module hhb_trk (
       .credit_ok   (credit_ok),
       .setup_done  (setup_done),
       .mod         (work_mod),
-      .zsel        (work_job_reg[`HHB_JOB_ZSEL]),
-      .ncw         (work_job_reg[`HHB_JOB_NCW]),
-      .pilot_np    (work_job_reg[`HHB_JOB_PILOT_NP]),
-      .pilot_lp    (work_job_reg[`HHB_JOB_PILOT_LP]),
+      .zsel        (work_job_reg[`HHB_ACQ_JOB_ZSEL]),
+      .ncw         (work_job_reg[`HHB_ACQ_JOB_NCW]),
+      .pilot_np    (work_job_reg[`HHB_ACQ_JOB_PILOT_NP]),
+      .pilot_lp    (work_job_reg[`HHB_ACQ_JOB_PILOT_LP]),
       .empty       (work_empty),
       .job_pop     (job_pop),
       .burst_start (burst_start),
@@ -142,8 +144,8 @@ module hhb_trk (
       .clk         (clk),
       .rst         (rst),
       .start       (job_pop),
-      .mod         (job_head[`HHB_JOB_MOD]),
-      .ring        (job_head[`HHB_JOB_RING]),
+      .mod         (job_head[`HHB_ACQ_JOB_MOD]),
+      .ring        (job_head[`HHB_ACQ_JOB_RING]),
       .done        (setup_done),
       .radius_inner(radius_inner),
       .radius_outer(radius_outer),
@@ -172,10 +174,10 @@ module hhb_trk (
       .s_valid       (p_valid),
       .s_info        (p_info),
       .s_data        (p_data),
-      .inv_amp       (work_job_reg[`HHB_JOB_INV_AMP]),
+      .inv_amp       (work_job_reg[`HHB_ACQ_JOB_INV_AMP]),
       .ring_threshold(ring_threshold),
-      .k1            (work_job_reg[`HHB_JOB_PLL_K1]),
-      .k2            (work_job_reg[`HHB_JOB_PLL_K2]),
+      .k1            (work_job_reg[`HHB_ACQ_JOB_PLL_K1]),
+      .k2            (work_job_reg[`HHB_ACQ_JOB_PLL_K2]),
       .m_valid       (front_valid),
       .m_info        (front_info),
       .m_yn_i        (front_yn_i),
@@ -203,8 +205,8 @@ module hhb_trk (
       .rst         (rst),
       .burst_start (burst_start),
       .mod         (work_mod),
-      .phase       (work_job_reg[`HHB_JOB_PHASE]),
-      .freq_coarse (work_job_reg[`HHB_JOB_FREQ_COARSE]),
+      .phase       (work_job_reg[`HHB_ACQ_JOB_PHASE]),
+      .freq_coarse (work_job_reg[`HHB_ACQ_JOB_FREQ_COARSE]),
       .s_valid     (front_valid),
       .s_info      (front_info),
       .s_loop      (front_loop),
@@ -238,7 +240,7 @@ module hhb_trk (
       .radius_outer(radius_outer),
       .square_inner(square_inner),
       .square_outer(square_outer),
-      .snr         (work_job_reg[`HHB_JOB_SNR]),
+      .snr         (work_job_reg[`HHB_ACQ_JOB_SNR]),
       .s_valid     (pll_valid),
       .s_info      (pll_info),
       .s_zero      (demap_skip),
@@ -338,7 +340,7 @@ module hhb_trk (
 
   // the job register stays unchanged until the next job is popped, which
   // happens only after this one has been taken
-  wire [JOB_W-1:0] started_job = work_job_reg;
+  wire [`HHB_TRK_JOB_W-1:0] started_job = work_job_reg[`HHB_ACQ_JOB_ONWARD];
 
   // the loop settles several clocks before the EOB reaches the output queue
   always @(posedge clk) begin

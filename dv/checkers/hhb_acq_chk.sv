@@ -13,10 +13,10 @@ module hhb_acq_chk #(
     input logic [`HHB_KIND_W-1:0] s_mf_tkind,
     input logic s_job_valid,
     input logic s_job_ready,
-    input logic [`HHB_JOB_W-1:0] s_job_data,
+    input logic [`HHB_TIM_JOB_W-1:0] s_job_data,
     input logic m_job_valid,
     input logic m_job_ready,
-    input logic [`HHB_JOB_W-1:0] m_job_data,
+    input logic [`HHB_ACQ_JOB_W-1:0] m_job_data,
     input logic m_uw_valid,
     input logic m_uw_ready,
     input logic m_uw_found,
@@ -88,7 +88,7 @@ module hhb_acq_chk #(
     end else begin
       if (m_job_valid && m_job_ready) begin
         job_ahead <= 1'b1;
-        job_tag   <= m_job_data[`HHB_JOB_TAG];
+        job_tag   <= m_job_data[`HHB_ACQ_JOB_TAG];
       end
       if (sym_take && m_sym_tkind == `HHB_KIND_SOB) begin
         out_open  <= 1'b1;
@@ -255,7 +255,7 @@ bind hhb_acq hhb_acq_chk u_hhb_acq_chk (
     .burst_start     (burst_start),
     .estimate_start  (estimate_start),
     .est_done        (est_done),
-    .job_tag_reg     (job_reg[`HHB_JOB_TAG]),
+    .job_tag_reg     (job_reg[`HHB_ACQ_JOB_TAG]),
     .job_valid_reg   (job_valid_reg),
     .fifo_s_valid    (fifo_s_valid),
     .fifo_s_ready    (fifo_s_ready),

@@ -337,7 +337,7 @@ bind hhb_ctl hhb_ctl_chk u_hhb_ctl_chk (
     .m_smp_eob    (m_smp_eob),
     .m_job_valid  (m_job_valid),
     .m_job_ready  (m_job_ready),
-    .m_job_late   (m_job_data[`HHB_JOB_LATE]),
+    .m_job_late   (m_job_data[`HHB_CTL_JOB_LATE]),
     .soft_rst     (soft_rst),
     .push         (push),
     .pop          (queue_pop),

@@ -12,7 +12,7 @@ module hhb_dil_chk (
     input logic s_job_ready,
     input logic m_job_valid,
     input logic m_job_ready,
-    input logic [`HHB_JOB_W-1:0] m_job_data,
+    input logic [`HHB_DIL_JOB_W-1:0] m_job_data,
     input logic m_cw_tvalid,
     input logic m_cw_tready,
     input logic [`HHB_CW_BEAT_W-1:0] m_cw_tdata,

@@ -16,10 +16,10 @@ module hhb_ldpc_chk #(
     input logic [`HHB_KIND_W-1:0] s_cw_tkind,
     input logic s_job_valid,
     input logic s_job_ready,
-    input logic [`HHB_JOB_W-1:0] s_job_data,
+    input logic [`HHB_DIL_JOB_W-1:0] s_job_data,
     input logic m_job_valid,
     input logic m_job_ready,
-    input logic [`HHB_JOB_W-1:0] m_job_data,
+    input logic [`HHB_DEC_JOB_W-1:0] m_job_data,
     input logic m_dec_tvalid,
     input logic m_dec_tready,
     input logic [`HHB_DEC_BEAT_W-1:0] m_dec_tdata,
@@ -301,7 +301,7 @@ module hhb_ldpc_chk #(
       end
       if (m_job_valid && m_job_ready) begin
         a_job_after_eob : assert (jobs_out + 1 == eobs_out);
-        a_job_tag : assert (m_job_data[15:0] == eob_tag);
+        a_job_tag : assert (m_job_data[`HHB_DEC_JOB_TAG] == eob_tag);
         jobs_out <= jobs_out + 1;
       end
       if (marker_in) begin

@@ -11,11 +11,11 @@ module hhb_rsmp_chk (
     input logic s_job_ready,
     // only a few job fields are checked
     /* verilator lint_off UNUSEDSIGNAL */
-    input logic [`HHB_JOB_W-1:0] s_job_data,
+    input logic [`HHB_CTL_JOB_W-1:0] s_job_data,
     /* verilator lint_on UNUSEDSIGNAL */
     input logic m_job_valid,
     input logic m_job_ready,
-    input logic [`HHB_JOB_W-1:0] m_job_data,
+    input logic [`HHB_RSMP_JOB_W-1:0] m_job_data,
     input logic m_smp_tvalid,
     input logic [31:0] m_smp_tdata,
     input logic [`HHB_KIND_W-1:0] m_smp_tkind,
@@ -65,13 +65,13 @@ module hhb_rsmp_chk (
       s_smp_sob |-> s_smp_tvalid && s_job_valid && s_job_ready);
   a_late_flag :
   assert property (@(posedge clk) disable iff (rst)
-      s_job_valid && s_job_ready |-> s_smp_sob != s_job_data[`HHB_JOB_LATE]);
+      s_job_valid && s_job_ready |-> s_smp_sob != s_job_data[`HHB_CTL_JOB_LATE]);
   a_ratio_legal :
   assert property (@(posedge clk) disable iff (rst)
       s_job_valid && s_job_ready && s_smp_sob |->
-      s_job_data[`HHB_JOB_CIC_R] >= 5'd1 && s_job_data[`HHB_JOB_CIC_R] <= 5'd16 &&
-      s_job_data[`HHB_JOB_HB] != 2'd3 &&
-      (s_job_data[`HHB_JOB_CIC_R] != 5'd1 || s_job_data[`HHB_JOB_HB] != 2'd0));
+      s_job_data[`HHB_CTL_JOB_CIC_R] >= 5'd1 && s_job_data[`HHB_CTL_JOB_CIC_R] <= 5'd16 &&
+      s_job_data[`HHB_CTL_JOB_HB] != 2'd3 &&
+      (s_job_data[`HHB_CTL_JOB_CIC_R] != 5'd1 || s_job_data[`HHB_CTL_JOB_HB] != 2'd0));
   a_sob_not_in_flush :
   assert property (@(posedge clk) disable iff (rst) s_smp_sob |-> !flush_step);
   a_switch_needs_shadow :
@@ -115,12 +115,12 @@ module hhb_rsmp_chk (
       passed_tail <= 4'd0;
     end else begin
       if (job_in) begin
-        taken_tag[taken_tail[2:0]] <= s_job_data[`HHB_JOB_TAG];
+        taken_tag[taken_tail[2:0]] <= s_job_data[`HHB_CTL_JOB_TAG];
         taken_tail <= taken_tail + 4'd1;
       end
       if (job_out) begin
         taken_head <= taken_head + 4'd1;
-        passed_tag[passed_tail[2:0]] <= m_job_data[`HHB_JOB_TAG];
+        passed_tag[passed_tail[2:0]] <= m_job_data[`HHB_RSMP_JOB_TAG];
         passed_tail <= passed_tail + 4'd1;
       end
       if (sob_out) begin
@@ -131,7 +131,7 @@ module hhb_rsmp_chk (
 
   a_job_out_taken :
   assert property (@(posedge clk) disable iff (rst)
-      job_out |-> taken_count != 4'd0 && m_job_data[`HHB_JOB_TAG] == taken_tag[taken_head[2:0]]);
+      job_out |-> taken_count != 4'd0 && m_job_data[`HHB_RSMP_JOB_TAG] == taken_tag[taken_head[2:0]]);
   a_sob_after_job :
   assert property (@(posedge clk) disable iff (rst)
       sob_out |-> passed_tags != 4'd0 && m_smp_tdata[15:0] == passed_tag[passed_head[2:0]]);

@@ -10,10 +10,10 @@ module hhb_trk_chk (
     input wire [    `HHB_KIND_W-1:0] s_sym_tkind,
     input wire                       s_job_valid,
     input wire                       s_job_ready,
-    input wire [     `HHB_JOB_W-1:0] s_job_data,
+    input wire [ `HHB_ACQ_JOB_W-1:0] s_job_data,
     input wire                       m_job_valid,
     input wire                       m_job_ready,
-    input wire [     `HHB_JOB_W-1:0] m_job_data,
+    input wire [ `HHB_TRK_JOB_W-1:0] m_job_data,
     input wire                       m_llr_tvalid,
     input wire                       m_llr_tready,
     input wire [`HHB_LLR_BEAT_W-1:0] m_llr_tdata,
@@ -26,7 +26,7 @@ module hhb_trk_chk (
     input wire                       job_pop,
     // only a few job fields are checked
     /* verilator lint_off UNUSEDSIGNAL */
-    input wire [     `HHB_JOB_W-1:0] work_job,
+    input wire [ `HHB_ACQ_JOB_W-1:0] work_job,
     /* verilator lint_on UNUSEDSIGNAL */
     input wire                       out_push,
     input wire                       out_fifo_ready,
@@ -58,19 +58,19 @@ module hhb_trk_chk (
   // data symbols a burst must carry, which reads only a few job fields
   /* verilator lint_off UNUSEDSIGNAL */
   function [19:0] burst_symbols;
-    input [`HHB_JOB_W-1:0] job;
+    input [`HHB_ACQ_JOB_W-1:0] job;
     reg [19:0] per_codeword;
     begin
-      case (job[`HHB_JOB_MOD])
+      case (job[`HHB_ACQ_JOB_MOD])
         `HHB_MOD_8PSK: per_codeword = 20'd256;
         `HHB_MOD_16APSK: per_codeword = 20'd192;
         default: per_codeword = 20'd384;
       endcase
-      per_codeword = per_codeword << job[`HHB_JOB_ZSEL];
-      if (job[`HHB_JOB_NO_UW] || job[`HHB_JOB_LATE]) begin
+      per_codeword = per_codeword << job[`HHB_ACQ_JOB_ZSEL];
+      if (job[`HHB_ACQ_JOB_NO_UW] || job[`HHB_ACQ_JOB_LATE]) begin
         burst_symbols = 20'd0;
       end else begin
-        burst_symbols = per_codeword * job[`HHB_JOB_NCW];
+        burst_symbols = per_codeword * job[`HHB_ACQ_JOB_NCW];
       end
     end
   endfunction
@@ -95,20 +95,21 @@ module hhb_trk_chk (
   endfunction
 
   // output burst framing
-  reg                  in_burst_reg;
-  reg [          19:0] data_count_reg;
-  reg [          19:0] eob_count_reg;
-  reg [          15:0] sob_tag_reg;
-  reg [`HHB_JOB_W-1:0] sent_job_reg;
-  reg                  filled_reg;
-  reg                  record_owed_reg;
-  reg [          16:0] record_reg;
-  reg                  record_empty_reg;
-  reg [          15:0] record_coarse_reg;
+  reg                      in_burst_reg;
+  reg [              19:0] data_count_reg;
+  reg [              19:0] eob_count_reg;
+  reg [              15:0] sob_tag_reg;
+  reg [`HHB_ACQ_JOB_W-1:0] sent_job_reg;
+  reg                      filled_reg;
+  reg                      record_owed_reg;
+  reg [              16:0] record_reg;
+  reg                      record_empty_reg;
+  reg [              15:0] record_coarse_reg;
 
   always @(posedge clk) begin
+    // the sent record lacks the fields that end here, so the job register is kept
     if (m_job_valid && m_job_ready) begin
-      sent_job_reg <= m_job_data;
+      sent_job_reg <= work_job;
     end
     if (take_sob) begin
       filled_reg <= 1'b0;
@@ -116,9 +117,9 @@ module hhb_trk_chk (
       filled_reg <= 1'b1;
     end
     if (llr_take && is_eob) begin
-      record_reg <= {filled_reg, tracked_frequency(work_job[`HHB_JOB_FREQ_COARSE], pll_integ)};
-      record_empty_reg <= work_job[`HHB_JOB_NO_UW] || work_job[`HHB_JOB_LATE];
-      record_coarse_reg <= work_job[`HHB_JOB_FREQ_COARSE];
+      record_reg <= {filled_reg, tracked_frequency(work_job[`HHB_ACQ_JOB_FREQ_COARSE], pll_integ)};
+      record_empty_reg <= work_job[`HHB_ACQ_JOB_NO_UW] || work_job[`HHB_ACQ_JOB_LATE];
+      record_coarse_reg <= work_job[`HHB_ACQ_JOB_FREQ_COARSE];
     end
     if (rst) begin
       record_owed_reg <= 1'b0;
@@ -208,11 +209,11 @@ module hhb_trk_chk (
   else $error("LLR outside -31..31");
 
   assert property (@(posedge clk) disable iff (rst)
-    m_llr_tvalid && is_data && work_job[`HHB_JOB_MOD] == `HHB_MOD_QPSK |-> m_llr_tdata[23:12] == 0)
+    m_llr_tvalid && is_data && work_job[`HHB_ACQ_JOB_MOD] == `HHB_MOD_QPSK |-> m_llr_tdata[23:12] == 0)
   else $error("unused QPSK lanes not zero");
 
   assert property (@(posedge clk) disable iff (rst)
-    m_llr_tvalid && is_data && work_job[`HHB_JOB_MOD] == `HHB_MOD_8PSK |-> m_llr_tdata[23:18] == 0)
+    m_llr_tvalid && is_data && work_job[`HHB_ACQ_JOB_MOD] == `HHB_MOD_8PSK |-> m_llr_tdata[23:18] == 0)
   else $error("unused 8PSK lane not zero");
 
   // the job leaves ahead of its SOB, and the burst carries NCW x N / m beats
@@ -220,7 +221,7 @@ module hhb_trk_chk (
   else $error("SOB left before its job");
 
   assert property (@(posedge clk) disable iff (rst)
-    llr_take && is_sob |-> m_llr_tdata[15:0] == sent_job_reg[`HHB_JOB_TAG])
+    llr_take && is_sob |-> m_llr_tdata[15:0] == sent_job_reg[`HHB_ACQ_JOB_TAG])
   else $error("SOB tag differs from the job sent ahead of it");
 
   assert property (@(posedge clk) disable iff (rst)
@@ -258,7 +259,7 @@ module hhb_trk_chk (
   else $error("burst started while the previous job was still offered");
 
   assert property (@(posedge clk) disable iff (rst)
-    take_sob |-> s_sym_tdata[15:0] == work_job[`HHB_JOB_TAG])
+    take_sob |-> s_sym_tdata[15:0] == work_job[`HHB_ACQ_JOB_TAG])
   else $error("SOB tag differs from the head job");
 
   // output queue and admission credit

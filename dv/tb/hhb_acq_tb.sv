@@ -6,7 +6,8 @@ module hhb_acq_tb;
 
   localparam real CLK_HALF = 6.25;
   localparam integer RESET_CYCLES = 8;
-  localparam integer JOB_W = `HHB_JOB_W;
+  localparam integer JOB_IN_W = `HHB_TIM_JOB_W;
+  localparam integer JOB_W = `HHB_ACQ_JOB_W;
   localparam integer KIND_W = `HHB_KIND_W;
   localparam integer IQ_W = `HHB_IQ_W;
   localparam integer UW_W = 33;
@@ -33,7 +34,7 @@ module hhb_acq_tb;
   reg     [  KIND_W-1:0] s_mf_tkind;
   reg                    s_job_valid;
   wire                   s_job_ready;
-  reg     [   JOB_W-1:0] s_job_data;
+  reg     [JOB_IN_W-1:0] s_job_data;
   wire                   m_job_valid;
   reg                    m_job_ready;
   wire    [   JOB_W-1:0] m_job_data;
@@ -233,11 +234,11 @@ module hhb_acq_tb;
   // the kind column of the job file is always DATA
   reg [KIND_W-1:0] job_kind;
   // verilator lint_on UNUSEDSIGNAL
-  reg [JOB_W-1:0] job_word;
+  reg [JOB_IN_W-1:0] job_word;
 
   initial begin
     s_job_valid = 1'b0;
-    s_job_data  = {JOB_W{1'b0}};
+    s_job_data  = {JOB_IN_W{1'b0}};
     job_done    = 1'b0;
     if (!$value$plusargs("vec=%s", dir)) dir = ".";
     job_fd = $fopen({dir, "/acq_job_in.txt"}, "r");

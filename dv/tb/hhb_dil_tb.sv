@@ -6,7 +6,8 @@ module hhb_dil_tb;
 
   localparam real CLK_HALF = 6.25;
   localparam integer RESET_CYCLES = 8;
-  localparam integer JOB_W = `HHB_JOB_W;
+  localparam integer JOB_IN_W = `HHB_TRK_JOB_W;
+  localparam integer JOB_W = `HHB_DIL_JOB_W;
   localparam integer KIND_W = `HHB_KIND_W;
   localparam integer LLR_BEAT_W = `HHB_LLR_BEAT_W;
   localparam integer CW_BEAT_W = `HHB_CW_BEAT_W;
@@ -32,7 +33,7 @@ module hhb_dil_tb;
   reg     [    KIND_W-1:0] s_llr_tkind;
   reg                      s_job_valid;
   wire                     s_job_ready;
-  reg     [     JOB_W-1:0] s_job_data;
+  reg     [  JOB_IN_W-1:0] s_job_data;
   wire                     m_job_valid;
   reg                      m_job_ready;
   wire    [     JOB_W-1:0] m_job_data;
@@ -201,7 +202,7 @@ module hhb_dil_tb;
   integer job_fd;
   integer job_count;
   integer job_index;
-  reg [JOB_W-1:0] job_word;
+  reg [JOB_IN_W-1:0] job_word;
   // verilator lint_off UNUSEDSIGNAL
   // the kind column of the job file is always DATA
   reg [KIND_W-1:0] job_kind_in;
@@ -209,7 +210,7 @@ module hhb_dil_tb;
 
   initial begin
     s_job_valid = 1'b0;
-    s_job_data  = {JOB_W{1'b0}};
+    s_job_data  = {JOB_IN_W{1'b0}};
     job_done    = 1'b0;
     job_index   = 0;
     if (!$value$plusargs("vec=%s", dir)) dir = ".";

@@ -6,67 +6,68 @@ module hhb_tim_tb;
 
   localparam real CLK_HALF = 6.25;
   localparam integer RESET_CYCLES = 8;
-  localparam integer JOB_W = `HHB_JOB_W;
+  localparam integer JOB_IN_W = `HHB_RSMP_JOB_W;
+  localparam integer JOB_W = `HHB_TIM_JOB_W;
   localparam integer KIND_W = `HHB_KIND_W;
   localparam integer IQ_W = `HHB_IQ_W;
 
-  reg                  clk;
-  reg                  rst_n;
-  reg                  soft_rst;
-  integer              cycle;
-  integer              timeout;
-  integer              drain;
-  integer              ready_pct;
-  integer              seed;
-  integer              total_errors;
-  string               dir;
-  string               test_name;
+  reg                    clk;
+  reg                    rst_n;
+  reg                    soft_rst;
+  integer                cycle;
+  integer                timeout;
+  integer                drain;
+  integer                ready_pct;
+  integer                seed;
+  integer                total_errors;
+  string                 dir;
+  string                 test_name;
 
   // dut ports
-  reg                  s_smp_tvalid;
-  reg     [  IQ_W-1:0] s_smp_tdata;
-  reg     [KIND_W-1:0] s_smp_tkind;
-  reg                  s_job_valid;
-  wire                 s_job_ready;
-  reg     [ JOB_W-1:0] s_job_data;
-  wire                 m_job_valid;
-  reg                  m_job_ready;
-  wire    [ JOB_W-1:0] m_job_data;
-  wire                 m_mf_tvalid;
-  reg                  m_mf_tready;
-  wire    [  IQ_W-1:0] m_mf_tdata;
-  wire    [KIND_W-1:0] m_mf_tkind;
-  reg                  s_uw_valid;
-  wire                 s_uw_ready;
-  reg                  s_uw_found;
-  reg     [      15:0] s_uw_pos;
-  reg     [      15:0] s_uw_frac;
-  wire                 m_res_valid;
-  reg                  m_res_ready;
-  wire    [      16:0] m_res_data;
-  wire                 ovf_sample;
-  wire                 busy;
+  reg                    s_smp_tvalid;
+  reg     [    IQ_W-1:0] s_smp_tdata;
+  reg     [  KIND_W-1:0] s_smp_tkind;
+  reg                    s_job_valid;
+  wire                   s_job_ready;
+  reg     [JOB_IN_W-1:0] s_job_data;
+  wire                   m_job_valid;
+  reg                    m_job_ready;
+  wire    [   JOB_W-1:0] m_job_data;
+  wire                   m_mf_tvalid;
+  reg                    m_mf_tready;
+  wire    [    IQ_W-1:0] m_mf_tdata;
+  wire    [  KIND_W-1:0] m_mf_tkind;
+  reg                    s_uw_valid;
+  wire                   s_uw_ready;
+  reg                    s_uw_found;
+  reg     [        15:0] s_uw_pos;
+  reg     [        15:0] s_uw_frac;
+  wire                   m_res_valid;
+  reg                    m_res_ready;
+  wire    [        16:0] m_res_data;
+  wire                   ovf_sample;
+  wire                   busy;
 
   // completion flags
-  reg                  smp_done;
-  reg                  job_done;
-  reg                  uw_done;
-  reg                  mf_done;
-  wire                 job_mon_done;
-  wire    [      31:0] job_mon_errors;
-  wire    [      31:0] job_mon_beats;
-  wire                 res_mon_done;
-  wire    [      31:0] res_mon_errors;
-  wire    [      31:0] res_mon_beats;
-  reg                  check_end;
-  integer              mf_errors;
-  integer              ovf_count;
-  integer              ovf_expected;
+  reg                    smp_done;
+  reg                    job_done;
+  reg                    uw_done;
+  reg                    mf_done;
+  wire                   job_mon_done;
+  wire    [        31:0] job_mon_errors;
+  wire    [        31:0] job_mon_beats;
+  wire                   res_mon_done;
+  wire    [        31:0] res_mon_errors;
+  wire    [        31:0] res_mon_beats;
+  reg                    check_end;
+  integer                mf_errors;
+  integer                ovf_count;
+  integer                ovf_expected;
 
   // burst progress seen on m_mf
-  integer              mf_bursts;
-  integer              pass1_beats;
-  reg                  in_pass1;
+  integer                mf_bursts;
+  integer                pass1_beats;
+  reg                    in_pass1;
 
   initial begin
     clk = 1'b0;
@@ -217,7 +218,7 @@ module hhb_tim_tb;
   // set by a plusarg, which lint does not see
   integer job_order;
   // verilator lint_on UNDRIVEN
-  reg [JOB_W-1:0] job_word;
+  reg [JOB_IN_W-1:0] job_word;
   // verilator lint_off UNUSEDSIGNAL
   // the kind column of the job file is always DATA
   reg [KIND_W-1:0] job_kind_in;
@@ -225,7 +226,7 @@ module hhb_tim_tb;
 
   initial begin
     s_job_valid = 1'b0;
-    s_job_data  = {JOB_W{1'b0}};
+    s_job_data  = {JOB_IN_W{1'b0}};
     job_done    = 1'b0;
     if (!$value$plusargs("vec=%s", dir)) dir = ".";
     job_fd = $fopen({dir, "/tim_job_in.txt"}, "r");

@@ -38,12 +38,12 @@ def compare(name, expected, observed):
     return True
 
 
-def jobs_of(beats, stream):
+def jobs_of(beats, stream, link):
     """Jobs of the bursts that the stream holds up to its last EOB, and that stream."""
     ends = [i for i, (kind, _data) in enumerate(stream) if kind == EOB]
     count = len(ends)
     stream = stream[:ends[-1] + 1] if ends else []
-    return [unpack_job(data) for _kind, data in beats[:count]], stream
+    return [unpack_job(data, link) for _kind, data in beats[:count]], stream
 
 
 def check(name, function):
@@ -62,20 +62,21 @@ def main():
     get = lambda name: read(args.folder, name) or []
 
     def dil():
-        jobs, llr = jobs_of(get("trk_job"), get("llr"))
+        jobs, llr = jobs_of(get("trk_job"), get("llr"), "trk")
         jobs, cw = fx_dil.run(jobs, llr)
         return (compare("cw", cw, get("cw")[:len(cw)])
-                & compare("dil_job", [(0, pack_job(j)) for j in jobs], get("dil_job")[:len(jobs)]))
+                & compare("dil_job", [(0, pack_job(j, "dil")) for j in jobs], get("dil_job")[:len(jobs)]))
 
     def ldpc():
-        jobs, cw = jobs_of(get("dil_job"), get("cw"))
+        jobs, cw = jobs_of(get("dil_job"), get("cw"), "dil")
         jobs, dec = fx_ldpc.run(jobs, cw)
         return (compare("dec", dec, get("dec")[:len(dec)])
-                & compare("dec_job", [(0, pack_job(j)) for j in jobs], get("dec_job")[:len(jobs)]))
+                & compare("dec_job", [(0, pack_job(j, "dec")) for j in jobs], get("dec_job")[:len(jobs)]))
 
     def out():
         hub = args.build == "hub"
-        jobs, data = jobs_of(get("dec_job" if hub else "dil_job"), get("dec" if hub else "cw"))
+        jobs, data = jobs_of(get("dec_job" if hub else "dil_job"), get("dec" if hub else "cw"),
+                            "dec" if hub else "dil")
         build = fx_out.BUILD_HUB if hub else fx_out.BUILD_SOFT
         tim = [data for _, data in get("tim_res")][:len(jobs)]
         trk = [data for _, data in get("trk_res")][:len(jobs)]

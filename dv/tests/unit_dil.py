@@ -111,9 +111,9 @@ def write_vectors(case, out_dir):
     with open(os.path.join(out_dir, "dil_in.txt"), "w") as handle:
         handle.writelines("%x %x %x\n" % beat for beat in beats)
     with open(os.path.join(out_dir, "dil_job_in.txt"), "w") as handle:
-        handle.writelines("%x %x\n" % (KIND_DATA, pack_job(job)) for job in jobs)
+        handle.writelines("%x %x\n" % (KIND_DATA, pack_job(job, "trk")) for job in jobs)
     with open(os.path.join(out_dir, "dil_job.txt"), "w") as handle:
-        handle.writelines("%x %x\n" % (KIND_DATA, pack_job(job)) for job in jobs)
+        handle.writelines("%x %x\n" % (KIND_DATA, pack_job(job, "dil")) for job in jobs)
     with open(os.path.join(out_dir, "cw.txt"), "w") as handle:
         handle.writelines("%x %x\n" % beat for beat in expected)
 

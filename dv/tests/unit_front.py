@@ -152,8 +152,8 @@ def write_stream(path, beats):
             handle.write("%x %x\n" % (kind, data))
 
 
-def write_jobs(path, jobs):
-    write_stream(path, [(KIND_DATA, pack_job(job)) for job in jobs])
+def write_jobs(path, jobs, link):
+    write_stream(path, [(KIND_DATA, pack_job(job, link)) for job in jobs])
 
 
 def write_tim(case, result, out_dir, rng):
@@ -173,7 +173,7 @@ def write_tim(case, result, out_dir, rng):
         lines.append("%x %x %x\n" % (gap, kind, data))
     with open(os.path.join(out_dir, "tim_in.txt"), "w") as handle:
         handle.writelines(lines)
-    write_jobs(os.path.join(out_dir, "tim_job_in.txt"), result["rsmp_jobs"])
+    write_jobs(os.path.join(out_dir, "tim_job_in.txt"), result["rsmp_jobs"], "rsmp")
 
     # answers after a random part of pass 1 beyond the samples the search needs
     with open(os.path.join(out_dir, "tim_uw_in.txt"), "w") as handle:
@@ -187,7 +187,7 @@ def write_tim(case, result, out_dir, rng):
                             search["needed"] + int(rng.integers(0, case.get("answer_delay", 64))))
             handle.write("%d %d %x %x %x\n" % (index, after, answer[0], answer[1], answer[2]))
     write_stream(os.path.join(out_dir, "mf.txt"), result["mf"])
-    write_jobs(os.path.join(out_dir, "tim_job.txt"), result["tim_jobs"])
+    write_jobs(os.path.join(out_dir, "tim_job.txt"), result["tim_jobs"], "tim")
     write_stream(os.path.join(out_dir, "tim_res.txt"), result["tim_res"])
 
 
@@ -228,12 +228,12 @@ def write_acq(case, result, out_dir):
         lines.append("%x %x %x %x\n" % (mode, need, kind, data))
     with open(os.path.join(out_dir, "acq_mf_in.txt"), "w") as handle:
         handle.writelines(lines)
-    write_jobs(os.path.join(out_dir, "acq_job_in.txt"), result["tim_jobs"])
+    write_jobs(os.path.join(out_dir, "acq_job_in.txt"), result["tim_jobs"], "tim")
     uw_beats = [(KIND_DATA, (a[0] << 32) | (a[1] << 16) | a[2])
                 for a in result["answers"] if a is not None]
     write_stream(os.path.join(out_dir, "uw.txt"), uw_beats)
     write_stream(os.path.join(out_dir, "sym.txt"), result["sym"])
-    write_jobs(os.path.join(out_dir, "acq_job.txt"), result["acq_jobs"])
+    write_jobs(os.path.join(out_dir, "acq_job.txt"), result["acq_jobs"], "acq")
 
 
 # acquisition measurements

@@ -152,6 +152,5 @@ def run(jobs, stream_in):
         out["cw_fail"] = min(sum(1 for w in words if not w[2]), 255)
         out["iter_max"] = max((w[1] for w in words), default=0)
         out["iter_total"] = min(sum(w[1] for w in words), 65535)
-        out["cw_done"] = min(len(words), 255)
         jobs_out.append(out)
     return jobs_out, stream

@@ -1,9 +1,10 @@
-"""Job record packing, field positions taken from rtl/hhb_defs.vh."""
+"""Job record packing, one layout per link, field positions taken from rtl/hhb_defs.vh."""
 
 import os
 import re
 
-JOB_W = 544
+# links named by the unit that sends the record
+LINKS = ("ctl", "rsmp", "tim", "acq", "trk", "dil", "dec")
 
 _DEFS = os.path.join(os.path.dirname(os.path.abspath(__file__)),
                      "..", "..", "..", "rtl", "hhb_defs.vh")
@@ -11,37 +12,42 @@ _DEFS = os.path.join(os.path.dirname(os.path.abspath(__file__)),
 # fields that hold two's complement values
 SIGNED = ("freq_coarse", "phase", "uw_frac")
 
+# macros of a layout that are not fields
+_NOT_FIELDS = ("W", "ONWARD", "ONWARD_W", "FROM_TIM")
 
-def _read_fields(path):
-    fields = {}
-    pattern = re.compile(r"`define\s+HHB_JOB_(\w+)\s+(\d+)(?::(\d+))?\s*$")
+
+def _read_layouts(path):
+    layouts = {link: {} for link in LINKS}
+    widths = {}
+    pattern = re.compile(r"`define\s+HHB_([A-Z]+)_JOB_(\w+)\s+(\d+)(?::(\d+))?\s*$")
     with open(path) as handle:
         for line in handle:
             match = pattern.match(line.strip())
-            if not match or match.group(1) == "W":
+            if not match or match.group(1).lower() not in layouts:
                 continue
-            msb = int(match.group(2))
-            lsb = int(match.group(3)) if match.group(3) else msb
-            fields[match.group(1).lower()] = (msb, lsb)
-    return fields
+            link, name = match.group(1).lower(), match.group(2)
+            if name == "W":
+                widths[link] = int(match.group(3))
+            if name in _NOT_FIELDS:
+                continue
+            msb = int(match.group(3))
+            lsb = int(match.group(4)) if match.group(4) else msb
+            layouts[link][name.lower()] = (msb, lsb)
+    return layouts, widths
 
 
-FIELDS = _read_fields(_DEFS)
-
-
-def width(name):
-    msb, lsb = FIELDS[name]
-    return msb - lsb + 1
+LAYOUTS, WIDTHS = _read_layouts(_DEFS)
 
 
 def empty_job():
-    return {name: 0 for name in FIELDS}
+    return {name: 0 for layout in LAYOUTS.values() for name in layout}
 
 
-def pack_job(job):
+def pack_job(job, link):
+    """The record of one link, fields that the link does not carry are left out."""
     word = 0
-    for name, value in job.items():
-        msb, lsb = FIELDS[name]
+    for name, (msb, lsb) in LAYOUTS[link].items():
+        value = job[name]
         bits = msb - lsb + 1
         if name in SIGNED:
             if not -(1 << (bits - 1)) <= value < (1 << (bits - 1)):
@@ -52,9 +58,10 @@ def pack_job(job):
     return word
 
 
-def unpack_job(word):
-    job = {}
-    for name, (msb, lsb) in FIELDS.items():
+def unpack_job(word, link):
+    """Fields of one link's record, every field the link does not carry reads 0."""
+    job = empty_job()
+    for name, (msb, lsb) in LAYOUTS[link].items():
         bits = msb - lsb + 1
         value = (word >> lsb) & ((1 << bits) - 1)
         if name in SIGNED and value >> (bits - 1):

@@ -185,7 +185,7 @@ def build(case, build_id):
 
     streams = {name: [] for name in STREAM_NAMES}
     streams["in"] = [(kind, data, 0) for kind, data in ctl["beats"]]
-    streams["ctl_job"] = job_lines(ctl["jobs"], set())
+    streams["ctl_job"] = job_lines(ctl["jobs"], set(), "ctl")
     finals = []
     for epoch in sorted(set(ctl["epochs"])):
         members = [i for i, e in enumerate(ctl["epochs"]) if e == epoch]
@@ -602,8 +602,8 @@ def marker_lines(beats, cut_tags, optional=None):
     return lines
 
 
-def job_lines(jobs, cut_tags):
-    return tagged_lines([(KIND_DATA, pack_job(job)) for job in jobs],
+def job_lines(jobs, cut_tags, link):
+    return tagged_lines([(KIND_DATA, pack_job(job, link)) for job in jobs],
                         [job["tag"] for job in jobs], cut_tags)
 
 
@@ -659,14 +659,14 @@ def downstream(jobs, stream, build_id, streams, cut_tags):
     streams["tim_res"] += tagged_lines(front["tim_res"], tags, cut_tags)
     streams["trk_res"] += tagged_lines(front["trk_res"], tags, cut_tags)
     for name in ("rsmp_job", "tim_job", "acq_job", "trk_job"):
-        streams[name] += job_lines(front[name], cut_tags)
-    streams["dil_job"] += job_lines(dil_jobs, cut_tags)
+        streams[name] += job_lines(front[name], cut_tags, name[:-len("_job")])
+    streams["dil_job"] += job_lines(dil_jobs, cut_tags, "dil")
     tim_records = [data for _kind, data in front["tim_res"]]
     trk_records = [data for _kind, data in front["trk_res"]]
     if build_id == fx_out.BUILD_HUB:
         dec_jobs, dec = fx_ldpc.run(dil_jobs, cw)
         streams["dec"] += marker_lines(dec, cut_tags)
-        streams["dec_job"] += job_lines(dec_jobs, cut_tags)
+        streams["dec_job"] += job_lines(dec_jobs, cut_tags, "dec")
         final = dec_jobs
         out = fx_out.run(dec_jobs, dec, build_id, tim_records, trk_records)
     else:

@@ -20,8 +20,8 @@ def write_stream(path, beats):
             handle.write("%x %x\n" % (kind, data))
 
 
-def write_jobs(path, jobs):
-    write_stream(path, [(KIND_DATA, pack_job(job)) for job in jobs])
+def write_jobs(path, jobs, link):
+    write_stream(path, [(KIND_DATA, pack_job(job, link)) for job in jobs])
 
 
 def pack_lanes(values, width):
@@ -99,9 +99,9 @@ def write_ldpc(case, out_dir):
     jobs_out, decoded = fx_ldpc.run(jobs, stream)
     os.makedirs(out_dir, exist_ok=True)
     write_stream(os.path.join(out_dir, "cw.txt"), stream)
-    write_jobs(os.path.join(out_dir, "dil_job.txt"), jobs)
+    write_jobs(os.path.join(out_dir, "dil_job.txt"), jobs, "dil")
     write_stream(os.path.join(out_dir, "dec.txt"), decoded)
-    write_jobs(os.path.join(out_dir, "dec_job.txt"), jobs_out)
+    write_jobs(os.path.join(out_dir, "dec_job.txt"), jobs_out, "dec")
     with open(os.path.join(out_dir, "info.txt"), "w") as handle:
         for word in info:
             handle.write("%x\n" % word)
@@ -727,7 +727,7 @@ def write_top(case, out_dir, build):
     # beats without the reset group markers, and the job records of the job streams
     streams = {name: [(kind, data) for kind, data, _flags in stream if kind != top.KIND_GROUP]
                for name, stream in lines.items()}
-    jobs = {name: [unpack_job(data) for _kind, data in beats]
+    jobs = {name: [unpack_job(data, name[:-len("_job")]) for _kind, data in beats]
             for name, beats in streams.items() if name.endswith("_job")}
     if "checks" not in case:
         if EXPECT_LATE_KEY in case:
