@@ -543,6 +543,12 @@ which equal the inner-ring values because R1 = R2 = 16384. Markers and zero
 beats use none of the shared stages, so they may follow a symbol in the next
 clock. Every beat leaves the demapper 11 clocks after it enters.
 
+The vectoring CORDIC shares its steps in the same way. Each of its eight
+stages runs steps 2k and 2k + 1 of one symbol in two clocks, and the angle and
+magnitude leave 16 clocks after the folded input, as they did with one stage
+per step. Markers and zero beats pass beside the stages, and their angle and
+magnitude are not used.
+
 Resets
 ------
 

@@ -173,6 +173,7 @@ module hhb_trk (
       .rst           (rst),
       .s_valid       (p_valid),
       .s_info        (p_info),
+      .s_skip        (p_fill || (p_kind != `HHB_KIND_DATA)),
       .s_data        (p_data),
       .inv_amp       (work_job_reg[`HHB_ACQ_JOB_INV_AMP]),
       .ring_threshold(ring_threshold),

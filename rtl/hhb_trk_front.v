@@ -5,6 +5,7 @@ module hhb_trk_front #(
     input  wire              rst,
     input  wire              s_valid,
     input  wire [INFO_W-1:0] s_info,
+    input  wire              s_skip,
     input  wire [      31:0] s_data,
     input  wire [      15:0] inv_amp,
     input  wire [      19:0] ring_threshold,
@@ -28,6 +29,7 @@ module hhb_trk_front #(
   localparam integer CORDIC_W = 20;
   localparam integer ANGLE_W = 18;
   localparam integer STEPS = 16;
+  localparam integer STAGES = STEPS / 2;
   localparam [ANGLE_W-1:0] HALF_CYCLE = 18'h20000;
   localparam signed [PRODUCT_W-1:0] NORM_HALF = 33'sd2048;
   localparam signed [PRODUCT_W-1:0] SAMPLE_MAX = 33'sd32767;
@@ -45,6 +47,7 @@ module hhb_trk_front #(
 
   // amplitude normalization
   reg                         prod_valid_reg;
+  reg                         prod_skip_reg;
   reg         [   INFO_W-1:0] prod_info_reg;
   reg signed  [PRODUCT_W-1:0] prod_i_reg;
   reg signed  [PRODUCT_W-1:0] prod_q_reg;
@@ -55,6 +58,7 @@ module hhb_trk_front #(
 
   always @(posedge clk) begin
     prod_info_reg <= s_info;
+    prod_skip_reg <= s_skip;
     prod_i_reg    <= in_i * inv_amp_signed;
     prod_q_reg    <= in_q * inv_amp_signed;
     if (rst) begin
@@ -80,12 +84,14 @@ module hhb_trk_front #(
   endfunction
 
   reg                norm_valid_reg;
+  reg                norm_skip_reg;
   reg [  INFO_W-1:0] norm_info_reg;
   reg [SAMPLE_W-1:0] norm_i_reg;
   reg [SAMPLE_W-1:0] norm_q_reg;
 
   always @(posedge clk) begin
     norm_info_reg <= prod_info_reg;
+    norm_skip_reg <= prod_skip_reg;
     norm_i_reg    <= round_sat(prod_i_reg);
     norm_q_reg    <= round_sat(prod_q_reg);
     if (rst) begin
@@ -98,11 +104,12 @@ module hhb_trk_front #(
   // cordic, stage 0 folds the left half-plane onto the right one
   reg valid_reg[0:STEPS];
   reg [INFO_W-1:0] info_reg[0:STEPS];
-  reg [SAMPLE_W-1:0] yn_i_reg[0:STEPS];
-  reg [SAMPLE_W-1:0] yn_q_reg[0:STEPS];
-  reg signed [CORDIC_W-1:0] x_reg[0:STEPS];
-  reg signed [CORDIC_W-1:0] y_reg[0:STEPS];
-  reg [ANGLE_W-1:0] z_reg[0:STEPS];
+  reg [STEPS-2:0] turn_reg;
+  reg [SAMPLE_W-1:0] yn_i_reg;
+  reg [SAMPLE_W-1:0] yn_q_reg;
+  reg signed [CORDIC_W-1:0] x_reg;
+  reg signed [CORDIC_W-1:0] y_reg;
+  reg [ANGLE_W-1:0] z_reg;
 
   wire signed [CORDIC_W-1:0] norm_i_wide = {
     {(CORDIC_W - SAMPLE_W) {norm_i_reg[SAMPLE_W-1]}}, norm_i_reg
@@ -111,50 +118,86 @@ module hhb_trk_front #(
     {(CORDIC_W - SAMPLE_W) {norm_q_reg[SAMPLE_W-1]}}, norm_q_reg
   };
 
+  integer beat;
+
   always @(posedge clk) begin
     info_reg[0] <= norm_info_reg;
-    yn_i_reg[0] <= norm_i_reg;
-    yn_q_reg[0] <= norm_q_reg;
+    for (beat = 0; beat < STEPS; beat = beat + 1) begin
+      info_reg[beat+1] <= info_reg[beat];
+    end
+    yn_i_reg <= norm_i_reg;
+    yn_q_reg <= norm_q_reg;
     if (norm_i_reg[SAMPLE_W-1]) begin
-      x_reg[0] <= -(norm_i_wide <<< 2);
-      y_reg[0] <= -(norm_q_wide <<< 2);
-      z_reg[0] <= HALF_CYCLE;
+      x_reg <= -(norm_i_wide <<< 2);
+      y_reg <= -(norm_q_wide <<< 2);
+      z_reg <= HALF_CYCLE;
     end else begin
-      x_reg[0] <= norm_i_wide <<< 2;
-      y_reg[0] <= norm_q_wide <<< 2;
-      z_reg[0] <= {ANGLE_W{1'b0}};
+      x_reg <= norm_i_wide <<< 2;
+      y_reg <= norm_q_wide <<< 2;
+      z_reg <= {ANGLE_W{1'b0}};
     end
     if (rst) begin
-      valid_reg[0] <= 1'b0;
+      turn_reg <= {(STEPS - 1) {1'b0}};
+      for (beat = 0; beat <= STEPS; beat = beat + 1) begin
+        valid_reg[beat] <= 1'b0;
+      end
     end else begin
+      turn_reg <= {turn_reg[STEPS-3:0], norm_valid_reg && !norm_skip_reg};
       valid_reg[0] <= norm_valid_reg;
+      for (beat = 0; beat < STEPS; beat = beat + 1) begin
+        valid_reg[beat+1] <= valid_reg[beat];
+      end
     end
   end
 
-  genvar step;
+  // Each stage runs steps 2k and 2k + 1 on one symbol in two clocks, which
+  // symbols at least two clocks apart allow. Markers and zero beats take no
+  // stage and need no angle, so they may follow a symbol at once.
+  reg [SAMPLE_W-1:0] stage_yn_i_reg[0:STAGES-1];
+  reg [SAMPLE_W-1:0] stage_yn_q_reg[0:STAGES-1];
+  reg signed [CORDIC_W-1:0] stage_x_reg[0:STAGES-1];
+  reg signed [CORDIC_W-1:0] stage_y_reg[0:STAGES-1];
+  reg [ANGLE_W-1:0] stage_z_reg[0:STAGES-1];
+
+  genvar stage;
   generate
-    for (step = 0; step < STEPS; step = step + 1) begin : g_step
-      wire signed [CORDIC_W-1:0] x_shift = x_reg[step] >>> step;
-      wire signed [CORDIC_W-1:0] y_shift = y_reg[step] >>> step;
-      wire [ANGLE_W-1:0] atan = trk_cordic_atan(step);
+    for (stage = 0; stage < STAGES; stage = stage + 1) begin : g_stage
+      wire first = turn_reg[2*stage];
+      wire signed [CORDIC_W-1:0] x_in;
+      wire signed [CORDIC_W-1:0] y_in;
+      wire [ANGLE_W-1:0] z_in;
+      wire [SAMPLE_W-1:0] yn_i_in;
+      wire [SAMPLE_W-1:0] yn_q_in;
+
+      if (stage == 0) begin : g_entry
+        assign x_in = first ? x_reg : stage_x_reg[stage];
+        assign y_in = first ? y_reg : stage_y_reg[stage];
+        assign z_in = first ? z_reg : stage_z_reg[stage];
+        assign yn_i_in = first ? yn_i_reg : stage_yn_i_reg[stage];
+        assign yn_q_in = first ? yn_q_reg : stage_yn_q_reg[stage];
+      end else begin : g_chain
+        assign x_in = first ? stage_x_reg[stage-1] : stage_x_reg[stage];
+        assign y_in = first ? stage_y_reg[stage-1] : stage_y_reg[stage];
+        assign z_in = first ? stage_z_reg[stage-1] : stage_z_reg[stage];
+        assign yn_i_in = first ? stage_yn_i_reg[stage-1] : stage_yn_i_reg[stage];
+        assign yn_q_in = first ? stage_yn_q_reg[stage-1] : stage_yn_q_reg[stage];
+      end
+
+      wire signed [CORDIC_W-1:0] x_shift = first ? (x_in >>> (2 * stage)) : (x_in >>> (2 * stage + 1));
+      wire signed [CORDIC_W-1:0] y_shift = first ? (y_in >>> (2 * stage)) : (y_in >>> (2 * stage + 1));
+      wire [ANGLE_W-1:0] atan = first ? trk_cordic_atan(2 * stage) : trk_cordic_atan(2 * stage + 1);
 
       always @(posedge clk) begin
-        info_reg[step+1] <= info_reg[step];
-        yn_i_reg[step+1] <= yn_i_reg[step];
-        yn_q_reg[step+1] <= yn_q_reg[step];
-        if (!y_reg[step][CORDIC_W-1]) begin
-          x_reg[step+1] <= x_reg[step] + y_shift;
-          y_reg[step+1] <= y_reg[step] - x_shift;
-          z_reg[step+1] <= z_reg[step] + atan;
+        stage_yn_i_reg[stage] <= yn_i_in;
+        stage_yn_q_reg[stage] <= yn_q_in;
+        if (!y_in[CORDIC_W-1]) begin
+          stage_x_reg[stage] <= x_in + y_shift;
+          stage_y_reg[stage] <= y_in - x_shift;
+          stage_z_reg[stage] <= z_in + atan;
         end else begin
-          x_reg[step+1] <= x_reg[step] - y_shift;
-          y_reg[step+1] <= y_reg[step] + x_shift;
-          z_reg[step+1] <= z_reg[step] - atan;
-        end
-        if (rst) begin
-          valid_reg[step+1] <= 1'b0;
-        end else begin
-          valid_reg[step+1] <= valid_reg[step];
+          stage_x_reg[stage] <= x_in - y_shift;
+          stage_y_reg[stage] <= y_in + x_shift;
+          stage_z_reg[stage] <= z_in - atan;
         end
       end
     end
@@ -171,18 +214,18 @@ module hhb_trk_front #(
 
   // two guard bits fall away after rounding
   /* verilator lint_off UNUSEDSIGNAL */
-  wire [         ANGLE_W-1:0] angle_rounded = z_reg[STEPS] + 18'd2;
+  wire [         ANGLE_W-1:0] angle_rounded = stage_z_reg[STAGES-1] + 18'd2;
   /* verilator lint_on UNUSEDSIGNAL */
 
   // the cordic leaves x non-negative, so its sign bit is dropped
-  wire [        CORDIC_W-2:0] magnitude = x_reg[STEPS][CORDIC_W-2:0];
+  wire [        CORDIC_W-2:0] magnitude = stage_x_reg[STAGES-1][CORDIC_W-2:0];
 
   always @(posedge clk) begin
     out_info_reg        <= info_reg[STEPS];
-    out_yn_i_reg        <= yn_i_reg[STEPS];
-    out_yn_q_reg        <= yn_q_reg[STEPS];
+    out_yn_i_reg        <= stage_yn_i_reg[STAGES-1];
+    out_yn_q_reg        <= stage_yn_q_reg[STAGES-1];
     out_angle_reg       <= angle_rounded[ANGLE_W-1:2];
-    out_outer_reg       <= (x_reg[STEPS] >= $signed(ring_threshold));
+    out_outer_reg       <= (stage_x_reg[STAGES-1] >= $signed(ring_threshold));
     out_weight_prod_reg <= magnitude * WEIGHT_GAIN;
     if (rst) begin
       out_valid_reg <= 1'b0;

@@ -40,7 +40,8 @@ module hhb_trk_chk (
     input wire                       pll_a_loop,
     input wire                       pll_b_loop,
     input wire                       pll_c_loop,
-    input wire                       demap_compute
+    input wire                       demap_compute,
+    input wire                       front_turn
 );
 
   localparam [5:0] CREDIT_MAX = 6'd32;
@@ -251,9 +252,12 @@ module hhb_trk_chk (
   assert property (@(posedge clk) disable iff (rst) take_symbol |=> !take_symbol)
   else $error("two symbols in consecutive clocks");
 
-  // the demapper's shared stages take two clocks per symbol
+  // the shared stages of the demapper and the cordic take two clocks per symbol
   assert property (@(posedge clk) disable iff (rst) demap_compute |=> !demap_compute)
   else $error("two symbols in consecutive clocks at the demapper");
+
+  assert property (@(posedge clk) disable iff (rst) front_turn |=> !front_turn)
+  else $error("two symbols in consecutive clocks at the cordic");
 
   assert property (@(posedge clk) disable iff (rst) take_sob |-> !m_job_valid)
   else $error("burst started while the previous job was still offered");
@@ -327,5 +331,6 @@ bind hhb_trk hhb_trk_chk u_trk_chk (
     .pll_a_loop    (u_pll.a_loop_reg),
     .pll_b_loop    (u_pll.b_loop_reg),
     .pll_c_loop    (u_pll.c_loop_reg),
-    .demap_compute (u_demap.compute)
+    .demap_compute (u_demap.compute),
+    .front_turn    (u_front.turn_reg[0])
 );
