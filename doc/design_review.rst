@@ -287,3 +287,8 @@ The move of the descriptor queue from flops into one 2P 256x32 macro, and the re
      - The testbench's APB master checks the wait of every access against the store rule.
      - ``apb_wait_push``, ``apb_wait_desc9``, ``apb_wait_full``, ``apb_wait_late``
      - passes
+   * - The demapper and the angle CORDIC of ``hhb_trk`` take two clocks per symbol on shared stages, but an EOB can follow the last data symbol in the next clock and zero beats of a truncated burst come one per clock, so a beat could meet the second half of the symbol ahead of it.
+     - high
+     - Markers and zero beats use no shared stage and keep their place in a beat pipeline of the same latency. Only symbols, which the input takes at most every second clock, enter the stages.
+     - ``trunc_burst``, ``ver_trunc``, every bit-exact case, and checker assertions that no two symbols reach the demapper or the CORDIC in consecutive clocks
+     - passes

@@ -190,7 +190,7 @@ module hhb_trk_demap #(
   wire                     proj_first = phase_reg[2];
   reg signed  [PROJ_W-1:0] proj_reg                  [0:HALF_LABELS-1];
 
-  // second half: labels 8 to 11 use i75 and q15, labels 12 to 15 the inner ring
+  // in the second half labels 8 to 11 take i75 and q15, labels 12 to 15 the inner ring
   wire signed [PROJ_W-1:0] proj_apsk                 [0:HALF_LABELS-1];
   wire signed [PROJ_W-1:0] proj_psk8                 [0:HALF_LABELS-1];
   wire signed [PROJ_W-1:0] proj_second               [0:HALF_LABELS-1];
