@@ -1,12 +1,12 @@
 BUILD_DIR ?= build
 PYTHON ?= python3
-JOBS ?= 4
+JOBS ?= $(shell nproc)
 HUB_F := rtl/hhb_hub.f
 SOFT_F := rtl/hhb_soft.f
 MODELS := $(sort $(wildcard dv/models/*.v))
 VERILATOR_LINT := verilator --lint-only -Wall --top-module hhb_top -Irtl
 
-.PHONY: all lint elab test measure fer formal mutants coverage synth clean
+.PHONY: all lint elab test measure fer formal mutants coverage regress synth clean
 
 all: lint elab test
 
@@ -56,6 +56,16 @@ fer:
 coverage:
 	$(PYTHON) dv/tests/coverage_report.py --build-dir $(BUILD_DIR) --out $(BUILD_DIR)/coverage
 
+# every case in every build and simulator it lists, then coverage over those runs
+REGRESS_DIR := $(BUILD_DIR)/regress
+
+regress:
+	$(PYTHON) dv/tests/check_frontend_response.py
+	$(PYTHON) dv/tests/unit_front.py --all --build-dir $(REGRESS_DIR)/front
+	$(PYTHON) dv/tests/unit_dil.py --all --build-dir $(REGRESS_DIR)/dil
+	$(PYTHON) dv/tests/run.py --all --jobs $(JOBS) --build-dir $(REGRESS_DIR)/test
+	$(PYTHON) dv/tests/coverage_report.py --all --build-dir $(REGRESS_DIR) --out $(REGRESS_DIR)/coverage
+
 clean:
 	rm -rf $(BUILD_DIR)
 
@@ -75,7 +85,7 @@ formal:
 
 # every row of the mutant table unless units are named
 MUTANT_UNITS ?=
-MUTANT_JOBS ?= 4
+MUTANT_JOBS ?= $(JOBS)
 
 mutants:
 	$(PYTHON) dv/mutants/run.py --units "$(MUTANT_UNITS)" --jobs $(MUTANT_JOBS) --build-dir $(BUILD_DIR)/mutants

@@ -123,7 +123,7 @@ def make_vectors(build_dir, tests, jobs):
     commands = []
     for test, out, _ in stale:
         if test["kind"] == "front":
-            commands.append([sys.executable, "dv/tests/unit_front.py", "--vectors-only",
+            commands.append([sys.executable, "dv/tests/unit_front.py", "--vectors-only", "--all",
                              "--case", test["case"], "--build-dir", build_dir])
         else:
             commands.append([sys.executable, os.path.abspath(__file__), "--write-vectors",
@@ -327,7 +327,7 @@ def main():
     parser.add_argument("--try", dest="tries", default="",
                         help="comma-separated tests run in this order instead of each row's own")
     parser.add_argument("--build-dir", default=os.path.join(ROOT, "build", "mutants"))
-    parser.add_argument("--jobs", type=int, default=2)
+    parser.add_argument("--jobs", type=int, default=len(os.sched_getaffinity(0)))
     parser.add_argument("--wall", type=int, default=900, help="wall-clock limit of one simulation")
     parser.add_argument("--child", action="store_true", help=argparse.SUPPRESS)
     parser.add_argument("--vectors", help=argparse.SUPPRESS)

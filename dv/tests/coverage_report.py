@@ -120,13 +120,18 @@ def percent(hit, total):
     return 100.0 * hit / total if total else 100.0
 
 
-def expected_tests(build_dir):
-    """Every Verilator run of make test as (test, data file, log, bench)."""
+def expected_tests(build_dir, every):
+    """Every Verilator run of make test, or of make regress, as (test, data file, log, bench)."""
     tests = []
     for path in sorted(glob.glob(os.path.join(ROOT, "dv", "tests", "cases", "*.json"))):
         with open(path) as handle:
             case = json.load(handle)
-        if "verilator" not in case.get("sims", ["icarus", "verilator"]):
+        sims = case.get("sims", ["icarus", "verilator"])
+        if not every:
+            if case.get("tier") == "regress":
+                continue
+            sims = case.get("ci_sims", sims)
+        if "verilator" not in sims:
             continue
         name = case["name"]
         suite = case.get("suite", "test")
@@ -164,17 +169,20 @@ def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--build-dir", required=True,
                         help="build folder of make test, with its test, front and dil folders")
+    parser.add_argument("--all", action="store_true",
+                        help="expect every run of make regress instead of make test")
     parser.add_argument("--out", required=True, help="folder for the merged results")
     args = parser.parse_args()
 
     if shutil.which("verilator_coverage") is None:
         fail("verilator_coverage not found")
     build_dir = os.path.abspath(args.build_dir)
+    target = "regress" if args.all else "test"
     tests = {}
     data = []
     problems = []
     changed, source = newest_source()
-    for test, path, log, bench in expected_tests(build_dir):
+    for test, path, log, bench in expected_tests(build_dir, args.all):
         if not os.path.exists(log):
             problems.append("%s: no log %s" % (test, log))
         elif not os.path.exists(path) or os.path.getsize(path) == 0:
@@ -187,8 +195,8 @@ def main():
     if problems:
         for problem in problems[:20]:
             print("coverage: ERROR %s" % problem)
-        fail("%d of %d runs of make test have no current data, run make test first"
-             % (len(problems), len(problems) + len(data)))
+        fail("%d of %d runs of make %s have no current data, run make %s first"
+             % (len(problems), len(problems) + len(data), target, target))
     out = os.path.abspath(args.out)
     os.makedirs(out, exist_ok=True)
 

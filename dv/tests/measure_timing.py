@@ -107,7 +107,8 @@ def main():
     parser.add_argument("--evm-bursts", type=int, default=3, help="EVM bursts per rate")
     parser.add_argument("--bnts-bursts", type=int, default=2, help="rate-step bursts per rate")
     parser.add_argument("--seed", type=int, default=71)
-    parser.add_argument("--jobs", type=int, default=len(RATES), help="rates run at once")
+    parser.add_argument("--jobs", type=int, default=min(len(RATES), len(os.sched_getaffinity(0))),
+                        help="rates run at once")
     parser.add_argument("--build-dir", default=os.path.join(ROOT, "build", "measure"))
     args = parser.parse_args()
     out_dir = os.path.abspath(args.build_dir)

@@ -43,6 +43,10 @@ def include_dirs(build):
     return ["-I" + w[len("+incdir+"):] for w in words if w.startswith("+incdir+")] or ["-Irtl"]
 
 
+def cores():
+    return len(os.sched_getaffinity(0))
+
+
 def compile_bench(sim, build, bench, out_dir):
     top, tb_files = BENCHES[bench]
     if bench == "ldpc":
@@ -68,7 +72,7 @@ def compile_bench(sim, build, bench, out_dir):
                           if build == 1 or "hhb_ldpc" not in p)
         exe = os.path.join(out_dir, "obj", top)
         cmd = ["verilator", "--binary", "--timing", "--assert", "--timescale", "1ns/1ps",
-               "-Wno-fatal", "-j", "0", "--top-module", top, "-GBUILD=%d" % build,
+               "-Wno-fatal", "-j", str(cores()), "--top-module", top, "-GBUILD=%d" % build,
                "-Mdir", os.path.join(out_dir, "obj"), "-o", top]
         if COVERAGE["on"]:
             cmd += ["--coverage-line", "--coverage-user", "-MAKEFLAGS", "OPT_FAST=-O1"]
@@ -201,8 +205,10 @@ def main():
     parser.add_argument("--build", choices=("hub", "soft"), help="one build only")
     parser.add_argument("--all-sims", action="store_true",
                         help="run in every simulator, also cases listed for Verilator only")
+    parser.add_argument("--all", action="store_true",
+                        help="every case in every simulator it lists, as make regress runs them")
     parser.add_argument("--build-dir", default=os.path.join(ROOT, "build", "test"))
-    parser.add_argument("--jobs", type=int, default=1,
+    parser.add_argument("--jobs", type=int, default=cores(),
                         help="simulations, and vector writers, run at once")
     args = parser.parse_args()
 
@@ -213,8 +219,8 @@ def main():
     for path in sorted(glob.glob(os.path.join(ROOT, "dv", "tests", "cases", "*.json"))):
         with open(path) as handle:
             case = json.load(handle)
-        if case.get("suite", "test") == "test" and any(
-                fnmatch.fnmatch(case["name"], pattern) for pattern in patterns):
+        if case.get("suite", "test") == "test" and (args.all or case.get("tier") != "regress") \
+                and any(fnmatch.fnmatch(case["name"], pattern) for pattern in patterns):
             cases.append(case)
 
     passed = failed = 0
@@ -229,14 +235,18 @@ def main():
         passed += ok
         failed += not ok
     elif not cases:
-        print("no case matches %s" % args.case)
+        print("no case matches %s%s" % (args.case, "" if args.all else " outside make regress"))
         failed += 1
     # every case, build and simulator that runs
     plan = []
     for case in cases:
         builds = [b for b in case.get("builds", [1, 0])
                   if args.build is None or BUILDS[b] == args.build]
-        listed = list(SIMS) if args.all_sims else case.get("sims", list(SIMS))
+        listed = case.get("sims", list(SIMS))
+        if args.all_sims:
+            listed = list(SIMS)
+        elif not args.all:
+            listed = case.get("ci_sims", listed)
         sims = [s for s in listed if args.sim in (None, s)]
         plan += [(case, build, sim) for build in builds for sim in sims]
 

@@ -137,7 +137,8 @@ def compile_bench(sim, out_dir):
         # the bound checker carries concurrent assertions, which only Verilator runs
         exe = os.path.join(out_dir, "obj", TOP)
         cmd = ["verilator", "--binary", "--timing", "--assert", "--timescale", "1ns/1ps",
-               "-Wno-fatal", "-Irtl", "-j", "0", "--top-module", TOP,
+               "-Wno-fatal", "-Irtl", "-j", str(len(os.sched_getaffinity(0))),
+               "--top-module", TOP,
                "--coverage-line", "--coverage-user", "-DHHB_COV_TOP=" + TOP,
                "-DHHB_COV_DIR=\"%s\"" % out_dir, "-Mdir", os.path.join(out_dir, "obj"),
                "-o", TOP] + sources() + ["dv/checkers/hhb_dil_chk.sv", "dv/tests/hhb_cov_file.sv"]
@@ -173,12 +174,15 @@ def run_bench(exe, name, vec_dir, plusargs, out_dir, wall):
     return passed
 
 
-def load_cases(pattern):
+def load_cases(pattern, every):
     cases = []
     for path in sorted(glob.glob(os.path.join(ROOT, "dv", "tests", "cases", "*.json"))):
         with open(path) as handle:
             case = json.load(handle)
-        if case.get("suite") == SUITE and fnmatch.fnmatch(case["name"], pattern):
+        if case.get("suite") == SUITE and fnmatch.fnmatch(case["name"], pattern) \
+                and (every or case.get("tier") != "regress"):
+            if not every:
+                case["sims"] = case.get("ci_sims", case.get("sims", list(SIMS)))
             cases.append(case)
     return cases
 
@@ -188,10 +192,12 @@ def main():
     parser.add_argument("--case", default="*", help="case name pattern")
     parser.add_argument("--sim", choices=SIMS, help="one simulator only")
     parser.add_argument("--vectors-only", action="store_true")
+    parser.add_argument("--all", action="store_true",
+                        help="every case in every simulator it lists, as make regress runs them")
     parser.add_argument("--build-dir", default=os.path.join(ROOT, "build", "dil"))
     args = parser.parse_args()
     out_dir = os.path.abspath(args.build_dir)
-    cases = load_cases(args.case)
+    cases = load_cases(args.case, args.all)
     if not cases:
         print("no case matches %s" % args.case)
         return 1

@@ -444,7 +444,8 @@ def compile_bench(sim, unit, out_dir):
         checkers = [checker] if os.path.exists(os.path.join(ROOT, checker)) else []
         exe = os.path.join(out_dir, "obj", top)
         cmd = ["verilator", "--binary", "--timing", "--assert", "--timescale", "1ns/1ps",
-               "-Wno-fatal", "-Irtl", "-Irtl/gen", "-j", "0", "--top-module", top,
+               "-Wno-fatal", "-Irtl", "-Irtl/gen", "-j", str(len(os.sched_getaffinity(0))),
+               "--top-module", top,
                "--coverage-line", "--coverage-user", "-DHHB_COV_TOP=" + top,
                "-DHHB_COV_DIR=\"%s\"" % out_dir, "-Mdir", os.path.join(out_dir, "obj"),
                "-o", top] + sources(unit) + checkers + ["dv/tests/hhb_cov_file.sv"]
@@ -527,12 +528,15 @@ def measure_targets(gains, bursts_per_rate, bnts=0.01, amplitude=32.0):
               (rate / 1e6, value, 100.0 * (value / bnts - 1.0), k1, k2, delay))
 
 
-def load_cases(pattern):
+def load_cases(pattern, every):
     cases = []
     for path in sorted(glob.glob(os.path.join(ROOT, "dv", "tests", "cases", "*.json"))):
         with open(path) as handle:
             case = json.load(handle)
-        if case.get("suite") == SUITE and fnmatch.fnmatch(case["name"], pattern):
+        if case.get("suite") == SUITE and fnmatch.fnmatch(case["name"], pattern) \
+                and (every or case.get("tier") != "regress"):
+            if not every:
+                case["sims"] = case.get("ci_sims", case.get("sims", list(SIMS)))
             cases.append(case)
     return cases
 
@@ -543,6 +547,8 @@ def main():
     parser.add_argument("--unit", choices=sorted(BENCHES), help="one bench only")
     parser.add_argument("--sim", choices=SIMS, help="one simulator only")
     parser.add_argument("--vectors-only", action="store_true")
+    parser.add_argument("--all", action="store_true",
+                        help="every case in every simulator it lists, as make regress runs them")
     parser.add_argument("--measure-acq", choices=("timing", "detection", "frequency"),
                         help="print an acquisition figure of the model")
     parser.add_argument("--esn0", type=float, default=12.0,
@@ -573,7 +579,7 @@ def main():
         with open(args.case_file) as handle:
             cases = [json.load(handle)]
     else:
-        cases = load_cases(args.case)
+        cases = load_cases(args.case, args.all)
     if not cases:
         print("no case matches %s" % args.case)
         return 1
