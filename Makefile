@@ -27,7 +27,7 @@ test:
 	$(PYTHON) dv/tests/unit_front.py --build-dir $(BUILD_DIR)/front
 	$(PYTHON) dv/tests/unit_dil.py --build-dir $(BUILD_DIR)/dil
 	$(PYTHON) dv/tests/run.py --jobs $(JOBS) --build-dir $(BUILD_DIR)/test
-	$(PYTHON) dv/tests/measure_timing.py --build-dir $(BUILD_DIR)/measure
+	$(PYTHON) dv/tests/measure_timing.py --build-dir $(BUILD_DIR)/front
 	$(PYTHON) dv/tests/fer.py --bursts 200 --build-dir $(BUILD_DIR)/fer_short
 
 # hub build on the slow corner at 80 MHz, outside the per-landing CI
