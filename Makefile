@@ -57,14 +57,13 @@ coverage:
 	$(PYTHON) dv/tests/coverage_report.py --build-dir $(BUILD_DIR) --out $(BUILD_DIR)/coverage
 
 # every case in every build and simulator it lists, then coverage over those runs
-REGRESS_DIR := $(BUILD_DIR)/regress
-
+# the bench builds of make test are shared, and Verilator skips those whose sources are unchanged
 regress:
 	$(PYTHON) dv/tests/check_frontend_response.py
-	$(PYTHON) dv/tests/unit_front.py --all --build-dir $(REGRESS_DIR)/front
-	$(PYTHON) dv/tests/unit_dil.py --all --build-dir $(REGRESS_DIR)/dil
-	$(PYTHON) dv/tests/run.py --all --jobs $(JOBS) --build-dir $(REGRESS_DIR)/test
-	$(PYTHON) dv/tests/coverage_report.py --all --build-dir $(REGRESS_DIR) --out $(REGRESS_DIR)/coverage
+	$(PYTHON) dv/tests/unit_front.py --all --build-dir $(BUILD_DIR)/front
+	$(PYTHON) dv/tests/unit_dil.py --all --build-dir $(BUILD_DIR)/dil
+	$(PYTHON) dv/tests/run.py --all --jobs $(JOBS) --build-dir $(BUILD_DIR)/test
+	$(PYTHON) dv/tests/coverage_report.py --all --build-dir $(BUILD_DIR) --out $(BUILD_DIR)/coverage_regress
 
 clean:
 	rm -rf $(BUILD_DIR)
