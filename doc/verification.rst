@@ -294,8 +294,16 @@ folder, compiles each bench once per simulator and build, runs it and prints a
 ``PASS`` or ``FAIL`` line per test and ``N passed, N failed`` at the end. A
 missing tool, file, build or vector is a failure. ``--case`` (a name pattern),
 ``--sim`` and ``--build`` select a subset. ``--jobs N`` runs up to N
-simulations at once. Vectors are still written one case at a time, because the
-model builds its tables once per process.
+simulations at once, by default as many as ``nproc`` reports. Vectors are
+still written one case at a time, because the model builds its tables once per
+process.
+
+A case marked ``"tier": "regress"`` runs only in ``make regress``, and a case
+with ``"ci_sims"`` runs in ``make test`` in those simulators alone. The runner
+and the unit scripts ``unit_front.py`` and ``unit_dil.py`` take ``--all`` to
+run every case in every simulator that its ``"sims"`` lists, as ``make
+regress`` does. A case without either field runs in both targets, so a new case
+joins CI unless it is marked.
 
 A case that fails because of a reported design fault carries ``"known_issue"``
 with a one-line reason. It is still run. When it fails the runner prints
@@ -643,6 +651,79 @@ back, and the other top-level cases leave one idle cycle between transfers
      - hub, soft
      - ``LEN`` ending inside the second 8PSK codeword at 2.5 Msym/s and 40 symbols after the unique word at 20 Msym/s (TRUNC, zero LLRs), and 10 symbols after the unique word, inside the confirmation span of the search (``NO_UW``), each followed by a whole burst
 
+CI and regression
+-----------------
+
+``.ci/run`` installs the missing tools and packages and runs ``make lint elab
+test coverage formal`` and then ``make mutants``. ``make test`` runs one case
+of every feature and corner case of the requirements and of every cover point
+of the test plan, every case that a mutant row names, the decoder throughput
+cases ``ldpc_rate56_*``, the timing measurement on the RTL and the short FER
+check. ``make regress`` runs every case in every build and simulator that the
+case lists, and then the coverage report over those runs
+(``coverage_report.py --all``), with its results in ``build/coverage_regress``.
+The measurements of ``make test`` are not repeated there. Both targets use the
+same bench folders, so after ``make test`` Verilator finds every bench current
+and ``make regress`` builds none of them again.
+
+Job counts follow ``nproc``: ``JOBS``, ``MUTANT_JOBS``, the ``--jobs``
+defaults of the scripts and the ``-j`` of every Verilator build. ``.ci/run``
+sets ``OBJCACHE=ccache``, so the mutant builds of one bench share the objects
+that a row does not change.
+
+The cases below run in ``make regress`` only. Each names the cases of ``make
+test`` that cover the same feature.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cases in ``make regress`` only
+     - Same feature in ``make test``
+   * - ``ver_no_uw``
+     - ``no_uw``, ``cut_burst``
+   * - ``ver_guard_rates``
+     - ``guard_rates``, ``back_to_back``
+   * - ``ver_saturated``
+     - ``saturated``
+   * - ``ver_levels``, ``apsk_levels_evm``
+     - ``apsk_levels``
+   * - ``ver_offsets``
+     - ``carrier_offsets``
+   * - ``ver_pll_step``, ``ver_pll_step_8psk`` (known issue)
+     - ``pll_step``
+   * - ``ver_trunc``
+     - ``trunc_burst``
+   * - ``ver_bnts_20``, ``ver_bnts_2_5``, ``ver_bnts_0_3125``
+     - ``measure_timing.py`` at the same three rates
+   * - ``apsk_evm_phases``
+     - ``ver_evm_rates``, ``measure_timing.py``
+   * - ``apsk_ring_low``
+     - ``apsk_ring_high``
+   * - ``cw_8psk_r34``, ``sweep_qpsk``, ``sweep_8psk``, ``sweep_8psk_r34``, ``sweep_8psk_r34_z128``
+     - ``modcods``, ``sweep_16apsk``
+   * - ``throughput_long``, ``throughput_search64``
+     - ``throughput``
+   * - ``ctl_gains_after_reset``
+     - ``ctl_resets``
+   * - ``ctl_late_chain``
+     - ``late_descriptor``, ``ctl_sync_late``
+   * - ``apb_wait_desc9``, ``apb_wait_full``, ``apb_wait_late``, ``apb_wait_close_starts`` (known issue)
+     - ``apb_wait_push``, ``ctl_registers``
+   * - ``backpressure_hold``
+     - ``backpressure``
+   * - ``random_init_seed7``
+     - ``random_init``
+   * - ``ldpc_job_store``, ``ldpc_retire_queue``, ``ldpc_out_queue``, ``ldpc_two_slots``
+     - ``ldpc_short``, ``ldpc_rate56_*``
+   * - ``ldpc_soft_reset`` and the six ``ldpc_reset_mid_*`` cases
+     - ``ctl_resets``
+
+In ``make test`` Icarus runs ``short_qpsk`` in both builds, ``ldpc_short``
+and the unit-bench cases ``front_short`` and ``dil_stall``. The other Icarus
+runs (``apb_wait_push``, ``ldpc_soft_reset``, ``ldpc_reset_mid_load_*``,
+``ldpc_reset_mid_output_*``, ``front_edges``, ``front_estimates`` and
+``front_rates``) are made by ``make regress``.
+
 Code checks
 -----------
 
@@ -701,7 +782,10 @@ The unique-word answers come from the acquisition model, which the acquisition
 bench matches bit for bit. A figure that misses its target fails the test
 unless the script lists it as a known issue with its reason, and it is then
 reported as KNOWN. The three rates run in parallel on one Verilator build of
-the bench. ``make measure`` runs the longer sweep of the bit-accurate model.
+the bench, which ``make test`` takes from ``build/front``, where
+``unit_front.py`` has just built it. Verilator finds its sources and options
+unchanged and skips the build. ``make measure`` runs the longer sweep of the
+bit-accurate model.
 
 The figures of this revision at the reset BnTs of 0.01 follow.
 
@@ -800,17 +884,17 @@ Cover points
 Coverage
 --------
 
-Every Verilator bench of ``make test`` is built with ``--coverage-line`` and
-``--coverage-user``: the top-level and decoder benches of ``run.py`` and the
-timing, acquisition and deinterleaver unit benches. Each Verilator run writes
-its own data file, ``test/coverage/<test>.dat`` for ``run.py`` and
-``<test>.dat`` beside the bench build (``front/acq-verilator`` for example) for
-the unit benches. The unit scripts pass no coverage plusarg, so the small
-module ``dv/tests/hhb_cov_file.sv`` is bound into their benches and names the
-file from ``+test``. It removes an old file of that name at the start of the
-run, so a run that ends early leaves no data behind. Icarus runs are not
-instrumented, and neither are the benches that the FER script and the mutant
-runner build through ``run.py``. The timing measurement builds its bench
+Every Verilator bench of ``make test`` and ``make regress`` is built with
+``--coverage-line`` and ``--coverage-user``: the top-level and decoder benches
+of ``run.py`` and the timing, acquisition and deinterleaver unit benches. Each
+Verilator run writes its own data file, ``test/coverage/<test>.dat`` for
+``run.py`` and ``<test>.dat`` beside the bench build (``front/acq-verilator``
+for example) for the unit benches. The unit scripts pass no coverage plusarg,
+so the small module ``dv/tests/hhb_cov_file.sv`` is bound into their benches
+and names the file from ``+test``. It removes an old file of that name at the
+start of the run, so a run that ends early leaves no data behind. Icarus runs
+are not instrumented, and neither are the benches that the FER script and the
+mutant runner build through ``run.py``. The timing measurement builds its bench
 through ``unit_front.py``, so it is instrumented, but its data is not merged.
 
 The instrumented C++ is compiled at ``-O1`` (``OPT_FAST``) instead of the
@@ -820,12 +904,12 @@ single files of the hub bench once the coverage counters were added. At
 ``MAKEFLAGS`` already sets it, as the mutant runner does.
 
 ``make coverage`` runs no simulation. ``dv/tests/coverage_report.py`` lists,
-from the case files, every Verilator run that ``make test`` makes and fails
-unless each one has its log and a data file newer than every file of
-``rtl/``, ``rtl/gen/``, ``dv/checkers/``, ``dv/tb/`` and ``dv/models/``. So
-``make test`` must run first, in the same build folder, and a run with
-``--case`` or ``--sim icarus`` alone does not produce a complete set. The
-script merges the data files with ``verilator_coverage`` and writes
+from the case files, every Verilator run that ``make test`` makes (``make
+regress`` with ``--all``) and fails unless each one has its log and a data file
+newer than every file of ``rtl/``, ``rtl/gen/``, ``dv/checkers/``, ``dv/tb/``
+and ``dv/models/``. So ``make test`` must run first, in the same build folder,
+and a run with ``--case`` or ``--sim icarus`` alone does not produce a complete
+set. The script merges the data files with ``verilator_coverage`` and writes
 ``merged.dat``, the annotated sources, an lcov ``coverage.info`` and the list
 of points never hit (``uncovered.txt``) into ``coverage`` of the build folder.
 
@@ -897,12 +981,12 @@ Two cases exist for coverage. They are short and run in Verilator only.
      - top level, hub
      - one burst at each CIC ratio that no other case uses (3, 5, 6, 7 and 9 to 14), every modulation, ``UW_THRESHOLD`` of 0.4375 and a write to ``CNT_OVF``, every codeword decoded
 
-The figures below come from one run of ``make test`` with ``JOBS=6``
-followed by ``make coverage`` on an 8-core machine. All 120 Verilator runs
-wrote a data file. The known issues ``apb_wait_close_starts`` and
-``ver_pll_step_8psk`` failed their checks, and their coverage is not counted.
-Every cover point of the test plan was hit. The 16 waivers take out 25 lines
-and 66 branches.
+The figures below come from one run of ``make test`` with ``JOBS=6``, made when
+it still ran every case as ``make regress`` does now, followed by ``make
+coverage`` on an 8-core machine. All 120 Verilator runs wrote a data file. The
+known issues ``apb_wait_close_starts`` and ``ver_pll_step_8psk`` failed their
+checks, and their coverage is not counted. Every cover point of the test plan
+was hit. The 16 waivers take out 25 lines and 66 branches.
 
 .. list-table::
    :header-rows: 1
@@ -1001,10 +1085,11 @@ is never used again. Later draws only add rows (``draw.py --add N``). They first
 even out the control and datapath counts and then take lines from the units
 with the fewest rows of that class.
 
-The test of each row is the cheapest existing test that fails on the mutant. A
-unit bench is cheaper than the decoder bench, which is cheaper than the
-top-level bench, and for one bench the case with fewer simulated cycles is
-cheaper. The test column takes one of three forms.
+The test of each row is the cheapest existing test that fails on the mutant,
+and it is always a case of ``make test``. A unit bench is cheaper than the
+decoder bench, which is cheaper than the top-level bench, and for one bench the
+case with fewer simulated cycles is cheaper. The test column takes one of three
+forms.
 
 .. list-table::
    :header-rows: 1
@@ -1024,18 +1109,18 @@ proved equivalent is not waived, because the proof shows that no test can kill
 it.
 
 ``make mutants`` runs every row, or the rows of the units listed in
-``MUTANT_UNITS``, with ``MUTANT_JOBS`` rows in parallel (4 by default). It
-writes the vectors of every case that a row names once, from the unmutated
-model, then copies the tree for each row, applies the row and compiles only
-the bench that its test needs. The C++ of these builds is compiled without
+``MUTANT_UNITS``, with ``MUTANT_JOBS`` rows in parallel (``nproc`` by default).
+It writes the vectors of every case that a row names once, from the unmutated
+model, then copies the tree for each row, applies the row and compiles only the
+bench that its test needs. The C++ of these builds is compiled without
 optimization, because the builds take far longer than the runs. A row counts as
-killed only when its test fails on its own checks, a bound checker or its
-cycle watchdog. A build error, a crash of the runner, the wall-clock limit of
-900 s per run, or a case marked as a known issue is not a kill. Every row
-prints one line, ``PASS`` when killed or proved equivalent, ``WAIVED`` when
-waived, or ``FAIL`` when it survived, was not killed, lost its line or failed
-its proof. The run ends with ``N passed, N failed``, in which waived rows count
-in neither.
+killed only when its test fails on its own checks, a bound checker or its cycle
+watchdog. A build error, a crash of the runner, the wall-clock limit of 900 s
+per run, or a case marked as a known issue is not a kill. Every row prints one
+line, ``PASS`` when killed or proved equivalent, ``WAIVED`` when waived, or
+``FAIL`` when it survived, was not killed, lost its line or failed its proof.
+The run ends with ``N passed, N failed``, in which waived rows count in
+neither.
 
 ``dv/mutants/run.py --try`` runs a list of tests in order on one build of each
 mutant and stops at the first that fails. It is how the tests of the table
@@ -1272,13 +1357,14 @@ Verilator). The decoder bench was bit exact at every point.
 The required Es/N0 at FER 1e-2 is 1.73 dB for the RTL and 1.71 dB for the
 floating-point decoder, a gap of 0.02 dB against the 0.3 dB allowed.
 
-``check_codes`` passes. In the last run of ``make test`` (``JOBS=6``) the
-runner reported 116 passing runs and three known issues
-(``apb_wait_close_starts`` in both builds and ``ver_pll_step_8psk`` in the hub
-build), with no failure. The timing and acquisition benches passed 17 runs,
-the deinterleaver bench 4, and ``measure_timing.py`` 6. In the passing cases
-every internal stream, job port and result port matched the model bit for
-bit, every check held, and every case read ``CNT_OVF`` as zero.
+``check_codes`` passes. In the last run of ``make test`` over every case
+(``JOBS=6``, the list that ``make regress`` now runs) the runner reported 116
+passing runs and three known issues (``apb_wait_close_starts`` in both builds
+and ``ver_pll_step_8psk`` in the hub build), with no failure. The timing and
+acquisition benches passed 17 runs, the deinterleaver bench 4, and
+``measure_timing.py`` 6. In the passing cases every internal stream, job port
+and result port matched the model bit for bit, every check held, and every case
+read ``CNT_OVF`` as zero.
 
 The decoder cases at the limit of 16 iterations gave the figures below
 (``make test``, cases ``ldpc_rate56_z32`` to ``ldpc_rate56_z128``, rate 5/6,
