@@ -718,6 +718,41 @@ test`` that cover the same feature.
    * - ``ldpc_soft_reset`` and the six ``ldpc_reset_mid_*`` cases
      - ``ctl_resets``
 
+The times below come from one run of ``.ci/run`` on a clone of this revision
+with an empty ``HOME``, the whole run restricted to two cores with ``taskset -c
+0,1`` on an 8-core machine that other builds kept at a load average between 32
+and 49. The run took 57 min 43 s and 3,030 CPU seconds, so it had less than one
+core on average, and every step passed. Peak memory of all its processes
+together was 2.6 GB, with 2.0 GB in the largest one.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Step
+     - Wall time
+     - Result
+   * - ``make lint elab``
+     - 1 min
+     - clean
+   * - ``make test``, front-end response and unit benches
+     - 3 min
+     - 11 timing and acquisition and 4 deinterleaver runs pass
+   * - ``make test``, ``run.py``
+     - 22 min, 13 of them bench builds
+     - 53 runs and ``check_codes`` pass
+   * - ``make test``, ``measure_timing.py`` and ``fer.py --bursts 200``
+     - 4 min
+     - pass
+   * - ``make coverage``
+     - 10 s
+     - 99.4 % lines, 98.1 % branches, every cover point of the test plan hit
+   * - ``make formal``
+     - 3.5 min
+     - four jobs pass
+   * - ``make mutants``
+     - 24 min
+     - 28 passed, 0 failed, M09 and M29 waived, 334 of 495 compiles taken from ccache
+
 In ``make test`` Icarus runs ``short_qpsk`` in both builds, ``ldpc_short``
 and the unit-bench cases ``front_short`` and ``dil_stall``. The other Icarus
 runs (``apb_wait_push``, ``ldpc_soft_reset``, ``ldpc_reset_mid_load_*``,
