@@ -137,6 +137,20 @@ def build(case, build_id):
 
     pushes = []
     apb = Apb()
+    early = [b for b in bursts if b["push_at"] is None and b.get("push_in") is None
+             and "push_with" not in b]
+
+    # pushes in the first cycles after rst_n, offered while the first gain calculation runs
+    if case.get("push_after_reset"):
+        if case.get("registers") or case.get("queue_full"):
+            raise ValueError("push_after_reset takes the reset registers and no full queue")
+        for burst in early:
+            push(apb, burst)
+            pushes.append((0, descriptor(burst)))
+        apb.go()
+        read_gains(apb, regs)
+        early = []
+
     apb.read("ID", ID_VALUE | build_id)
     for name, value in sorted(case.get("registers", {}).items()):
         apb.write(name, int(value))
@@ -148,25 +162,39 @@ def build(case, build_id):
         register_checks(apb, regs)
 
     timed = []
-    early = [b for b in bursts if b["push_at"] is None and b.get("push_in") is None]
     if case.get("queue_full"):
         fill_queue(apb, early, pushes)
     else:
         for burst in early:
             push(apb, burst)
             pushes.append((0, descriptor(burst)))
+    by_tag = {burst["tag"]: burst for burst in bursts}
     for burst in bursts:
         if burst["push_at"] is not None:
             timed.append((burst["push_at"], 0, len(timed), ("push", burst)))
+        if "push_with" in burst:
+            # staged ahead, PUSH accessed push_offset lines after the start line of another burst
+            other = by_tag[burst["push_with"]]
+            line = line_of_sample[other["start"]] + burst.get("push_offset", 0)
+            sample = other["start"] - STAGE_AHEAD
+            timed.append((sample, 0, len(timed), ("line", (burst, line, sample))))
     for mark in marks:
         timed.append((mark["sample"], 1, len(timed), ("event", mark)))
     timed.sort(key=lambda item: item[:3])
-    apb.go()
+    if not case.get("push_after_reset"):
+        apb.go()
     for _sample, _order, _index, (what, item) in timed:
         if what == "push":
             apb.at_sample(item["push_at"])
             push(apb, item)
             pushes.append((item["push_at"] + PUSH_LATENCY, descriptor(item)))
+        elif what == "line":
+            burst, line, sample = item
+            apb.at_sample(sample)
+            push(apb, burst, staged_only=True)
+            apb.at_line(line - 1)
+            apb.write("PUSH", 0)
+            pushes.append((int(samples_before[line + 1]), descriptor(burst)))
         else:
             event_commands(apb, item, regs, case, bursts, pushes, samples_before, counts)
 
@@ -221,6 +249,7 @@ FLAG_CUT = 2
 CUT_HORIZON = 20000
 GUARD = 4
 SOFT_RESET_DELAY = 2
+STAGE_AHEAD = 100
 SOFT_RESET_DROPPED = 56
 RESET_CYCLES = 40
 RESET_DROPPED = 28
@@ -347,13 +376,24 @@ def event_commands(apb, mark, regs, case, bursts, pushes, samples_before, counts
         apb.write("PLL_LOOP", regs["PLL_LOOP"])
         # an access in the first cycle after rst_n, then every register back at reset
         apb.at_line(mark["after"])
+        staged_words = [0] * fx_ctl.DESC_WORDS
+        if staged:
+            # the staged descriptor is pushed first, so its job meets the first gain calculation
+            if len(staged) > 1 or case.get("registers"):
+                raise ValueError("a push after rst_n takes one burst and the reset registers")
+            push(apb, staged[0])
+            pushes.append((int(samples_before[mark["after"]]) + 2 * PUSH_LATENCY,
+                           descriptor(staged[0])))
+            staged_words = fx_ctl.descriptor_words(descriptor(staged[0]))
         apb.read("ID", ID_VALUE | case["_build"])
         apb.idle(GAIN_DONE)
         apb.read("STATUS", 0, fx_ctl.STATUS_GAIN_BUSY)
         reset_regs = fx_ctl.registers()
-        for name in ("CTRL", "EVENTS", "IRQ_ENABLE", "SYNC_LO", "SYNC_HI", "DESC0", "DESC5",
+        for name in ("CTRL", "EVENTS", "IRQ_ENABLE", "SYNC_LO", "SYNC_HI",
                      "CNT_BURSTS", "CNT_LATE", "CNT_NO_UW", "CNT_CW_FAIL", "CNT_OVF"):
             apb.read(name, 0)
+        apb.read("DESC0", staged_words[0])
+        apb.read("DESC5", staged_words[5])
         for name in sorted(fx_ctl.RESET):
             apb.read(name, reset_regs[name])
         apb.read("STATUS", fx_ctl.STATUS_QUEUE_EMPTY,
