@@ -742,7 +742,9 @@ with an empty ``HOME``, the whole run restricted to two cores with ``taskset -c
 0,1`` on an 8-core machine that other builds kept at a load average between 32
 and 49. The run took 57 min 43 s and 3,030 CPU seconds, so it had less than one
 core on average, and every step passed. Peak memory of all its processes
-together was 2.6 GB, with 2.0 GB in the largest one.
+together was 2.6 GB, with 2.0 GB in the largest one. The coverage cases
+``cov_acq_edges``, ``cov_eop_found``, ``cov_push_pop``, ``cov_result_queues``
+and ``cov_rsmp_flush`` came later and are not in these figures.
 
 .. list-table::
    :header-rows: 1
