@@ -760,7 +760,7 @@ and ``cov_rsmp_flush`` came later and are not in these figures.
      - 11 timing and acquisition and 4 deinterleaver runs pass
    * - ``make test``, ``run.py``
      - 22 min, 13 of them bench builds
-     - 53 runs and ``check_codes`` pass
+     - 52 runs and ``check_codes`` pass, ``53 passed, 0 failed``
    * - ``make test``, ``measure_timing.py`` and ``fer.py --bursts 200``
      - 4 min
      - pass
@@ -773,6 +773,27 @@ and ``cov_rsmp_flush`` came later and are not in these figures.
    * - ``make mutants``
      - 24 min
      - 28 passed, 0 failed, M09 and M29 waived, 334 of 495 compiles taken from ccache
+
+``make regress JOBS=2`` was then run once on the same clone, with the five
+coverage cases above, under ``taskset -c 0,1`` at a load average between 21
+and 38. It took 43 min 18 s and 3,053 CPU seconds, most of it in the top-level
+cases, because the change of the testbench since the timed run made both
+top-level benches build again. Peak memory of all its processes together was
+6.2 GB. The results are listed below.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Step
+     - Result
+   * - ``unit_front.py --all``
+     - 18 runs pass
+   * - ``unit_dil.py --all``
+     - 4 runs pass
+   * - ``run.py --all``
+     - 119 runs and ``check_codes`` pass, ``120 passed, 0 failed``, and the known issues ``apb_wait_close_starts`` (both builds) and ``ver_pll_step_8psk`` (hub) fail as listed
+   * - ``coverage_report.py --all``
+     - 125 runs merged, 99.6 % lines (2,010 of 2,018), 98.5 % branches (1,275 of 1,294), every cover point of the test plan hit, 6 cover properties of the checkers with no hit
 
 In ``make test`` Icarus runs ``short_qpsk`` in both builds, ``ldpc_short``
 and the unit-bench cases ``front_short`` and ``dil_stall``. The other Icarus
