@@ -1,22 +1,33 @@
 module hhb_ctl_gain_agc #(
     parameter integer                  ENTRIES    = 32,
-    parameter         [ENTRIES*16-1:0] CORRECTION = {(ENTRIES * 16) {1'b0}}
+    parameter         [ENTRIES*16-1:0] CORRECTION = {(ENTRIES * 16) {1'b0}},
+    parameter integer                  A_W        = 28,
+    parameter integer                  B_W        = 24,
+    parameter integer                  N_W        = 64,
+    parameter integer                  D_W        = 48,
+    parameter integer                  COUNT_W    = 5,
+    parameter integer                  RESULT_W   = 34
 ) (
-    input  wire        clk,
-    input  wire        rst_n,
-    input  wire        start,
-    input  wire [15:0] bnts,
-    input  wire [15:0] target,
-    output wire        busy,
-    output wire [15:0] gain
+    input  wire                clk,
+    input  wire                rst_n,
+    input  wire                start,
+    input  wire                cancel,
+    input  wire [        15:0] bnts,
+    input  wire [        15:0] target,
+    output wire                busy,
+    output wire [        15:0] gain,
+    output wire                op_start,
+    output reg                 op_divide,
+    output reg  [ COUNT_W-1:0] op_steps,
+    output reg  [     A_W-1:0] op_a,
+    output reg  [     B_W-1:0] op_b,
+    output reg  [     N_W-1:0] op_n,
+    output reg  [     D_W-1:0] op_d,
+    input  wire                op_done,
+    input  wire [RESULT_W-1:0] op_result
 );
 
   localparam integer GAIN_W = 16;
-  localparam integer A_W = 28;
-  localparam integer B_W = 24;
-  localparam integer N_W = 64;
-  localparam integer D_W = 48;
-  localparam integer COUNT_W = 5;
 
   localparam integer INDEX_SHIFT = 7;
   localparam integer INDEX_W = 5;
@@ -37,12 +48,6 @@ module hhb_ctl_gain_agc #(
   reg  [       33:0] den_reg;
   reg  [ GAIN_W-1:0] gain_reg;
 
-  wire               op_done;
-  // the AGC products and quotients are narrower than the shared unit
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire [    N_W-1:0] op_result;
-  /* verilator lint_on UNUSEDSIGNAL */
-
   // 1 + 2 BnTs, LSB 2^-16
   wire [       17:0] one_plus = (18'd1 << 16) + {1'b0, bnts, 1'b0};
 
@@ -51,12 +56,6 @@ module hhb_ctl_gain_agc #(
   wire [INDEX_W-1:0] index = (column > LAST_INDEX) ? LAST_INDEX[INDEX_W-1:0] : column[INDEX_W-1:0];
   wire [       15:0] factor = CORRECTION[index*16+:16];
 
-  reg                op_divide;
-  reg  [COUNT_W-1:0] op_steps;
-  reg  [    A_W-1:0] op_a;
-  reg  [    B_W-1:0] op_b;
-  reg  [    N_W-1:0] op_n;
-  reg  [    D_W-1:0] op_d;
   always @(*) begin
     op_divide = 1'b0;
     op_steps  = STEPS_MUL16;
@@ -86,28 +85,7 @@ module hhb_ctl_gain_agc #(
     endcase
   end
 
-  wire op_start = (state_reg != ST_IDLE) && !issued_reg && !start;
-
-  hhb_ctl_muldiv #(
-      .A_W    (A_W),
-      .B_W    (B_W),
-      .N_W    (N_W),
-      .D_W    (D_W),
-      .Q_W    (24),
-      .COUNT_W(COUNT_W)
-  ) u_muldiv (
-      .clk   (clk),
-      .rst_n (rst_n),
-      .start (op_start),
-      .divide(op_divide),
-      .steps (op_steps),
-      .mul_a (op_a),
-      .mul_b (op_b),
-      .div_n (op_n),
-      .div_d (op_d),
-      .done  (op_done),
-      .result(op_result)
-  );
+  assign op_start = (state_reg != ST_IDLE) && !issued_reg && !start && !cancel;
 
   assign busy = (state_reg != ST_IDLE);
   assign gain = gain_reg;
@@ -121,6 +99,9 @@ module hhb_ctl_gain_agc #(
       gain_reg   <= {GAIN_W{1'b0}};
     end else if (start) begin
       state_reg  <= ST_NUM;
+      issued_reg <= 1'b0;
+    end else if (cancel) begin
+      state_reg  <= ST_IDLE;
       issued_reg <= 1'b0;
     end else if (state_reg != ST_IDLE) begin
       if (op_start) begin

@@ -1,28 +1,38 @@
 module hhb_ctl_gain_pi #(
-    parameter integer                       ENTRIES    = 32,
-    parameter integer                       ROWS       = 8,
-    parameter         [ENTRIES*ROWS*16-1:0] CORRECTION = {(ENTRIES * ROWS * 16) {1'b0}},
-    parameter integer                       USE_TARGET = 1,
-    parameter integer                       KD_SCALE   = 65536,
-    parameter integer                       KD_FIXED   = 4096
+    parameter integer                       ENTRIES        = 32,
+    parameter integer                       ROWS           = 8,
+    parameter         [ENTRIES*ROWS*16-1:0] TIM_CORRECTION = {(ENTRIES * ROWS * 16) {1'b0}},
+    parameter         [ENTRIES*ROWS*16-1:0] PLL_CORRECTION = {(ENTRIES * ROWS * 16) {1'b0}},
+    parameter integer                       TIM_KD_SCALE   = 65536,
+    parameter integer                       PLL_KD         = 4096,
+    parameter integer                       A_W            = 28,
+    parameter integer                       B_W            = 24,
+    parameter integer                       N_W            = 64,
+    parameter integer                       D_W            = 48,
+    parameter integer                       COUNT_W        = 5
 ) (
-    input  wire        clk,
-    input  wire        rst_n,
-    input  wire        start,
-    input  wire [15:0] bnts,
-    input  wire [15:0] damping,
-    input  wire [15:0] target,
-    output wire        busy,
-    output wire [15:0] k1,
-    output wire [15:0] k2
+    input  wire               clk,
+    input  wire               rst_n,
+    input  wire               start,
+    input  wire               timing,
+    input  wire [       15:0] bnts,
+    input  wire [       15:0] damping,
+    input  wire [       15:0] target,
+    output wire               busy,
+    output wire [       15:0] k1,
+    output wire [       15:0] k2,
+    output wire               op_start,
+    output reg                op_divide,
+    output reg  [COUNT_W-1:0] op_steps,
+    output reg  [    A_W-1:0] op_a,
+    output reg  [    B_W-1:0] op_b,
+    output reg  [    N_W-1:0] op_n,
+    output reg  [    D_W-1:0] op_d,
+    input  wire               op_done,
+    input  wire [    N_W-1:0] op_result
 );
 
   localparam integer GAIN_W = 16;
-  localparam integer A_W = 28;
-  localparam integer B_W = 24;
-  localparam integer N_W = 64;
-  localparam integer D_W = 48;
-  localparam integer COUNT_W = 5;
   localparam integer INDEX_W = 5;
   localparam integer INDEX_SHIFT = 7;
   localparam integer DAMPING_SHIFT = 10;
@@ -42,18 +52,19 @@ module hhb_ctl_gain_pi #(
   localparam [3:0] ST_ZT = 4'd6;
   localparam [3:0] ST_DK = 4'd7;
   localparam [3:0] ST_N1 = 4'd8;
-  localparam [3:0] ST_N2 = 4'd9;
-  localparam [3:0] ST_K1 = 4'd10;
-  localparam [3:0] ST_K2 = 4'd11;
+  localparam [3:0] ST_CC = 4'd9;
+  localparam [3:0] ST_N2 = 4'd10;
+  localparam [3:0] ST_K1 = 4'd11;
+  localparam [3:0] ST_K2 = 4'd12;
 
   localparam [COUNT_W-1:0] STEPS_MUL16 = 5'd8;
   localparam [COUNT_W-1:0] STEPS_MUL24 = 5'd12;
   localparam [COUNT_W-1:0] STEPS_DIV16 = 5'd16;
   localparam [COUNT_W-1:0] STEPS_DIV24 = 5'd24;
 
-  localparam [31:0] KD_SCALE_WORD = KD_SCALE;
+  localparam [31:0] KD_SCALE_WORD = TIM_KD_SCALE;
   localparam [A_W-1:0] KD_SCALE_A = KD_SCALE_WORD[A_W-1:0];
-  localparam [31:0] KD_FIXED_WORD = KD_FIXED;
+  localparam [31:0] KD_FIXED_WORD = PLL_KD;
   localparam [GAIN_W-1:0] KD_FIXED_W = KD_FIXED_WORD[GAIN_W-1:0];
 
   reg [3:0] state_reg;
@@ -66,12 +77,10 @@ module hhb_ctl_gain_pi #(
   reg [25:0] zt_reg;
   reg [43:0] dk_reg;
   reg [41:0] n1_reg;
+  reg [GAIN_W-1:0] cc_reg;
   reg [39:0] n2_reg;
   reg [GAIN_W-1:0] k1_reg;
   reg [GAIN_W-1:0] k2_reg;
-
-  wire op_done;
-  wire [N_W-1:0] op_result;
 
   // correction factor of the bandwidth and damping bin
   wire [8:0] bin = bnts[15:INDEX_SHIFT];
@@ -79,18 +88,13 @@ module hhb_ctl_gain_pi #(
   wire [5:0] damping_bin = damping[15:DAMPING_SHIFT];
   wire [        2:0] row = (damping_bin < FIRST_ROW) ? 3'd0 :
       (damping_bin > LAST_ROW) ? LAST_ROW_INDEX : damping_bin[2:0];
-  wire [GAIN_W-1:0] factor = CORRECTION[{row, index}*GAIN_W+:GAIN_W];
+  wire [GAIN_W-1:0] factor = timing ? TIM_CORRECTION[{row, index}*GAIN_W+:GAIN_W] :
+      PLL_CORRECTION[{row, index}*GAIN_W+:GAIN_W];
 
   wire [34:0] theta_den = {1'b0, zz_reg, 2'b00} + (35'd1 << 28);
   wire [27:0] loop_den = (28'd1 << 24) + {1'b0, zt_reg, 1'b0} + {4'd0, t2_reg};
 
   // operands of the current step
-  reg op_divide;
-  reg [COUNT_W-1:0] op_steps;
-  reg [A_W-1:0] op_a;
-  reg [B_W-1:0] op_b;
-  reg [N_W-1:0] op_n;
-  reg [D_W-1:0] op_d;
   always @(*) begin
     op_divide = 1'b0;
     op_steps  = STEPS_MUL16;
@@ -134,9 +138,13 @@ module hhb_ctl_gain_pi #(
         op_a = {2'd0, zt_reg};
         op_b = {8'd0, factor};
       end
+      ST_CC: begin
+        op_a = {12'd0, factor};
+        op_b = {8'd0, factor};
+      end
       ST_N2: begin
         op_a = {4'd0, t2_reg};
-        op_b = {8'd0, factor};
+        op_b = {8'd0, cc_reg};
       end
       ST_K1: begin
         op_divide = 1'b1;
@@ -156,28 +164,7 @@ module hhb_ctl_gain_pi #(
     endcase
   end
 
-  wire op_start = (state_reg != ST_IDLE) && !issued_reg && !start;
-
-  hhb_ctl_muldiv #(
-      .A_W    (A_W),
-      .B_W    (B_W),
-      .N_W    (N_W),
-      .D_W    (D_W),
-      .Q_W    (24),
-      .COUNT_W(COUNT_W)
-  ) u_muldiv (
-      .clk   (clk),
-      .rst_n (rst_n),
-      .start (op_start),
-      .divide(op_divide),
-      .steps (op_steps),
-      .mul_a (op_a),
-      .mul_b (op_b),
-      .div_n (op_n),
-      .div_d (op_d),
-      .done  (op_done),
-      .result(op_result)
-  );
+  assign op_start = (state_reg != ST_IDLE) && !issued_reg && !start;
 
   // saturated kd from the target product
   wire [GAIN_W-1:0] kd_product = (op_result[N_W-1:32] != 0) ? GAIN_MAX : op_result[31:16];
@@ -198,12 +185,13 @@ module hhb_ctl_gain_pi #(
       zt_reg     <= 26'd0;
       dk_reg     <= 44'd0;
       n1_reg     <= 42'd0;
+      cc_reg     <= {GAIN_W{1'b0}};
       n2_reg     <= 40'd0;
       k1_reg     <= {GAIN_W{1'b0}};
       k2_reg     <= {GAIN_W{1'b0}};
     end else if (start) begin
       // a new request restarts the sequence, the running step is abandoned
-      state_reg  <= (USE_TARGET != 0) ? ST_KD : ST_ZZ;
+      state_reg  <= timing ? ST_KD : ST_ZZ;
       issued_reg <= 1'b0;
       kd_reg     <= KD_FIXED_W;
     end else if (state_reg != ST_IDLE) begin
@@ -243,6 +231,10 @@ module hhb_ctl_gain_pi #(
           end
           ST_N1: begin
             n1_reg    <= op_result[41:0];
+            state_reg <= ST_CC;
+          end
+          ST_CC: begin
+            cc_reg    <= op_result[30:15];
             state_reg <= ST_N2;
           end
           ST_N2: begin

@@ -52,6 +52,11 @@ EVENT_BITS = {"PUSH_FULL": 0, "DESC_ILLEGAL": 1, "OVF": 2, "LATE": 3, "NO_UW": 4
 
 
 @functools.lru_cache(maxsize=None)
+def timing_correction_table():
+    return tuple(gen_gain_table.timing_correction_table())
+
+
+@functools.lru_cache(maxsize=None)
 def correction_table(delay):
     return tuple(gen_gain_table.correction_table(delay))
 
@@ -86,15 +91,15 @@ def second_order_gains(loop, kd, table):
     zt = (z * theta) >> 14
     den = (1 << 24) + 2 * zt + t2
     c = table[gen_gain_table.table_index(b, z)]
+    cc = (c * c) >> 15
     dk = den * kd
-    return _sat16(_round(zt * c << 15, dk)), _sat16(_round(t2 * c << 21, dk))
+    return _sat16(_round(zt * c << 15, dk)), _sat16(_round(t2 * cc << 21, dk))
 
 
 def gains(regs):
     target = regs["AGC_LEVEL"] & 0xFFFF
     kd_tim = _sat16((target * TIM_KD_FACTOR) >> 16)
-    tim_k1, tim_k2 = second_order_gains(regs["TIM_LOOP"], kd_tim,
-                                        correction_table(gen_gain_table.TIM_LOOP_DELAY))
+    tim_k1, tim_k2 = second_order_gains(regs["TIM_LOOP"], kd_tim, timing_correction_table())
     pll_k1, pll_k2 = second_order_gains(regs["PLL_LOOP"], PLL_KD,
                                         correction_table(gen_gain_table.PLL_LOOP_DELAY))
     b = regs["AGC_LOOP"] & 0xFFFF

@@ -14,9 +14,9 @@ ID_VALUE = 0x48420100
 PUSH_LATENCY = 24
 SAMPLE_RATE = 80e6
 TAIL_SYMBOLS = 8
-GAIN_CYCLES = 200
-# the calculation ends at most 165 cycles after its start, and STATUS is one cycle late
-GAIN_DONE = 168
+GAIN_CYCLES = 420
+# the new gains are seen at most 380 cycles after the start, and STATUS is one cycle late
+GAIN_DONE = 386
 KIND_DATA, KIND_SOB, KIND_EOB, KIND_SOR, KIND_CWE, KIND_EOP = range(6)
 LEAD_SYMBOLS = 4
 
@@ -140,7 +140,7 @@ def build(case, build_id):
     apb.read("ID", ID_VALUE | build_id)
     for name, value in sorted(case.get("registers", {}).items()):
         apb.write(name, int(value))
-    # the gain calculation ends within 200 cycles of its start
+    # wait for the calculation started by rst_n and the writes
     apb.idle(GAIN_CYCLES)
     apb.read("STATUS", 0, fx_ctl.STATUS_GAIN_BUSY)
     read_gains(apb, regs)
@@ -333,10 +333,11 @@ def event_commands(apb, mark, regs, case, bursts, pushes, samples_before, counts
         # registers keep their values
         for name, value in sorted(case.get("registers", {}).items()):
             apb.read(name, int(value))
+        # the level is read first, because the staged burst can start before the calculation ends
+        apb.read("STATUS", len(staged[:1]) << fx_ctl.STATUS_LEVEL_SHIFT, fx_ctl.STATUS_LEVEL)
         apb.idle(GAIN_CYCLES)
         apb.read("STATUS", 0, fx_ctl.STATUS_GAIN_BUSY)
         read_gains(apb, regs)
-        apb.read("STATUS", len(staged[:1]) << fx_ctl.STATUS_LEVEL_SHIFT, fx_ctl.STATUS_LEVEL)
         for burst in staged[1:]:
             push(apb, burst)
             pushes.append((int(samples_before[mark["after"]]) + 2 * PUSH_LATENCY,
