@@ -27,7 +27,7 @@ test:
 	$(PYTHON) dv/tests/unit_front.py --build-dir $(BUILD_DIR)/front
 	$(PYTHON) dv/tests/unit_dil.py --build-dir $(BUILD_DIR)/dil
 	$(PYTHON) dv/tests/run.py --jobs $(JOBS) --build-dir $(BUILD_DIR)/test
-	$(PYTHON) dv/tests/measure_timing.py --build-dir $(BUILD_DIR)/measure
+	$(PYTHON) dv/tests/measure_timing.py --add 0.02 0.5 --build-dir $(BUILD_DIR)/measure
 	$(PYTHON) dv/tests/fer.py --bursts 200 --build-dir $(BUILD_DIR)/fer_short
 
 # hub build on the slow corner at 80 MHz, outside the per-landing CI
@@ -49,6 +49,9 @@ measure:
 	$(PYTHON) dv/tests/unit_front.py --measure-acq timing --bursts 40 --build-dir $(BUILD_DIR)/measure_acq
 	$(PYTHON) dv/tests/unit_front.py --measure-acq detection --bursts 40 --build-dir $(BUILD_DIR)/measure_acq
 	$(PYTHON) dv/tests/unit_front.py --measure-acq frequency --bursts 40 --build-dir $(BUILD_DIR)/measure_acq
+	$(PYTHON) dv/tests/measure_timing.py --bnts 0.002 0.01 0.02 --damping 0.5 0.707 1.0 --evm-bursts 0 \
+	  --jobs $(JOBS) --build-dir $(BUILD_DIR)/measure_grid
+	$(PYTHON) dv/tests/measure_pll.py
 
 fer:
 	$(PYTHON) dv/tests/fer.py --build-dir $(BUILD_DIR)/fer

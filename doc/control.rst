@@ -155,15 +155,15 @@ ended carries working gains.
    * - Register
      - Reset value
    * - ``TIM_K1``
-     - 6185
+     - 7891
    * - ``TIM_K2``
-     - 5273
+     - 4692
    * - ``AGC_K``
      - 568
    * - ``PLL_K1``
-     - 1621
+     - 1654
    * - ``PLL_K2``
-     - 1382
+     - 1353
 
 ``rtl/gen/gen_gain_table.py`` takes these values from the reference model and
 writes them with the correction tables. ``TIM_K1``, ``TIM_K2``, ``AGC_K``,
@@ -405,20 +405,53 @@ Loop gain calculator
 The calculator starts in the cycle after the access cycle of a write with at
 least one strobe set to ``TIM_LOOP``, ``PLL_LOOP``, ``AGC_LOOP`` or
 ``AGC_LEVEL``, and in the first cycle after ``rst_n``. A write without a strobe
-set does not start it. Such a write while it runs starts it again from the
-beginning. It computes the three loops in parallel and updates the five gain
-registers together in its last cycle, at most 165 cycles after its last start.
-``STATUS.GAIN_BUSY`` is high from the cycle after the start until the gain
-registers have been updated. A job offered meanwhile takes the previous gains,
-which after ``rst_n`` are the reset values of `Register values`_.
+set does not start it. It computes the timing loop, the PLL and the AGC in
+turn on one shared multiply-divide unit (``u_muldiv``), which multiplies two
+bits per clock and divides one bit per clock. The timing and PLL steps of
+`Fixed-point steps`_ run on one sequencer (``u_pi``), and the AGC steps on a
+second one (``u_agc``). The gains of the first loop are held until the last
+loop has ended, and the five gain registers are updated together in the last
+cycle.
 
-Both second-order loops are taken to follow the loop model below, in which the
-error of symbol k first moves the estimate of symbol k + 1 + D. The timing loop
-has D = 14 (`Timing recovery`, section PI loop filter and NCO step, which counts
-``HHB_TIM_LOOP_DELAY`` at the prefilter output and places the centre of the move
-six symbols later). The PLL applies a correction two symbols after its
-error (`Tracking`, section Loop filter and NCO), so it has D = 1. Kd is the detector
-gain, so the loop gains of the model are K1 Kd and K2 Kd.
+.. list-table::
+   :header-rows: 1
+
+   * - Part
+     - Operations
+     - Clocks, at most
+   * - timing loop
+     - 9 multiplies, 3 divides
+     - 173
+   * - PLL
+     - 8 multiplies, 3 divides
+     - 162
+   * - AGC
+     - 2 multiplies, 1 divide
+     - 43
+   * - from the start cycle until the gain registers show the new gains
+     -
+     - 380
+
+A divide whose quotient would not fit is saturated without iterating, so
+some settings finish earlier. ``STATUS.GAIN_BUSY`` is high from the cycle
+after the start until the gain registers have been updated.
+
+A write that starts the calculator while it runs abandons the running
+calculation and starts again from the beginning with the timing loop, so the
+new gains are seen at most 380 cycles after the start by the last such write. The gain
+registers are never updated with a mixture of two calculations. A job offered
+while the calculation runs takes the gain registers as they are, which are the
+gains of the last calculation that ended, or after ``rst_n`` the reset values
+of `Register values`_. Software that changes a loop register before a burst
+must therefore wait for ``GAIN_BUSY`` low, or leave 380 cycles, before the
+burst's start.
+
+Loop models
+~~~~~~~~~~~
+
+The PLL applies a correction two symbols after its error (`Tracking`, section
+Loop filter and NCO), and it follows the loop model below with D = 1. Kd is
+the detector gain, so the loop gains of the model are K1 Kd and K2 Kd.
 
 .. code-block:: text
 
@@ -426,12 +459,37 @@ gain, so the loop gains of the model are K1 Kd and K2 Kd.
    acc[k]   = acc[k-1] + K2 Kd e[k-D]
    est[k+1] = est[k] + K1 Kd e[k-D] + acc[k]
 
+The timing loop follows the equations of `Timing recovery` (section PI loop
+filter and NCO step) instead. Its PI stage reads the integral before the
+update, its correction moves the interpolant positions half a symbol at a
+time, and its detector sees the positions through the matched filter and the
+prefilter. In symbols s, with the positions p[j] of interpolant j in symbols,
+the linearized loop is
+
+.. code-block:: text
+
+   e[s]       = sum over i of w[i] (theta_in - p[2s + i]),  i = -16 to 14
+   v[s]       = K1 Kd e[s] + acc[s-1]
+   acc[s]     = acc[s-1] + K2 Kd e[s]
+   p[2s]      = p[2s-1] + v[s-15] / 2
+   p[2s+1]    = p[2s] + v[s-15] / 2
+
+where w[i] is the mean detector output per late shift of interpolant 2s + i
+alone, for unit-power symbols, divided by the detector gain that the
+calculator assumes (0.609375 T 2^-16, `Detector gains`_). The weights are
+symmetric about the midpoint 2s - 1 and sum to 1.0003, because the quantized
+prefilter gives the detector a slope of 0.6095. ``detector_weights()`` of
+``rtl/gen/gen_gain_table.py`` computes them from the matched filter and
+prefilter taps and the transmit pulse of `Timing recovery`.
+
 The noise bandwidth Bn Ts is the integral of ``|H(f)|^2`` over f from 0 to 0.5
-cycles per symbol, where H is the closed-loop transfer from theta_in to est.
-With D = 0 the usual formulas give the programmed BnTs. With D = 14 the
-bandwidth of the timing loop is well above the programmed value over the
-supported range, so both gains are multiplied by a correction factor c that restores the
-programmed bandwidth.
+cycles per symbol, where H is the closed-loop transfer from theta_in to est
+(for the timing loop, to the on-time position p[2s]). With no delay the usual
+formulas give the programmed BnTs. With the delays above the bandwidth is
+higher (0.0168 instead of 0.01 for the timing loop at the reset damping, and
+0.08 to 0.15 at BnTs 0.02), so K1 is multiplied by a correction factor c and
+K2 by c^2. The square keeps K1 / sqrt(K2), and with it the damping, as
+programmed, which a common factor on both gains would lower.
 
 Fixed-point steps
 ~~~~~~~~~~~~~~~~~
@@ -473,13 +531,16 @@ z (``*_LOOP`` [31:16]), detector gain kd and correction table T:
      - c = T[32 r + min(b >> 7, 31)] with r = min(max(z >> 10, 8), 15) - 8
      - correction, LSB 2^-15
    * - 9
+     - cc = (c c) >> 15
+     - c^2, LSB 2^-15
+   * - 10
      - dk = den kd
      - LSB 2^-36
-   * - 10
+   * - 11
      - K1 = sat16(round(zt c 2^15 / dk))
      - LSB 2^-16
-   * - 11
-     - K2 = sat16(round(t2 c 2^21 / dk))
+   * - 12
+     - K2 = sat16(round(t2 cc 2^21 / dk))
      - LSB 2^-22
 
 The AGC is a first-order loop on the logarithm of its gain. Without delay, a
@@ -525,13 +586,16 @@ Correction tables
 ~~~~~~~~~~~~~~~~~
 
 Each second-order table has 256 entries, unsigned with LSB 2^-15, in 8 rows of
-32. Column i
-covers the BnTs codes 128 i to 128 i + 127 (about 0.002 wide), and row r covers
-the damping codes from 1024 (r + 8) to 1024 (r + 8) + 1023 (0.0625 wide, from
-0.5). ``rtl/gen/gen_gain_table.py`` computes each entry at the centre of its
-bin as the factor on both zero-delay gains that makes the model above reach the
-programmed bandwidth, rounded to the nearest LSB. A bin in which no factor down
-to 1/64 reaches the bandwidth gets 512 (1/64).
+32. Column i covers the BnTs codes 128 i to 128 i + 127 (about 0.002 wide),
+and row r covers the damping codes from 1024 (r + 8) to 1024 (r + 8) + 1023
+(0.0625 wide, from 0.5). ``rtl/gen/gen_gain_table.py`` computes each entry at
+the centre of its bin as the factor c that makes the loop model of
+`Loop models`_ reach the programmed bandwidth with the gains c K1 and c^2 K2,
+rounded to the nearest LSB. The timing table uses the timing loop's model and
+the PLL table the model with D = 1. A bin in which the zero-delay gains do not
+exceed the bandwidth gets 1.0. In the timing table c falls from 0.92 at BnTs
+0.002 to 0.71 at 0.01 and 0.55 at 0.02, and it changes by less than 0.03
+across the damping rows.
 
 The AGC table A has one row of 32 entries with the same BnTs columns and the
 same LSB. Each entry is the factor on alpha that gives the delayed first-order
@@ -540,18 +604,23 @@ column of the reset value (BnTs 0.005) and 0.772, 0.659 and 0.583 in the columns
 of BnTs 0.01, 0.02 and 0.03.
 
 The script writes ``rtl/gen/hhb_ctl_gain_table.vh``, with the gains of the reset
-register values at its end. The model imports ``correction_table(delay)`` and
-``agc_correction_table(delay)`` from it, which return a table as a list of
-integers, and ``table_index(b, z)`` and ``agc_index(b)``, which return the entry
-used for the register codes.
+register values at its end. The model imports ``timing_correction_table()``,
+``correction_table(delay)`` and ``agc_correction_table(delay)`` from it, which
+return a table as a list of integers, and ``table_index(b, z)`` and
+``agc_index(b)``, which return the entry used for the register codes. The
+timing table depends on the matched filter and prefilter taps, so the script
+must be run again whenever those change.
 
 The supported range is BnTs from 0.002 to 0.02 for the timing loop, from 0.002
 to 0.06 for the PLL and from 0.002 to 0.03 for the AGC, with damping from 0.5
-to 1.0. Over it the model bandwidth of the computed gains is within 6 % of the
-programmed BnTs for the timing loop at damping 0.6 to 1.0 (16 % at damping
-0.5), within 3 % for the PLL and within 3 % for the AGC at the reset target.
-The AGC range stops at 0.03 to keep a gain margin above 2.5 with the delay.
-Outside the ranges the arithmetic is the same, but the bandwidth is not held.
+to 1.0. Over it the model bandwidth of the computed gains is within 4.4 % of
+the programmed BnTs for the timing loop at damping 0.55 to 1.0 and within 5.9 %
+at damping 0.5, within 1.2 % for the PLL and within 3 % for the AGC at the
+reset target. Most of the timing-loop deviation comes from the width of the
+bins, because an entry is exact only at the centre of its bin (BnTs 0.002 is
+read from the bin centred on 0.0029, which gives 4 % less). The AGC range
+stops at 0.03 to keep a gain margin above 2.5 with the delay. Outside the
+ranges the arithmetic is the same, but the bandwidth is not held.
 
 Soft reset
 ----------

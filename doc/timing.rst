@@ -396,10 +396,10 @@ PI loop filter and NCO step
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 K1 is ``TIM_K1`` (unsigned, LSB 2^-16) and K2 is ``TIM_K2`` (unsigned, LSB
-2^-22). Both include 1/Kd, so the gain calculator sets K1 = round(2^16 K1n / Kd)
-and K2 = round(2^22 K2n / Kd) from the normalized second-order gains K1n and
-K2n. For every symbol s >= 0, with the integral I (signed, LSB 2^-38, starting
-at 0):
+2^-22). Both include 1/Kd, so the gain calculator sets
+K1 = round(2^16 c K1n / Kd) and K2 = round(2^22 c^2 K2n / Kd) from the
+normalized second-order gains K1n and K2n and the delay correction c. For
+every symbol s >= 0, with the integral I (signed, LSB 2^-38, starting at 0):
 
   v_s = clamp(2^6 K1 e_s + I, 2^37)
 
@@ -419,13 +419,10 @@ on-time interpolant of symbol s, so the correction computed from symbol k's
 error first moves the on-time interpolant of symbol k + D + 7. The prefiltered
 on-time output of symbol k + D is the first detector input that the correction
 changes, which is how the delay of D symbols is counted. The delay is the same
-at every rate. In a loop model where the error of symbol k first moves the
-estimate of symbol k + 1 + D', this loop has D' = D + 6 = 14 for the on-time
-positions. The detector sees the move through the matched filter and the
+at every rate. The detector sees the move through the matched filter and the
 prefilter, whose taps spread it over the outputs of symbols k + D to
-k + D + 14 around that centre, so a delay correction table that must hold the
-bandwidth to within a few percent is best computed from the equations of this
-chapter.
+k + D + 14, and the gain calculator corrects K1 and K2 for this loop as it
+stands (`Control`, section Loop models).
 
 The delay is counted at the prefilter output, not at the interpolant, because
 e_k is available only after interpolant 2k + 14. Counted at the interpolant, a

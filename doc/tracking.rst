@@ -396,6 +396,29 @@ it across. With QPSK at Es/N0 = 1.5 dB the loop shows
 cycle slips at BnTs 0.01 and fewer at 0.005, so 0.005 is the better setting
 for low-SNR traffic whose coarse frequency error is small.
 
+The bandwidth is measured with ``dv/tests/measure_pll.py`` on the bit-accurate
+model. Eight noiseless QPSK bursts of 1,536 symbols without pilots each see a
+frequency step of 0.001 cycles per symbol from their first symbol. The phase
+error of every derotated symbol against the sent one is averaged over the
+bursts, the loop of this section is fitted to it, and the noise bandwidth of
+the fitted loop is reported.
+
+.. list-table::
+   :header-rows: 1
+
+   * - ``PLL_LOOP`` setting
+     - ``PLL_K1``, ``PLL_K2``
+     - Measured BnTs
+     - Make target
+   * - BnTs 0.01, damping 0.707 (reset)
+     - 1654, 1353
+     - 0.00997 (-0.3 %)
+     - ``make measure``
+   * - BnTs 0.05, damping 0.707
+     - 6928, 25056
+     - 0.05021 (+0.4 %)
+     - ``make measure``
+
 Tracked frequency
 ~~~~~~~~~~~~~~~~~
 

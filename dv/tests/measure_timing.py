@@ -25,12 +25,13 @@ STEP_PPM = 2000
 # pass-2 symbols from the first unique-word symbol to the rate step
 STEP_AFTER = 400
 UW_LENGTH = 32
+DEFAULT_SETTING = ((fx_ctl.RESET["TIM_LOOP"] & 0xFFFF) / 65536.0, (fx_ctl.RESET["TIM_LOOP"] >> 16) / 16384.0)
 
 # figures that miss their target today, reported as KNOWN with the reason
 KNOWN_ISSUES = {}
 
 
-def rate_case(rate, evm_bursts, bnts_bursts, seed):
+def rate_case(rate, evm_bursts, bnts_bursts, seed, setting):
     """EVM bursts at the clock offset, then bursts with a rate step for BnTs."""
     rng = np.random.default_rng(seed)
     bursts = []
@@ -42,8 +43,10 @@ def rate_case(rate, evm_bursts, bnts_bursts, seed):
         bursts.append({"rate": rate, "ppm": 0, "timing": float(rng.random()), "ncw": 4,
                        "lead": lead, "amplitude": 32.0, "step_symbol": lead + STEP_AFTER,
                        "step_ppm": STEP_PPM})
-    return {"name": "measure_timing_%g" % (rate / 1e6), "suite": "measure", "seed": seed,
-            "bursts": bursts, "plusargs": {"dump": 1}}
+    bnts, damping = setting
+    return {"name": "measure_timing_%g_%g_%g" % (rate / 1e6, bnts, damping), "suite": "measure",
+            "seed": seed, "bnts": bnts, "damping": damping, "bursts": bursts,
+            "plusargs": {"dump": 1}}
 
 
 def vectors(case, out_dir):
@@ -106,16 +109,26 @@ def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--evm-bursts", type=int, default=3, help="EVM bursts per rate")
     parser.add_argument("--bnts-bursts", type=int, default=2, help="rate-step bursts per rate")
+    parser.add_argument("--bnts", type=float, nargs="+",
+                        default=[(fx_ctl.RESET["TIM_LOOP"] & 0xFFFF) / 65536.0],
+                        help="programmed BnTs values, the reset value by default")
+    parser.add_argument("--damping", type=float, nargs="+",
+                        default=[(fx_ctl.RESET["TIM_LOOP"] >> 16) / 16384.0],
+                        help="programmed damping values, the reset value by default")
+    parser.add_argument("--add", type=float, nargs=2, action="append", default=[],
+                        metavar=("BNTS", "DAMPING"), help="one more setting outside the grid")
     parser.add_argument("--seed", type=int, default=71)
-    parser.add_argument("--jobs", type=int, default=len(RATES), help="rates run at once")
+    parser.add_argument("--jobs", type=int, default=len(RATES), help="bench runs at once")
     parser.add_argument("--build-dir", default=os.path.join(ROOT, "build", "measure"))
     args = parser.parse_args()
     out_dir = os.path.abspath(args.build_dir)
     os.makedirs(out_dir, exist_ok=True)
     started = time.time()
-    bnts_programmed = (fx_ctl.RESET["TIM_LOOP"] & 0xFFFF) / 65536.0
-    cases = [rate_case(rate, args.evm_bursts, args.bnts_bursts, args.seed + index)
-             for index, rate in enumerate(RATES)]
+    settings = [(bnts, damping) for bnts in args.bnts for damping in args.damping]
+    settings += [tuple(setting) for setting in args.add]
+    points = [(rate, setting) for setting in settings for rate in RATES]
+    cases = [rate_case(rate, args.evm_bursts, args.bnts_bursts, args.seed + RATES.index(rate),
+                       setting) for rate, setting in points]
 
     # vectors in parallel with the bench build
     with concurrent.futures.ProcessPoolExecutor(max_workers=args.jobs) as pool:
@@ -132,8 +145,12 @@ def main():
         simulated = [run.result() for run in runs]
 
     outcomes = []
-    for rate, case, (vec_dir, sent), ran in zip(RATES, cases, made, simulated):
+    for (rate, setting), case, (vec_dir, sent), ran in zip(points, cases, made, simulated):
         label = "%g Msym/s" % (rate / 1e6)
+        tag = "%g" % (rate / 1e6)
+        if setting != DEFAULT_SETTING:
+            label += ", BnTs %g, damping %g" % setting
+            tag += "_%g_%g" % setting
         if not ran:
             print("FAIL measure_timing %s: the bench run failed, no figures" % label)
             outcomes.append(False)
@@ -144,17 +161,19 @@ def main():
             print("FAIL measure_timing %s: %s" % (label, error))
             outcomes.append(False)
             continue
-        worst = max(evm)
-        mean = 10.0 * np.log10(np.mean(10.0 ** (np.array(evm) / 10.0)))
+        if evm:
+            worst = max(evm)
+            mean = 10.0 * np.log10(np.mean(10.0 ** (np.array(evm) / 10.0)))
+            outcomes.append(report(
+                "evm_" + tag, worst <= EVM_TARGET_DB,
+                "%s, worst of %d bursts %.1f dB, mean %.1f dB, target %.1f dB"
+                % (label, len(evm), worst, mean, EVM_TARGET_DB)))
+        programmed = int(round(setting[0] * 65536)) / 65536.0
+        deviation = bnts / programmed - 1.0
         outcomes.append(report(
-            "evm_%g" % (rate / 1e6), worst <= EVM_TARGET_DB,
-            "%s, worst of %d bursts %.1f dB, mean %.1f dB, target %.1f dB"
-            % (label, len(evm), worst, mean, EVM_TARGET_DB)))
-        deviation = bnts / bnts_programmed - 1.0
-        outcomes.append(report(
-            "bnts_%g" % (rate / 1e6), abs(deviation) <= BNTS_TOLERANCE,
+            "bnts_" + tag, abs(deviation) <= BNTS_TOLERANCE,
             "%s, measured %.5f, programmed %.5f (%+.1f %%), limit %.0f %%"
-            % (label, bnts, bnts_programmed, 100.0 * deviation, 100.0 * BNTS_TOLERANCE)))
+            % (label, bnts, programmed, 100.0 * deviation, 100.0 * BNTS_TOLERANCE)))
     print("measure_timing: %d passed, %d failed, %d known, %.0f s"
           % (outcomes.count(True), outcomes.count(False), outcomes.count(None),
              time.time() - started))

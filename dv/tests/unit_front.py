@@ -76,9 +76,11 @@ def make_burst(index, burst, case):
     overrides = {k: int(v, 0) if isinstance(v, str) else v
                  for k, v in case.get("regs", {}).items()}
     if case.get("gains") is None and "bnts" in case:
-        # control gains: program TIM_LOOP with the requested BnTs and the reset damping
-        overrides["TIM_LOOP"] = (fx_ctl.RESET["TIM_LOOP"] & 0xFFFF0000) | \
-            int(round(case["bnts"] * 65536))
+        # control gains: program TIM_LOOP with the requested BnTs and damping, reset damping by default
+        damping = fx_ctl.RESET["TIM_LOOP"] >> 16
+        if "damping" in case:
+            damping = int(round(case["damping"] * 16384))
+        overrides["TIM_LOOP"] = damping << 16 | int(round(case["bnts"] * 65536))
     regs = fx_ctl.registers(overrides)
     late = burst.get("late", False)
     job = fx_ctl.make_job(desc, regs, late)

@@ -434,21 +434,21 @@ def chapter_gains(bnts, damping=0.707, target=16384, agc_bnts=0.005,
                   delay_table=None):
     """Loop gains as the timing chapter defines them from BnTs.
 
-    K1 = round(2^16 K1n c / Kd) and K2 = round(2^22 K2n c / Kd) with
+    K1 = round(2^16 K1n c / Kd) and K2 = round(2^22 K2n c^2 / Kd) with
     Kd = kappa T 2^-16, c the delay correction of the gain table generator,
     and K_agc = round(2^30 K_a / T) with K_a = 2 BnTs / (1 + 2 BnTs).
     """
     import gen_gain_table
     k1n, k2n = gen_gain_table.nominal_gains(bnts, damping)
     if delay_table is None:
-        factor = gen_gain_table.correction(bnts, LOOP_DELAY + STEP_LAG - 1, damping)
+        factor = gen_gain_table.timing_correction(bnts, damping)
     else:
         factor = delay_table
     kd = gen_tim_tables.gardner_slope() * target / 65536.0
     k_a = 2.0 * agc_bnts / (1.0 + 2.0 * agc_bnts)
     return {
         "tim_k1": int(round(65536.0 * k1n * factor / kd)),
-        "tim_k2": int(round(4194304.0 * k2n * factor / kd)),
+        "tim_k2": int(round(4194304.0 * k2n * factor * factor / kd)),
         "agc_k": int(round(2.0 ** 30 * k_a / target)),
         "agc_target": target,
         "agc_floor": 16,
