@@ -287,3 +287,13 @@ The move of the descriptor queue from flops into one 2P 256x32 macro, and the re
      - The testbench's APB master checks the wait of every access against the store rule.
      - ``apb_wait_push``, ``apb_wait_desc9``, ``apb_wait_full``, ``apb_wait_late``
      - passes
+   * - With one multiply-divide unit for all loops, a loop write that arrives while the unit serves the AGC steps restarts the timing steps, while the AGC sequencer still waits for its answer and could take a result of the timing steps as its own.
+     - medium
+     - The restart cancels the AGC sequencer, the unit's operands and its done pulse are switched to the sequencer of the current loop only, and a step takes a done pulse only after it has issued its own operation.
+     - ``ctl_registers`` (restart during the timing steps, gains read back against the model); restarts in the PLL and AGC steps are not in a committed test
+     - passes, restarts in the PLL and AGC steps not covered
+   * - A calculation now takes up to 380 cycles instead of 165, so a burst that starts within 380 cycles of a loop write takes the previous gains.
+     - low
+     - None. The calculation runs once per register write, and the interface chapter states the bound and that a burst takes the gains of the last finished calculation, never a mixture.
+     - ``ctl_registers``, ``ctl_gains_after_reset`` (STATUS.GAIN_BUSY read after the stated bound)
+     - passes

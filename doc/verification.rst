@@ -677,9 +677,12 @@ EVM and timing-loop BnTs targets on the RTL of ``hhb_tim``. At 20, 2.5 and
 0.3125 Msym/s it builds one case of noiseless QPSK bursts at 32 LSB rms with
 the model and runs it through the timing bench in Verilator with ``+dump=1``,
 so the bench checks the matched stream against the model and also writes the
-beats that the RTL produced. The loop registers keep their reset values. The
-figures are computed in Python from the dumped pass-2 symbols, never from the
-model's.
+beats that the RTL produced. The cases run at the reset loop registers, and
+the BnTs bursts run again with ``TIM_LOOP`` at BnTs 0.02 and damping 0.5, the
+setting furthest from a loop without delay. ``make measure`` runs the BnTs cases alone on the
+grid of BnTs 0.002, 0.01 and 0.02 and damping 0.5, 0.707 and 1.0 at the three
+rates. The figures are computed in Python from the dumped pass-2 symbols,
+never from the model's.
 
 .. list-table::
    :header-rows: 1
@@ -693,9 +696,13 @@ model's.
      - data symbols after a least-squares fit of gain, phase and frequency
      - the worst burst is at or below -35 dB
    * - BnTs
-     - 2, no clock offset up to 400 symbols after the unique word, 2,000 ppm from there, four codewords
-     - data-aided timing error after the step, averaged over the bursts, fitted with the PI loop of `Timing recovery` at its delay, noise bandwidth of the fit
+     - 4 pairs, each one burst sent twice, no clock offset up to 400 symbols after the unique word and +500 or -500 ppm from there, four codewords
+     - data-aided timing error after the step, with the sign of the step removed and averaged over the bursts so that the pattern jitter of each pair cancels, fitted with the loop model of `Control` (section Loop models) with D = 14, noise bandwidth of the fit
      - within 10 % of the programmed value
+
+The fitted model is simpler than the timing loop. Fitted to the step response
+of the linearized timing loop of `Control` over the same 1,100 symbols, it
+reads the bandwidth 0 to 3.6 % below that loop's own, most at BnTs 0.02.
 
 The unique-word answers come from the acquisition model, which the acquisition
 bench matches bit for bit. A figure that misses its target fails the test

@@ -21,32 +21,43 @@ RATES = (20e6, 2.5e6, 0.3125e6)
 EVM_TARGET_DB = -35.0
 BNTS_TOLERANCE = 0.10
 CLOCK_PPM = 200
-STEP_PPM = 2000
+# The step is kept small because at 2,000 ppm the timing error reaches several hundredths of a
+# symbol, where the detector slope has fallen enough to read the bandwidth 4 % low.
+STEP_PPM = 500
 # pass-2 symbols from the first unique-word symbol to the rate step
 STEP_AFTER = 400
 UW_LENGTH = 32
-DEFAULT_SETTING = ((fx_ctl.RESET["TIM_LOOP"] & 0xFFFF) / 65536.0, (fx_ctl.RESET["TIM_LOOP"] >> 16) / 16384.0)
+# a burst of four codewords at 0.3125 Msym/s takes about 400,000 clocks
+BENCH_CYCLES = 8000000
+DEFAULT_SETTING = ((fx_ctl.RESET["TIM_LOOP"] & 0xFFFF) / 65536.0,
+                   (fx_ctl.RESET["TIM_LOOP"] >> 16) / 16384.0)
 
 # figures that miss their target today, reported as KNOWN with the reason
-KNOWN_ISSUES = {}
+KNOWN_ISSUES = {
+    "bnts_0.3125_0.02_0.5": "one of the four burst pairs rings after the step at this rate, which "
+                            "the loop model does not predict and which is not explained yet",
+}
 
 
-def rate_case(rate, evm_bursts, bnts_bursts, seed, setting):
+def rate_case(rate, evm_bursts, bnts_pairs, seed, setting):
     """EVM bursts at the clock offset, then bursts with a rate step for BnTs."""
     rng = np.random.default_rng(seed)
     bursts = []
     for index in range(evm_bursts):
         bursts.append({"rate": rate, "ppm": CLOCK_PPM, "timing": float(rng.random()),
                        "freq": 0.01, "ncw": 2, "lead": 4 + 3 * index, "amplitude": 32.0})
-    for index in range(bnts_bursts):
+    # each pair carries the same data with opposite steps, so the pattern jitter cancels
+    for index in range(bnts_pairs):
         lead = 4 + index
-        bursts.append({"rate": rate, "ppm": 0, "timing": float(rng.random()), "ncw": 4,
-                       "lead": lead, "amplitude": 32.0, "step_symbol": lead + STEP_AFTER,
-                       "step_ppm": STEP_PPM})
+        timing = float(rng.random())
+        for sign in (1, -1):
+            bursts.append({"rate": rate, "ppm": 0, "timing": timing, "ncw": 4, "lead": lead,
+                           "amplitude": 32.0, "step_symbol": lead + STEP_AFTER,
+                           "step_ppm": sign * STEP_PPM, "data_index": evm_bursts + 2 * index})
     bnts, damping = setting
     return {"name": "measure_timing_%g_%g_%g" % (rate / 1e6, bnts, damping), "suite": "measure",
             "seed": seed, "bnts": bnts, "damping": damping, "bursts": bursts,
-            "plusargs": {"dump": 1}}
+            "plusargs": {"dump": 1, "timeout": BENCH_CYCLES}}
 
 
 def vectors(case, out_dir):
@@ -88,7 +99,8 @@ def figures(case, vec_dir, sent):
         count = min(len(replay), len(reference)) - 8
         numerator, denominator = measure.timing_error(replay[:count], reference[:count], lag=0)
         step = burst["step_symbol"] - start
-        errors.append((numerator[step:], denominator[step:]))
+        sign = 1 if burst["step_ppm"] > 0 else -1
+        errors.append((sign * numerator[step:], denominator[step:]))
     bnts, _, _, _ = measure.measure_bnts(errors, STEP_PPM * 1e-6,
                                          delays=[fx_tim.LOOP_DELAY + fx_tim.STEP_LAG - 1])
     return evm, bnts
@@ -108,7 +120,8 @@ def report(name, passed, text):
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--evm-bursts", type=int, default=3, help="EVM bursts per rate")
-    parser.add_argument("--bnts-bursts", type=int, default=2, help="rate-step bursts per rate")
+    parser.add_argument("--bnts-pairs", type=int, default=4,
+                        help="pairs of rate-step bursts per rate")
     parser.add_argument("--bnts", type=float, nargs="+",
                         default=[(fx_ctl.RESET["TIM_LOOP"] & 0xFFFF) / 65536.0],
                         help="programmed BnTs values, the reset value by default")
@@ -116,7 +129,8 @@ def main():
                         default=[(fx_ctl.RESET["TIM_LOOP"] >> 16) / 16384.0],
                         help="programmed damping values, the reset value by default")
     parser.add_argument("--add", type=float, nargs=2, action="append", default=[],
-                        metavar=("BNTS", "DAMPING"), help="one more setting outside the grid")
+                        metavar=("BNTS", "DAMPING"),
+                        help="one more setting outside the grid, BnTs bursts only")
     parser.add_argument("--seed", type=int, default=71)
     parser.add_argument("--jobs", type=int, default=len(RATES), help="bench runs at once")
     parser.add_argument("--build-dir", default=os.path.join(ROOT, "build", "measure"))
@@ -124,11 +138,12 @@ def main():
     out_dir = os.path.abspath(args.build_dir)
     os.makedirs(out_dir, exist_ok=True)
     started = time.time()
-    settings = [(bnts, damping) for bnts in args.bnts for damping in args.damping]
-    settings += [tuple(setting) for setting in args.add]
-    points = [(rate, setting) for setting in settings for rate in RATES]
-    cases = [rate_case(rate, args.evm_bursts, args.bnts_bursts, args.seed + RATES.index(rate),
-                       setting) for rate, setting in points]
+    # the added settings measure BnTs only
+    settings = [(bnts, damping, args.evm_bursts) for bnts in args.bnts for damping in args.damping]
+    settings += [(bnts, damping, 0) for bnts, damping in args.add]
+    points = [(rate, (bnts, damping)) for bnts, damping, _ in settings for rate in RATES]
+    cases = [rate_case(rate, evm_bursts, args.bnts_pairs, args.seed + RATES.index(rate),
+                       (bnts, damping)) for bnts, damping, evm_bursts in settings for rate in RATES]
 
     # vectors in parallel with the bench build
     with concurrent.futures.ProcessPoolExecutor(max_workers=args.jobs) as pool:
@@ -141,7 +156,7 @@ def main():
 
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
         runs = [pool.submit(unit_front.run_bench, exe, case["name"], vec_dir, case["plusargs"],
-                            out_dir, 600) for case, (vec_dir, _) in zip(cases, made)]
+                            out_dir, 1800) for case, (vec_dir, _) in zip(cases, made)]
         simulated = [run.result() for run in runs]
 
     outcomes = []

@@ -61,7 +61,8 @@ def burst_symbols(rng, job, burst):
 
 def make_burst(index, burst, case):
     """Job, raw input words, data symbols and every sent symbol of one burst."""
-    rng = np.random.default_rng(case.get("seed", 1) * 1000 + index)
+    # bursts with the same data_index carry the same data
+    rng = np.random.default_rng(case.get("seed", 1) * 1000 + burst.get("data_index", index))
     r, hb, step = rate_split(burst)
     uw_len = burst.get("uw_len", 32)
     uw = int(rng.integers(0, 1 << 62)) | (int(rng.integers(0, 1 << 62)) << 62)
