@@ -269,9 +269,9 @@ The move of the descriptor queue from flops into one 2P 256x32 macro, and the re
      - passes
    * - The timing correction table is computed from a loop in which the whole correction moves the on-time interpolant of symbol k + D and the integral includes the current error, while the specified loop moves it by half and adds the error later. The bandwidth comes out 1 to 3 % high at BnTs 0.01 and damping 0.707, 5 to 9 % at 0.02, and 34 to 42 % at damping 0.5 and BnTs 0.02.
      - medium
-     - None yet. The table must be generated from the pass-2 equations. The reset setting (BnTs 0.01, damping 0.707) meets the target.
-     - ``measure_timing.py``, ``ver_bnts_*`` (BnTs 0.01 only)
-     - open, listed known issue
+     - The table is computed from the pass-2 loop (detector weights through the matched filter and prefilter, half steps, the integral read before its update), and K2 takes the square of the factor so that the damping is kept. The loop-model bandwidth is within 5.9 % over the supported range.
+     - ``measure_timing.py`` in ``make test`` (reset setting, and BnTs 0.02 with damping 0.5) and in ``make measure`` (BnTs 0.002, 0.01 and 0.02 by damping 0.5, 0.707 and 1.0), ``ver_bnts_*``
+     - 20 Msym/s within 10 % at every setting; 2.5 Msym/s at BnTs 0.002 and 0.3125 Msym/s at BnTs 0.01 and 0.02 miss, listed known issues
    * - The pass-2 rate was stated as 16 interpolants in 18 clocks, but the windows overlap by 14 interpolants.
      - low
      - The text states 15 in 17 clocks (0.88 per clock).

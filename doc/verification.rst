@@ -707,34 +707,93 @@ reads the bandwidth 0 to 3.6 % below that loop's own, most at BnTs 0.02.
 The unique-word answers come from the acquisition model, which the acquisition
 bench matches bit for bit. A figure that misses its target fails the test
 unless the script lists it as a known issue with its reason, and it is then
-reported as KNOWN. The three rates run in parallel on one Verilator build of
-the bench. ``make measure`` runs the longer sweep of the bit-accurate model.
+reported as KNOWN. The cases run up to three at a time (``--jobs``) on one
+Verilator build of the bench. ``make measure`` runs the longer sweep of the
+bit-accurate model and the BnTs grid on the RTL.
 
-The figures of this revision at the reset BnTs of 0.01 follow.
+The figures of this revision follow. The model columns of ``make measure``
+(``unit_front.py --measure control``) were not run again after the change of
+the timing correction table, so they are not given here.
 
 .. list-table::
    :header-rows: 1
 
    * - Rate (Msym/s)
-     - EVM, worst and mean, RTL (``make test``)
-     - BnTs, RTL (``make test``)
-     - EVM, worst and mean of 4 bursts, model (``make measure``, 32 LSB rms)
-     - BnTs, model (``make measure``)
+     - EVM, worst and mean, reset setting
+     - BnTs, reset setting (0.00999)
+     - BnTs, BnTs 0.02 and damping 0.5
    * - 20
-     - -38.6 dB, -39.9 dB
-     - 0.01051 (+5.2 %)
-     - -37.9 dB, -38.8 dB
-     - 0.00955 (-4.5 %)
+     - -39.2 dB, -40.2 dB
+     - 0.01048 (+4.8 %)
+     - 0.02135 (+6.7 %)
    * - 2.5
-     - -40.3 dB, -42.3 dB
-     - 0.01028 (+2.8 %)
-     - -38.3 dB, -40.4 dB
-     - 0.00952 (-4.8 %)
+     - -40.8 dB, -42.5 dB
+     - 0.00998 (-0.2 %)
+     - 0.02017 (+0.8 %)
    * - 0.3125
-     - -38.9 dB, -41.2 dB
-     - 0.00976 (-2.3 %)
-     - -36.1 dB, -38.7 dB
-     - 0.00960 (-4.0 %)
+     - -40.0 dB, -41.8 dB
+     - 0.00966 (-3.3 %)
+     - 0.03214 (+60.7 %), known issue
+
+Every figure in this table is from ``make test`` on the RTL. At 0.3125 Msym/s
+and BnTs 0.02 with damping 0.5, one of the four burst pairs rings after the
+step, which the loop model does not predict.
+
+The BnTs grid of ``make measure`` on the RTL follows, with four pairs per rate.
+A figure outside 10 % is a listed known issue of ``measure_timing.py``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - BnTs, damping
+     - 20 Msym/s
+     - 2.5 Msym/s
+     - 0.3125 Msym/s
+   * - 0.002, 0.5
+     - 0.00194 (-2.8 %)
+     - 0.00179 (-10.6 %)
+     - 0.00190 (-4.8 %)
+   * - 0.002, 0.707
+     - 0.00193 (-3.4 %)
+     - 0.00174 (-13.1 %)
+     - 0.00186 (-7.1 %)
+   * - 0.002, 1
+     - 0.00191 (-4.3 %)
+     - 0.00170 (-15.0 %)
+     - 0.00182 (-9.0 %)
+   * - 0.01, 0.5
+     - 0.01095 (+9.5 %)
+     - 0.00957 (-4.3 %)
+     - 0.01107 (+10.8 %)
+   * - 0.01, 0.707
+     - 0.01065 (+6.6 %)
+     - 0.00911 (-8.9 %)
+     - 0.01401 (+40.1 %)
+   * - 0.01, 1
+     - 0.01088 (+8.9 %)
+     - 0.00905 (-9.4 %)
+     - 0.01508 (+50.9 %)
+   * - 0.02, 0.5
+     - 0.02135 (+6.7 %)
+     - 0.02017 (+0.8 %)
+     - 0.03214 (+60.7 %)
+   * - 0.02, 0.707
+     - 0.01965 (-1.8 %)
+     - 0.01853 (-7.4 %)
+     - 0.03948 (+97.3 %)
+   * - 0.02, 1
+     - 0.01884 (-5.8 %)
+     - 0.01838 (-8.1 %)
+     - 0.04341 (+117.0 %)
+
+At 0.3125 Msym/s one or two of the four pairs ring or jump after the step at
+BnTs 0.01 and 0.02, which the loop model does not predict. At 2.5 Msym/s and
+BnTs 0.002 the fit reads 10.6 to 15.0 % low, against 4 % low in the loop model.
+Neither is explained yet. The gains are the same at every rate, and the same
+settings give -5.8 to +9.5 % at 20 Msym/s and -9.4 to +0.8 % at 2.5 Msym/s
+for BnTs 0.01 and 0.02, so the correction table alone does not explain them.
+The figure depends on the bursts, because the reset setting measured with
+other bursts in ``make test`` gives -3.3 % at 0.3125 Msym/s.
 
 Every burst meets the EVM target. At an input of 600 LSB rms the model gives
 -39.0, -38.7 and -36.2 dB on its worst bursts (``make measure``).

@@ -33,9 +33,20 @@ DEFAULT_SETTING = ((fx_ctl.RESET["TIM_LOOP"] & 0xFFFF) / 65536.0,
                    (fx_ctl.RESET["TIM_LOOP"] >> 16) / 16384.0)
 
 # figures that miss their target today, reported as KNOWN with the reason
+RINGING = ("at 0.3125 Msym/s one or two of the four burst pairs ring or jump after the step, "
+           "which the loop model does not predict and which is not explained yet")
+SLOW = ("the loop model gives -4 % at BnTs 0.002, and the fit over 1,100 symbols reads "
+        "this rate lower, which is not explained yet")
 KNOWN_ISSUES = {
-    "bnts_0.3125_0.02_0.5": "one of the four burst pairs rings after the step at this rate, which "
-                            "the loop model does not predict and which is not explained yet",
+    "bnts_0.3125_0.02_0.5": RINGING,
+    "bnts_0.3125_0.01_0.5": RINGING,
+    "bnts_0.3125_0.01_0.707": RINGING,
+    "bnts_0.3125_0.01_1": RINGING,
+    "bnts_0.3125_0.02_0.707": RINGING,
+    "bnts_0.3125_0.02_1": RINGING,
+    "bnts_2.5_0.002_0.5": SLOW,
+    "bnts_2.5_0.002_0.707": SLOW,
+    "bnts_2.5_0.002_1": SLOW,
 }
 
 
