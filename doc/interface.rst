@@ -236,13 +236,13 @@ Register values). Counters saturate at 2^32 - 1.
 The gain registers are recomputed after every write with at least one byte
 strobe set to ``TIM_LOOP``, ``PLL_LOOP``, ``AGC_LOOP`` or ``AGC_LEVEL``, and
 after ``rst_n``. ``STATUS.GAIN_BUSY`` is high while the calculation runs, and
-all five gain registers change together at most 380 cycles after the last such
-write (`Control`, section Loop gain calculator). Such a write during a
-calculation abandons it and starts a new one, so the gain registers skip the
-abandoned values. A burst takes the gains, thresholds and decoder settings that
-are valid when it starts. A burst that starts while a calculation runs
-therefore takes the gains of the previous calculation, never a mixture of the
-two.
+all five gain registers change together and show the new gains at most 381
+cycles after the access cycle of the last such write (`Control`, section Loop
+gain calculator). Such a write during a calculation abandons it and starts a
+new one, so the gain registers skip the abandoned values. A burst takes the
+gains, thresholds and decoder settings that are valid when it starts. A burst
+that starts while a calculation runs therefore takes the gains of the previous
+calculation, never a mixture of the two.
 
 Descriptor
 ----------
