@@ -438,8 +438,8 @@ after the start until the gain registers have been updated.
 
 A write that starts the calculator while it runs abandons the running
 calculation and starts again from the beginning with the timing loop, so the
-new gains are seen at most 380 cycles after the start by the last such write. The gain
-registers are never updated with a mixture of two calculations. A job offered
+new gains are seen at most 380 cycles after the start by the last such write.
+The gain registers are never updated with a mixture of two calculations. A job offered
 while the calculation runs takes the gain registers as they are, which are the
 gains of the last calculation that ended, or after ``rst_n`` the reset values
 of `Register values`_. Software that changes a loop register before a burst
