@@ -47,8 +47,9 @@ measure:
 	$(PYTHON) dv/tests/unit_front.py --measure control --bnts 0.01 --bursts 4 --amplitude 32
 	$(PYTHON) dv/tests/unit_front.py --measure control --bnts 0.01 --bursts 4 --amplitude 600
 	$(PYTHON) dv/tests/unit_front.py --measure-acq timing --bursts 40 --build-dir $(BUILD_DIR)/measure_acq
-	$(PYTHON) dv/tests/unit_front.py --measure-acq detection --bursts 40 --build-dir $(BUILD_DIR)/measure_acq
+	$(PYTHON) dv/tests/unit_front.py --measure-acq detection --esn0 3 --bursts 40 --build-dir $(BUILD_DIR)/measure_acq
 	$(PYTHON) dv/tests/unit_front.py --measure-acq frequency --bursts 40 --build-dir $(BUILD_DIR)/measure_acq
+	$(PYTHON) dv/tests/unit_front.py --measure-acq threshold --bursts 40 --build-dir $(BUILD_DIR)/measure_acq
 	$(PYTHON) dv/tests/measure_timing.py --bnts 0.002 0.01 0.02 --damping 0.5 0.707 1.0 --evm-bursts 0 \
 	  --jobs $(JOBS) --build-dir $(BUILD_DIR)/measure_grid
 	$(PYTHON) dv/tests/measure_pll.py

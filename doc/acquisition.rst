@@ -165,13 +165,33 @@ and the window energy at sample n are
 
 .. code-block:: text
 
-   C(n)  = sum_{i=1}^{L-1} s_i D_{n - 2(L-1-i)}                        32-bit signed
+   C(n)  = sum_{i=1}^{L-1} s_i D_{n - 2(L-1-i)}                        31-bit signed
    E2(n) = sum_{i=1}^{L-1} (P_{n - 2(L-1-i)} + P_{n - 2(L-i)})         32-bit unsigned
 
 so C(n) places the last unique-word symbol on sample n. The correlator is built
 in transposed form with 127 taps spaced two samples apart, and E2 is a moving
 sum over a delay line of the pair powers. With L = 1 there are no taps, C and E2
 are zero, and the burst is never found.
+
+The correlator, the magnitude and the peak search take one sample per clock.
+The differential product is formed with three multipliers, as
+I_{n-2} (I_n + Q_n) less Q_n (I_{n-2} - Q_{n-2}) for dr and less
+I_n (I_{n-2} + Q_{n-2}) for di, which gives the same integers.
+
+The widths follow from the range of the pass-1 samples. At full scale dr, di
+and I^2 + Q^2 reach 2^31 in magnitude, so D_n needs 25 bits and P_n 24 bits.
+A sum of k differential products needs 1 + ceil(log2(k 2^23 + 1)) bits, so the
+register of the transposed form that holds k products grows from 25 bits at
+the far end of the line to 31 bits at the output, and C(n) fits in 31 bits.
+
+The rounding shift of 8 is set by the weakest input that the timing unit's AGC
+still handles (Timing, section AGC), 4 LSB RMS or a pass-1 amplitude of about
+64 LSB. There the quantization of the input already puts a noise of about 400
+(rms, in units of dr) into each product. Rounding D adds about 3 % to that noise
+power, while a shift of 9 would add 13 % and a shift of 10 about 50 %. A
+narrower D would therefore either saturate strong bursts, which lowers
+2 Mc / E2 below the threshold, or lose resolution on weak ones, so D keeps 25
+bits and the acquisition tables below are unchanged by the sizing.
 
 The metric of sample n is
 
@@ -378,6 +398,43 @@ estimate gives 65535.
 Estimation starts when the last unique-word symbol, or an early EOB, has been
 taken, and ends within 300 clocks.
 
+Schedule
+~~~~~~~~
+
+The estimation shares three multipliers between the intake of the unique word
+and the derotation sweep, which never overlap, a fourth between its scalar
+products and one divider between its two quotients. The intake takes at most one unique-word symbol every other clock and
+forms the real lag products and Re r_k squared in the first clock, the
+imaginary lag products and Im r_k squared in the second, so Pr is complete when
+the last symbol has passed. The sweep forms vr and vi from three products,
+c (Re r_k + Im r_k), Im r_k (s - c) and Re r_k (c + s), which give the same
+integers as the four products of the definition. The scalar multiplier takes
+the frequency scaling, the gain fix, A8, Ysq and L Pr in turn, the last in two
+halves of Pr split at bit 24.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Step
+     - Clocks
+   * - intake, per unique-word symbol
+     - 2
+   * - pipeline drain after the last symbol
+     - 7
+   * - frequency angle, CORDIC and scaling
+     - 25
+   * - derotation sweep, per symbol
+     - 1
+   * - sweep drain and correlation CORDIC
+     - 28
+   * - gain, amplitude and noise products
+     - 8
+   * - divisions for ``INV_AMP`` and ``SNR``, in turn on one divider
+     - 36
+
+From the clock that takes the last symbol to the end of the estimation this is
+L + 105 clocks, 233 for a 128-symbol word.
+
 Beats and job per burst
 -----------------------
 
@@ -431,8 +488,10 @@ Flow control
 ------------
 
 The input side takes one beat per clock during pass 1, except between an EOP
-and the acceptance of the answer. In pass 2, data symbols and the EOB wait for
-room in the symbol FIFO, which holds 512 entries (data symbols and one end
+and the acceptance of the answer. In pass 2, a unique-word symbol is not taken
+in the clock after another one, which costs nothing behind ``hhb_tim`` because
+its replay forwards at most one symbol per two interpolants. Data symbols and
+the EOB wait for room in the symbol FIFO, which holds 512 entries (data symbols and one end
 entry per burst). The job of a replayed burst enters the
 queue of finished jobs, which holds two jobs, as soon as its estimation ends.
 Its data symbols can therefore leave before its EOB arrives, and a full FIFO
@@ -454,7 +513,8 @@ The figures below come from the bit-accurate model at 2.5 Msym/s, with the
 resampler, interpolator and matched filter of the timing unit ahead of the
 search. Each table is printed by
 ``python3 dv/tests/unit_front.py --measure-acq NAME --bursts 40``, with the
-name given in its heading, and ``make measure`` runs all three.
+name given in its heading and, for the detection table, ``--esn0 3``.
+``make measure`` runs all four.
 
 Fractional timing (``timing``)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -685,12 +745,80 @@ within one symbol, at Es/N0 3 dB. The rates are fractions of 40 bursts.
      - 1.000
      - 1.000
 
-With ``UW_THR`` at its reset value of 0.5, words of 16 symbols or fewer are
-often found in random symbols and words of 24 symbols sometimes, because a few
-random products can hold half the window energy in one phase pattern. A
-threshold that keeps them out misses most of these words at low Es/N0. The
-minimum confirmation span of 32 samples removes the wrong answers of words of
-8 symbols and more. Words of 4 symbols or fewer are not usable.
+With ``UW_THR`` at 0.5, the reset value of ``UW_THRESHOLD``, words of 16
+symbols or fewer are often found in random symbols and words of 24 symbols
+sometimes, because a few random products can hold half the window energy in
+one phase pattern. A threshold that keeps them out misses most of these words
+at low Es/N0. The minimum confirmation span of 32 samples removes the wrong
+answers of words of 8 symbols and more. Words of 4 symbols or fewer are not usable.
+
+Threshold per word length (``threshold``)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The table gives the ``UW_THR`` to program for each unique-word length. It is
+set in the descriptor of every burst (`Interface`, section Descriptor), so
+bursts of different lengths can follow each other in the queue, and
+``UW_THRESHOLD`` holds it for the descriptors that leave the field zero. Bursts
+are those of the detection table, at Es/N0 0 dB and 12 dB. A false detection is
+a found answer on a burst whose word is replaced by random symbols, and a miss
+is any answer other than found within one symbol on a burst with its word, both
+at the Es/N0 of the column. Each rate is a fraction of 40 bursts. The threshold
+is the lowest of 0.30, 0.35 to 0.95 that gives no false detection at either
+Es/N0, and the command also prints the rates at every step.
+
+.. list-table::
+   :header-rows: 1
+
+   * - L
+     - ``UW_THR``
+     - Field value
+     - False at 0 dB
+     - False at 12 dB
+     - Missed at 0 dB
+     - Missed at 12 dB
+   * - 8
+     - 0.90
+     - ``0xE666``
+     - 0.000
+     - 0.000
+     - 1.000
+     - 0.575
+   * - 16
+     - 0.70
+     - ``0xB333``
+     - 0.000
+     - 0.000
+     - 0.950
+     - 0.000
+   * - 32
+     - 0.55
+     - ``0x8CCD``
+     - 0.000
+     - 0.000
+     - 0.625
+     - 0.000
+   * - 64
+     - 0.35
+     - ``0x599A``
+     - 0.000
+     - 0.000
+     - 0.075
+     - 0.000
+   * - 128
+     - 0.30
+     - ``0x4CCD``
+     - 0.000
+     - 0.000
+     - 0.000
+     - 0.000
+
+A clean word gives a ratio near Es / (Es + N0), about 0.5 at 0 dB, so the
+thresholds that keep random symbols out of words of 32 symbols or fewer also
+miss most of these words at 0 dB. Words of 64 symbols or more are found at
+0 dB with thresholds well below 0.5. An 8-symbol word has no setting that
+keeps random symbols out and still finds most words at 12 dB, because random
+symbols reach 0.85 in some bursts. At the reset value of 0.5, 5 % of the
+32-symbol bursts without a word are found at 12 dB.
 
 Coarse frequency (``frequency``)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -710,16 +838,16 @@ when more than 2 % of its data symbols are decided wrongly after derotation.
      - Bursts with a slip
    * - 16
      - 0.00197
-     - 0.00487
+     - 0.00485
      - 0.025
      - 0.050
    * - 32
-     - 0.00073
-     - 0.00155
+     - 0.00072
+     - 0.00156
      - 0.000
      - 0.000
    * - 64
-     - 0.00028
+     - 0.00029
      - 0.00066
      - 0.000
      - 0.000
@@ -740,7 +868,7 @@ are otherwise within 0.0004 cycles per symbol:
    * - 0.002
      - 0.000
    * - 0.003
-     - 0.450
+     - 0.425
    * - 0.004
      - 1.000
    * - 0.005

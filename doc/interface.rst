@@ -176,7 +176,7 @@ has no effect. Writes to read-only registers are ignored without error.
    * - 0x090
      - ``UW_THRESHOLD``
      - RW
-     - [15:0] detection threshold as a fraction of the window energy, LSB 2^-16
+     - [15:0] unique-word detection threshold as a fraction of the window energy, LSB 2^-16, taken by every burst whose descriptor has ``UW_THR`` zero
    * - 0x094
      - ``APSK_RING``
      - RW
@@ -240,9 +240,18 @@ all five gain registers change together and show the new gains at most 381
 cycles after the access cycle of the last such write (`Control`, section Loop
 gain calculator). Such a write during a calculation abandons it and starts a
 new one, so the gain registers skip the abandoned values. A burst takes the
-gains, thresholds and decoder settings that are valid when it starts. A burst
-that starts while a calculation runs therefore takes the gains of the previous
-calculation, never a mixture of the two.
+gains, ``UW_THRESHOLD``, ``APSK_RING`` and the decoder settings that are valid
+when it starts. A burst that starts while a calculation runs therefore takes
+the gains of the previous calculation, never a mixture of the two. A burst
+whose descriptor has a non-zero ``UW_THR`` takes that value as its unique-word
+threshold instead of ``UW_THRESHOLD``.
+
+The unique-word threshold must suit the word length. A hub that mixes lengths
+sets ``UW_THR`` in every descriptor, so no register write has to be timed
+between two starts, and a hub with one length can leave ``UW_THR`` zero and
+program ``UW_THRESHOLD`` once. The values to program are given in
+`Acquisition` (section Threshold per word length), where ``make measure`` also
+gives their false-detection and miss rates.
 
 Descriptor
 ----------
@@ -318,6 +327,10 @@ that differs in a few fields needs only those words rewritten.
      - [15:12]
      - ``PILOT_LP``
      - pilot block length, 0 (no pilots) to 15
+   * - ``DESC4``
+     - [31:16]
+     - ``UW_THR``
+     - unique-word detection threshold of the burst in the format of ``UW_THRESHOLD`` [15:0], 0 to take ``UW_THRESHOLD`` when the burst starts
    * - ``DESC5``
      - [31:0]
      - ``LEN``
@@ -332,7 +345,7 @@ or above 16, ``HB`` is 3, ``CIC_R`` times 2^``HB`` is below 2, ``MOD`` is 3,
 ``ZSEL`` is 3, ``STEP`` is below 2^22 or above 2^23, ``NCW`` is 0, ``LEN`` is 0,
 or ``PILOT_LP`` is non-zero with ``PILOT_NP`` zero. It is refused with PSLVERR
 and ``EVENTS.PUSH_FULL`` when 16 descriptors are pending. A refused descriptor
-is not queued.
+is not queued. Every value of ``UW_THR`` is legal.
 
 The total decimation from the input to two samples per symbol is
 D = CIC_R x 2^HB x rf = 40e6 / Rs. The recommended split takes the largest
@@ -390,6 +403,10 @@ sample as d = (counter - START) mod 2^48. Ordering rules:
 - The head starts when d = 0 and the resampler can take its job. The sample at
   which d = 0 is the first sample of the burst. If a burst is still active, it
   ends before that sample.
+- Start times must be at least three samples apart. A head whose start lies one
+  or two samples after the sample on which the previous burst started, or on
+  which a late head was popped, is not started. It is late from then on and is
+  popped as described below, and its status record carries ``LATE``.
 - The head is late when d lies in [1, 2^47). A late head waits until no burst
   is active and the resampler can take a job, and is then popped as an empty
   burst with the ``LATE`` flag.
@@ -705,6 +722,8 @@ Requests that meet
    * - pop during the wait of a push to a full queue
      - the push succeeds, because room is judged in the access cycle with PREADY high
    * - two descriptors with the same start time
+     - the first starts, the second is late
+   * - a start time one or two samples after another start
      - the first starts, the second is late
    * - a start time inside the active burst
      - the active burst ends before the new burst's first sample

@@ -153,7 +153,21 @@ next to an event do not depend on the exact cycle in which it acts. Samples
 that fall inside a reset are still driven, so they must be dropped without
 ``OVF``. The APB master writes ``CTRL.SOFT_RESET`` with its setup phase in a
 given line (op 6), which places ``soft_rst`` two cycles later for 64 cycles, and
-it makes an access in the first cycle after each reset ends.
+it makes an access in the first cycle after each reset ends. After the reset at
+the start of the run, the master takes its first command at the falling edge
+after ``rst_n`` rises, so that access has its setup phase in the first cycle
+out of reset.
+
+A burst with ``push_in`` set to the name of a ``soft_reset`` or ``rst_n`` event
+is pushed in the first cycle after that reset. After a soft reset the staging
+words are written during the reset and the ``PUSH`` comes first. After
+``rst_n`` the staging words are cleared, so the ten staging writes come first
+and the ``PUSH`` follows them, and ``DESC0`` and ``DESC5`` then read back the
+staged words. ``push_after_reset`` makes the pushes that wait for no event the
+first commands after the reset at the start of the run, ahead of the start of
+the samples and of every register access. Both take the reset register values,
+so the jobs carry the reset gains whether or not the first gain calculation
+has ended.
 
 What leaves a unit before a reset depends on cycle timing that the model does
 not reproduce. These bursts are therefore cut bursts:
@@ -323,7 +337,9 @@ and its bursts. A top-level burst gives the descriptor fields by their job
 names, the symbol rate, the start sample (or none, to start where the previous
 burst ends), the lead in symbols ahead of the unique word, the channel
 parameters of ``channel.Burst`` and an optional ``push_at`` sample. ``LEN``
-covers the lead, the burst and 8 symbols of tail unless the case gives it.
+covers the lead, the burst and 8 symbols of tail unless the case gives it. A
+burst without ``uw_thr`` gets 0 in ``DESC4`` [31:16] and so takes
+``UW_THRESHOLD``.
 A burst with ``guard`` g and no ``LEN`` gets a lead of g / 2 symbols and a
 ``LEN`` that ends g / 2 symbol periods after its last symbol, so two such bursts
 without start samples leave g symbol periods between them. ``step_symbol``,
@@ -336,6 +352,10 @@ burst), which limits it to the burst's ``LEN`` samples. A slow burst's noise per
 above that of a fast one, so without the window it would bury the first
 symbols of a fast burst that follows at a short guard. Later tests add case
 files only.
+
+A burst with ``push_with`` (a tag) is staged 100 samples before the start of
+that burst, and its ``PUSH`` is accessed ``push_offset`` lines after the line of
+that start (negative for before).
 
 ``apb_shape`` rearranges the staging writes of the command file so that they
 meet the store of the last push. With ``sparse`` a write that leaves its
@@ -515,13 +535,16 @@ back, and the other top-level cases leave one idle cycle between transfers
      - a burst of 150 samples at 20 Msym/s, which ends before the search has an outcome, then a normal burst
    * - ``ctl_registers``
      - hub, soft
-     - unmapped addresses, PSTRB on read-write registers and on ``EVENTS``, writes to read-only registers, the gain calculator after loop writes (restarted while it runs, quotients by zero, done within 165 cycles, not started by a write without strobes), every illegal descriptor field, 16 pushes with the level read after each and a refused 17th, events, masks and ``irq``, counters cleared by a write, 16 late bursts and one normal burst
+     - unmapped addresses, PSTRB on read-write registers and on ``EVENTS``, writes to read-only registers, the gain calculator after loop writes (restarted while it runs, quotients by zero, done within 380 cycles, not started by a write without strobes), every illegal descriptor field, 16 pushes with the level read after each and a refused 17th, events, masks and ``irq``, counters cleared by a write, 16 late bursts and one normal burst
    * - ``ctl_sync_late``
      - hub, soft
      - a descriptor behind a later one (late after it), ``sync`` moving the counter past two queued descriptors (both late, in order) while the next one waits for its start on the new count, two descriptors with one start time, ``COUNT_LO`` and ``COUNT_HI`` before and after the sync
    * - ``ctl_resets``
      - hub, soft
      - ``rst_n`` with a descriptor queued, a soft reset with a descriptor queued, a soft reset in the middle of a three-codeword burst with 70 % ready, ``rst_n`` in the middle of another, an access in the first cycle after each, samples dropped without ``OVF``, register values and gains after each reset with a gain calculation running when it starts, a push refused during the soft reset
+   * - ``ctl_gains_after_reset``
+     - hub, soft
+     - a push in the first cycles after the reset at the start of the run with START = 40, a push in the first cycle after a soft reset and one in the first cycles after a mid-traffic ``rst_n``, the bursts pushed after ``rst_n`` starting within 80 samples of its end, while the first gain calculation may still run, and the reset gains read back after each reset
    * - ``apb_wait_push``
      - hub, soft
      - two pushes of one descriptor back to back (the second waits, starts at the same time and is late), then a push after rewriting ``DESC0`` and ``DESC1`` in order (``DESC0`` in the cycle after the push, the ``PUSH`` waits), in Icarus and Verilator
@@ -536,7 +559,7 @@ back, and the other top-level cases leave one idle cycle between transfers
      - four groups of a one-sample burst, a descriptor already late and a third descriptor: the third starts 14 cycles after the first (on time) or 13 cycles after it (late), then two late pops 10 cycles apart, and a burst that starts 10 cycles after a late pop, just in time, ``CNT_LATE`` 8. In the model, each of the four boundary starts moved by one cycle toward the other outcome takes that outcome
    * - ``apb_wait_close_starts``
      - hub, soft
-     - the groups of ``apb_wait_late`` with a second burst that starts two samples after the first instead of a late descriptor, a known issue (see Runs)
+     - the groups of ``apb_wait_late`` with a second burst that starts two samples after the first instead of a late descriptor, which is popped late
    * - ``backpressure_hold``
      - hub, soft
      - ``m_axis`` held low for 9,000 cycles, longer than a burst's output, while the output of one burst waits and two more bursts arrive, then 40 % ready, four bursts with QPSK and 8PSK
@@ -612,6 +635,9 @@ back, and the other top-level cases leave one idle cycle between transfers
    * - ``ver_no_uw``
      - hub, soft
      - four bursts without a usable unique word, each followed by a normal burst: another word on air than the descriptor holds, the word 40 symbols after the start with a 16-symbol window, noise only, and 150 samples of noise that end before the search, every one reported ``NO_UW`` with nothing forwarded
+   * - ``uw_thr_desc``
+     - hub, soft
+     - seven bursts back to back at 20 Msym/s with unique words of 8, 16, 128, 8, 8, 32 and 64 symbols, ``UW_THRESHOLD`` 0.30 and ``UW_THR`` 0.90, 0.70, 0, 0.90, 0, 0.55 and 0.35. The fourth burst carries another word on air and is reported ``NO_UW``, and the fifth sends the same symbols with ``UW_THR`` zero, so the register's 0.30 finds a word in them
    * - ``ver_levels``
      - hub, soft
      - bursts 6 dB apart (amplitudes 800 and 400, 600 and 300) at the 8-symbol guard, strong then weak and weak then strong, at 20 and 2.5 Msym/s and across the rate change, every modulation, 18 dB, every estimate checked
@@ -948,7 +974,7 @@ RAM wrappers that run only during elaboration. Code that is merely hard to
 reach is not waived, and neither is logic of a feature that the tests do not
 use.
 
-Two cases exist for coverage. They are short and run in Verilator only.
+Seven cases exist for coverage. They are short and run in Verilator only.
 
 .. list-table::
    :header-rows: 1
@@ -962,6 +988,21 @@ Two cases exist for coverage. They are short and run in Verilator only.
    * - ``cov_cic_ratios``
      - top level, hub
      - one burst at each CIC ratio that no other case uses (3, 5, 6, 7 and 9 to 14), every modulation, ``UW_THRESHOLD`` of 0.4375 and a write to ``CNT_OVF``, every codeword decoded
+   * - ``cov_acq_edges``
+     - acquisition
+     - two bursts of two codewords and one codeword (Z = 64, QPSK) at 10 % ready, so the symbol FIFO fills, and four bursts whose samples end with the last sample that their search needs (unique words of 16, 32, 64 and 128 symbols)
+   * - ``cov_eop_found``
+     - top level, hub
+     - two bursts whose samples end with the last sample that their search needs, so ``hhb_tim`` sends the EOP before the found answer arrives, then a normal burst
+   * - ``cov_push_pop``
+     - top level, hub
+     - eight empty bursts, each followed by one whose ``PUSH`` is accessed 2 lines before to 5 lines after the start line of the first, so that one push falls in the cycle of a pop, then a normal burst
+   * - ``cov_result_queues``
+     - top level, hub
+     - 17 empty bursts while ``m_axis`` is held for 25,000 cycles, so both result-record FIFOs of ``hhb_out`` fill and ``hhb_trk`` holds its record, then a normal burst
+   * - ``cov_rsmp_flush``
+     - top level, hub
+     - two pairs of bursts at R = 16, each pair a burst that ends by its length and a burst of 30 or 12 samples that starts 8 or 2 samples later and ends while the shadow copy still finishes the first, then a normal burst
 
 The figures below come from one run of ``make test`` with ``JOBS=6``
 followed by ``make coverage`` on an 8-core machine. All 120 Verilator runs
@@ -1031,12 +1072,51 @@ folder.
    * - ``hhb_trk``
      - a result record held by ``m_res_ready``
 
-These cover properties of the checkers had no hits either: ``c_eop_found`` and
-``c_fifo_full`` (``hhb_acq_chk``), ``c_push_and_pop`` (``hhb_ctl_chk``),
-``c_back_to_back_status``, ``c_tres_full``, ``c_kres_full`` and
-``c_wait_for_record`` (``hhb_out_chk``), ``c_flush_in_place``, ``c_job_held`` and
-``c_sob_waits`` (``hhb_rsmp_chk``), and three unlabelled properties of
-``hhb_trk_chk`` (job output held, result output held, end of burst held).
+The 13 cover properties of the checkers below had no hits in that run. The
+five coverage cases added since reach seven of them. This was read from the
+coverage data of those cases alone, each run once in Verilator. ``make test``
+and ``make coverage`` were not run again, so the figures above do not include
+them.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Checker
+     - Cover property
+     - Reached by, or why not
+   * - ``hhb_acq_chk``
+     - ``c_eop_found``
+     - ``cov_eop_found`` (2 hits). The acquisition bench cannot reach it, because its input is the model's matched stream, which has an EOP only where every timing needs one.
+   * - ``hhb_acq_chk``
+     - ``c_fifo_full``
+     - ``cov_acq_edges``
+   * - ``hhb_ctl_chk``
+     - ``c_push_and_pop``
+     - ``cov_push_pop`` (1 hit)
+   * - ``hhb_out_chk``
+     - ``c_tres_full``, ``c_kres_full``
+     - ``cov_result_queues``
+   * - ``hhb_trk_chk``
+     - result output held
+     - ``cov_result_queues``
+   * - ``hhb_rsmp_chk``
+     - ``c_flush_in_place``
+     - ``cov_rsmp_flush``
+   * - ``hhb_out_chk``
+     - ``c_back_to_back_status``
+     - Cannot be reached. ``status_valid`` pulses when word 5 of a status record is accepted, and every record has six words, so two pulses are at least six cycles apart.
+   * - ``hhb_out_chk``
+     - ``c_wait_for_record``
+     - Not reached. ``hhb_tim`` pushes a burst's record when the burst's EOB leaves it, and that EOB still has to pass ``hhb_acq``, ``hhb_trk`` and ``hhb_dil`` before ``hhb_out`` can begin the status record, so the record is always queued first. Only a bench of ``hhb_out`` alone could reach it, and there is none.
+   * - ``hhb_rsmp_chk``
+     - ``c_job_held``
+     - Cannot be reached. ``hhb_rsmp`` takes a job only while the job queue of ``hhb_tim`` has room, and that room shrinks only at a transfer from ``hhb_rsmp``, so every job is transferred in the first cycle it is offered (`Front end`, section Jobs).
+   * - ``hhb_rsmp_chk``
+     - ``c_sob_waits``
+     - Not reached. The front-end chapter does not describe the sequencer state it watches, so no case could be derived from the specification.
+   * - ``hhb_trk_chk``
+     - job output held, end of burst held
+     - Not reached. Both need ``hhb_dil`` to refuse a job or a later burst's EOB to reach the head of the output queue of ``hhb_trk`` while its record is held. In ``cov_result_queues`` the result FIFOs of ``hhb_out`` fill first. With 20 empty bursts and a data burst behind them, the held output filled the burst buffer of ``hhb_tim``, which dropped samples and set ``OVF``, and the model, which has no timing, does not predict that.
 
 Coverage costs little in ``make test``. The hub top-level bench built and
 ran ``short_qpsk``, ``cut_burst`` and ``ctl_registers`` in 649 s and 487 CPU
@@ -1377,11 +1457,13 @@ widest search window (``throughput_search64``) the peak is 519 samples.
 ``ver_pll_step_8psk`` loses its codeword after the frequency step, as the
 tracking chapter states for 8PSK at rate 3/4.
 
-``apb_wait_close_starts`` is marked as a known issue. The model takes every
-offered job, whereas ``hhb_rsmp`` keeps ``s_job_ready`` low for at least two
-cycles after a start (`Front end`, section Jobs). A descriptor that starts two
-samples after another start is therefore refused and popped late by the
-design, as specified, while the model starts it.
+With the descriptor threshold of `Interface` (section Descriptor),
+``uw_thr_desc``, ``ctl_registers``, ``ctl_resets``, ``no_uw``, ``ver_no_uw``,
+``apb_wait_push`` and ``short_qpsk`` passed in Verilator in both builds,
+``short_qpsk`` in Icarus in both builds, and ``cov_uw_lengths`` on the
+acquisition bench. The rest of ``make test`` was not run again. With the
+control unit of the revision before, ``uw_thr_desc`` fails at the first job and
+``ctl_registers`` at the read-back of ``DESC4`` (hub build, Verilator).
 
 The main path ``main_qpsk`` in the hub build also passed once in Icarus, outside
 the suite, with ``run.py --case main_qpsk --sim icarus --build hub --all-sims``.

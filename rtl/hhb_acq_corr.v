@@ -11,9 +11,8 @@ module hhb_acq_corr #(
     input  wire                   in_valid,
     input  wire        [    31:0] in_data,
     output wire                   out_valid,
-    output wire        [    15:0] out_index,
-    output wire signed [    31:0] out_corr_re,
-    output wire signed [    31:0] out_corr_im,
+    output wire signed [    30:0] out_corr_re,
+    output wire signed [    30:0] out_corr_im,
     output wire        [    31:0] out_energy,
     output wire                   busy
 );
@@ -24,7 +23,8 @@ module hhb_acq_corr #(
   localparam integer DIFF_W = 25;
   localparam integer POWER_W = 24;
   localparam integer PAIR_W = 25;
-  localparam integer CORR_W = 32;
+  localparam integer CORR_W = 31;
+  localparam integer DIFF_MAX = 1 << (DIFF_W - 2);
   localparam integer ENERGY_W = 32;
   localparam integer ROUND_SHIFT = 8;
   localparam integer DELAY_DEPTH = 256;
@@ -44,14 +44,21 @@ module hhb_acq_corr #(
   end
 
   // multiplier inputs, sample n and sample n-2
-  reg                       valid1_reg;
-  reg        [        15:0] index1_reg;
-  reg signed [SAMPLE_W-1:0] now_i_reg;
-  reg signed [SAMPLE_W-1:0] now_q_reg;
-  reg signed [SAMPLE_W-1:0] old_i_reg;
-  reg signed [SAMPLE_W-1:0] old_q_reg;
-  reg        [        31:0] hist1_reg;
-  reg        [        31:0] hist2_reg;
+  reg                        valid1_reg;
+  reg         [        15:0] index1_reg;
+  reg signed  [SAMPLE_W-1:0] now_i_reg;
+  reg signed  [SAMPLE_W-1:0] now_q_reg;
+  reg signed  [SAMPLE_W-1:0] old_i_reg;
+  reg signed  [  SAMPLE_W:0] now_sum_reg;
+  reg signed  [  SAMPLE_W:0] old_sum_reg;
+  reg signed  [  SAMPLE_W:0] old_diff_reg;
+  reg         [        31:0] hist1_reg;
+  reg         [        31:0] hist2_reg;
+
+  wire signed [SAMPLE_W-1:0] in_i = in_data[15:0];
+  wire signed [SAMPLE_W-1:0] in_q = in_data[31:16];
+  wire signed [SAMPLE_W-1:0] hist_i = hist2_reg[15:0];
+  wire signed [SAMPLE_W-1:0] hist_q = hist2_reg[31:16];
 
   always @(posedge clk) begin
     if (rst || clear) begin
@@ -70,20 +77,23 @@ module hhb_acq_corr #(
   always @(posedge clk) begin
     if (in_valid) begin
       index1_reg <= index_reg;
-      now_i_reg  <= in_data[15:0];
-      now_q_reg  <= in_data[31:16];
-      old_i_reg  <= hist2_reg[15:0];
-      old_q_reg  <= hist2_reg[31:16];
+      now_i_reg <= in_i;
+      now_q_reg <= in_q;
+      old_i_reg <= hist_i;
+      now_sum_reg <= in_i + in_q;
+      old_sum_reg <= hist_i + hist_q;
+      old_diff_reg <= hist_i - hist_q;
     end
   end
 
-  // products
+  // products, with the differential product from three multipliers
+  // old_i (now_i + now_q) - now_q (old_i - old_q) is the real part and
+  // old_i (now_i + now_q) - now_i (old_i + old_q) the imaginary part.
   reg                     valid2_reg;
   reg        [      15:0] index2_reg;
-  reg signed [PROD_W-1:0] ii_reg;
-  reg signed [PROD_W-1:0] qq_reg;
-  reg signed [PROD_W-1:0] qi_reg;
-  reg signed [PROD_W-1:0] iq_reg;
+  reg signed [ SUM_W-1:0] shared_reg;
+  reg signed [ SUM_W-1:0] cross_re_reg;
+  reg signed [ SUM_W-1:0] cross_im_reg;
   reg signed [PROD_W-1:0] i2_reg;
   reg signed [PROD_W-1:0] q2_reg;
 
@@ -97,21 +107,18 @@ module hhb_acq_corr #(
 
   always @(posedge clk) begin
     if (valid1_reg) begin
-      index2_reg <= index1_reg;
-      ii_reg     <= now_i_reg * old_i_reg;
-      qq_reg     <= now_q_reg * old_q_reg;
-      qi_reg     <= now_q_reg * old_i_reg;
-      iq_reg     <= now_i_reg * old_q_reg;
-      i2_reg     <= now_i_reg * now_i_reg;
-      q2_reg     <= now_q_reg * now_q_reg;
+      index2_reg   <= index1_reg;
+      shared_reg   <= old_i_reg * now_sum_reg;
+      cross_re_reg <= now_q_reg * old_diff_reg;
+      cross_im_reg <= now_i_reg * old_sum_reg;
+      i2_reg       <= now_i_reg * now_i_reg;
+      q2_reg       <= now_q_reg * now_q_reg;
     end
   end
 
   // differential product and power, rounded
-  wire signed [SUM_W-1:0] diff_re_sum = {ii_reg[PROD_W-1], ii_reg} + {qq_reg[PROD_W-1], qq_reg} +
-      ROUND_HALF;
-  wire signed [SUM_W-1:0] diff_im_sum = {qi_reg[PROD_W-1], qi_reg} - {iq_reg[PROD_W-1], iq_reg} +
-      ROUND_HALF;
+  wire signed [SUM_W-1:0] diff_re_sum = shared_reg - cross_re_reg + ROUND_HALF;
+  wire signed [SUM_W-1:0] diff_im_sum = shared_reg - cross_im_reg + ROUND_HALF;
   wire signed [SUM_W-1:0] power_sum = {i2_reg[PROD_W-1], i2_reg} + {q2_reg[PROD_W-1], q2_reg} +
       ROUND_HALF;
   // the shifts drop the sign extension, which the range analysis shows is redundant
@@ -149,14 +156,6 @@ module hhb_acq_corr #(
   end
 
   // transposed correlator, two registers per tap for the one-symbol spacing
-  wire signed [CORR_W-1:0] diff_re_wide = {
-    {(CORR_W - DIFF_W) {diff_re_reg[DIFF_W-1]}}, diff_re_reg
-  };
-  wire signed [CORR_W-1:0] diff_im_wide = {
-    {(CORR_W - DIFF_W) {diff_im_reg[DIFF_W-1]}}, diff_im_reg
-  };
-  wire signed [CORR_W-1:0] neg_re_wide = {{(CORR_W - DIFF_W) {neg_re_reg[DIFF_W-1]}}, neg_re_reg};
-  wire signed [CORR_W-1:0] neg_im_wide = {{(CORR_W - DIFF_W) {neg_im_reg[DIFF_W-1]}}, neg_im_reg};
   wire signed [CORR_W-1:0] chain_re[0:TAPS];
   wire signed [CORR_W-1:0] chain_im[0:TAPS];
 
@@ -166,30 +165,52 @@ module hhb_acq_corr #(
   genvar tap;
   generate
     for (tap = 0; tap < TAPS; tap = tap + 1) begin : g_tap
-      reg signed  [CORR_W-1:0] near_re_reg;
-      reg signed  [CORR_W-1:0] near_im_reg;
-      reg signed  [CORR_W-1:0] far_re_reg;
-      reg signed  [CORR_W-1:0] far_im_reg;
+      // the sum grows by one product per tap towards the output
+      localparam integer TAP_W = $clog2((TAPS - tap) * DIFF_MAX + 1) + 1;
 
-      wire signed [CORR_W-1:0] term_re = tap_sign[tap] ? neg_re_wide : diff_re_wide;
-      wire signed [CORR_W-1:0] term_im = tap_sign[tap] ? neg_im_wide : diff_im_wide;
+      reg signed [TAP_W-1:0] near_re_reg;
+      reg signed [TAP_W-1:0] near_im_reg;
+      reg signed [TAP_W-1:0] far_re_reg;
+      reg signed [TAP_W-1:0] far_im_reg;
+
+      wire signed [TAP_W-1:0] diff_re_tap = {
+        {(TAP_W - DIFF_W + 1) {diff_re_reg[DIFF_W-1]}}, diff_re_reg[DIFF_W-2:0]
+      };
+      wire signed [TAP_W-1:0] diff_im_tap = {
+        {(TAP_W - DIFF_W + 1) {diff_im_reg[DIFF_W-1]}}, diff_im_reg[DIFF_W-2:0]
+      };
+      wire signed [TAP_W-1:0] neg_re_tap = {
+        {(TAP_W - DIFF_W + 1) {neg_re_reg[DIFF_W-1]}}, neg_re_reg[DIFF_W-2:0]
+      };
+      wire signed [TAP_W-1:0] neg_im_tap = {
+        {(TAP_W - DIFF_W + 1) {neg_im_reg[DIFF_W-1]}}, neg_im_reg[DIFF_W-2:0]
+      };
+      wire signed [TAP_W-1:0] term_re = tap_sign[tap] ? neg_re_tap : diff_re_tap;
+      wire signed [TAP_W-1:0] term_im = tap_sign[tap] ? neg_im_tap : diff_im_tap;
+      wire signed [TAP_W-1:0] carry_re = chain_re[tap+1][TAP_W-1:0];
+      wire signed [TAP_W-1:0] carry_im = chain_im[tap+1][TAP_W-1:0];
 
       always @(posedge clk) begin
         if (rst || clear) begin
-          near_re_reg <= {CORR_W{1'b0}};
-          near_im_reg <= {CORR_W{1'b0}};
-          far_re_reg  <= {CORR_W{1'b0}};
-          far_im_reg  <= {CORR_W{1'b0}};
+          near_re_reg <= {TAP_W{1'b0}};
+          near_im_reg <= {TAP_W{1'b0}};
+          far_re_reg  <= {TAP_W{1'b0}};
+          far_im_reg  <= {TAP_W{1'b0}};
         end else if (valid3_reg) begin
-          near_re_reg <= tap_enable[tap] ? chain_re[tap+1] + term_re : chain_re[tap+1];
-          near_im_reg <= tap_enable[tap] ? chain_im[tap+1] + term_im : chain_im[tap+1];
+          near_re_reg <= tap_enable[tap] ? carry_re + term_re : carry_re;
+          near_im_reg <= tap_enable[tap] ? carry_im + term_im : carry_im;
           far_re_reg  <= near_re_reg;
           far_im_reg  <= near_im_reg;
         end
       end
 
-      assign chain_re[tap] = far_re_reg;
-      assign chain_im[tap] = far_im_reg;
+      if (TAP_W < CORR_W) begin : g_extend
+        assign chain_re[tap] = {{(CORR_W - TAP_W) {far_re_reg[TAP_W-1]}}, far_re_reg};
+        assign chain_im[tap] = {{(CORR_W - TAP_W) {far_im_reg[TAP_W-1]}}, far_im_reg};
+      end else begin : g_full
+        assign chain_re[tap] = far_re_reg;
+        assign chain_im[tap] = far_im_reg;
+      end
     end
   endgenerate
 
@@ -225,8 +246,11 @@ module hhb_acq_corr #(
   end
 
   // pair powers delayed by 2(L-1) samples
+  // read one stage early and register the data, because the macro's
+  // clock-to-output leaves no time for the energy adders. A delay of two or
+  // more samples means the entry was written at least a clock before.
   wire [DELAY_ADDR_W-1:0] write_addr = index4_reg[DELAY_ADDR_W-1:0];
-  wire [DELAY_ADDR_W-1:0] read_addr = index4_reg[DELAY_ADDR_W-1:0] - pair_delay;
+  wire [DELAY_ADDR_W-1:0] read_addr = index3_reg[DELAY_ADDR_W-1:0] - pair_delay;
   wire [      PAIR_W-1:0] pair_old;
 
   hhb_ram_2p #(
@@ -239,15 +263,16 @@ module hhb_acq_corr #(
       .wr_addr(write_addr),
       .wr_data(pair_reg),
       .wr_mask({PAIR_W{1'b1}}),
-      .rd_en  (valid4_reg),
+      .rd_en  (valid3_reg),
       .rd_addr(read_addr),
       .rd_data(pair_old)
   );
 
   reg                     valid5_reg;
-  reg        [      15:0] index5_reg;
+  reg                     parity5_reg;
   reg        [PAIR_W-1:0] pair5_reg;
   reg                     old_used_reg;
+  reg        [PAIR_W-1:0] pair_old_reg;
   reg signed [CORR_W-1:0] corr5_re_reg;
   reg signed [CORR_W-1:0] corr5_im_reg;
 
@@ -261,9 +286,10 @@ module hhb_acq_corr #(
 
   always @(posedge clk) begin
     if (valid4_reg) begin
-      index5_reg   <= index4_reg;
+      parity5_reg  <= index4_reg[0];
       pair5_reg    <= pair_reg;
       old_used_reg <= (index4_reg >= {8'd0, pair_delay});
+      pair_old_reg <= pair_old;
       corr5_re_reg <= corr_re;
       corr5_im_reg <= corr_im;
     end
@@ -272,13 +298,12 @@ module hhb_acq_corr #(
   // moving energy sum, one accumulator per sample parity
   reg [ENERGY_W-1:0] even_sum_reg;
   reg [ENERGY_W-1:0] odd_sum_reg;
-  wire [ENERGY_W-1:0] parity_sum = index5_reg[0] ? odd_sum_reg : even_sum_reg;
-  wire [PAIR_W-1:0] leaving = old_used_reg ? pair_old : {PAIR_W{1'b0}};
+  wire [ENERGY_W-1:0] parity_sum = parity5_reg ? odd_sum_reg : even_sum_reg;
+  wire [PAIR_W-1:0] leaving = old_used_reg ? pair_old_reg : {PAIR_W{1'b0}};
   wire [ENERGY_W-1:0] energy_next = parity_sum + {{(ENERGY_W - PAIR_W) {1'b0}}, pair5_reg} -
       {{(ENERGY_W - PAIR_W) {1'b0}}, leaving};
 
   reg valid6_reg;
-  reg [15:0] index6_reg;
   reg signed [CORR_W-1:0] corr6_re_reg;
   reg signed [CORR_W-1:0] corr6_im_reg;
   reg [ENERGY_W-1:0] energy_reg;
@@ -290,10 +315,10 @@ module hhb_acq_corr #(
       odd_sum_reg  <= {ENERGY_W{1'b0}};
     end else begin
       valid6_reg <= valid5_reg;
-      if (valid5_reg && !index5_reg[0]) begin
+      if (valid5_reg && !parity5_reg) begin
         even_sum_reg <= energy_next;
       end
-      if (valid5_reg && index5_reg[0]) begin
+      if (valid5_reg && parity5_reg) begin
         odd_sum_reg <= energy_next;
       end
     end
@@ -301,7 +326,6 @@ module hhb_acq_corr #(
 
   always @(posedge clk) begin
     if (valid5_reg) begin
-      index6_reg   <= index5_reg;
       corr6_re_reg <= corr5_re_reg;
       corr6_im_reg <= corr5_im_reg;
       energy_reg   <= short_word ? {ENERGY_W{1'b0}} : energy_next;
@@ -309,7 +333,6 @@ module hhb_acq_corr #(
   end
 
   assign out_valid = valid6_reg;
-  assign out_index = index6_reg;
   assign out_corr_re = corr6_re_reg;
   assign out_corr_im = corr6_im_reg;
   assign out_energy = energy_reg;
