@@ -267,14 +267,14 @@ The move of the descriptor queue from flops into one 2P 256x32 macro, and the re
      - passes (bandwidth within 3 % in the generator's loop model, no make target measures it)
    * - Soft reset during a store, a refused PUSH, the issue state after a soft reset, the spacing of late pops and the gain calculation bound were stated differently or not at all.
      - low
-     - One rule each in the control and interface chapters: the store is abandoned in the first soft-reset cycle, a refused PUSH waits and starts no store, the issue state is cleared, late pops follow 2, 12 and then 10 cycles apart, and the calculation ends at most 165 cycles after its last start.
+     - One rule each in the control and interface chapters: the store is abandoned in the first soft-reset cycle, a refused PUSH waits and starts no store, the issue state is cleared, late pops follow 2, 12 and then 10 cycles apart, and the new gains are seen at most 380 cycles after the last start.
      - checker assertions, ``ctl_resets``, ``ctl_registers``, ``ctl_late_chain``
      - passes
    * - The timing correction table is computed from a loop in which the whole correction moves the on-time interpolant of symbol k + D and the integral includes the current error, while the specified loop moves it by half and adds the error later. The bandwidth comes out 1 to 3 % high at BnTs 0.01 and damping 0.707, 5 to 9 % at 0.02, and 34 to 42 % at damping 0.5 and BnTs 0.02.
      - medium
-     - None yet. The table must be generated from the pass-2 equations. The reset setting (BnTs 0.01, damping 0.707) meets the target.
-     - ``measure_timing.py``, ``ver_bnts_*`` (BnTs 0.01 only)
-     - open, listed known issue
+     - The table is computed from the pass-2 loop (detector weights through the matched filter and prefilter, half steps, the integral read before its update), and K2 takes the square of the factor so that the damping is kept. The loop-model bandwidth is within 5.9 % over the supported range.
+     - ``measure_timing.py`` in ``make test`` (reset setting, and BnTs 0.02 with damping 0.5) and in ``make measure`` (BnTs 0.002, 0.01 and 0.02 by damping 0.5, 0.707 and 1.0), ``ver_bnts_*``
+     - 20 Msym/s within 10 % at every setting; 2.5 Msym/s at BnTs 0.002 and 0.3125 Msym/s at BnTs 0.01 and 0.02 miss, listed known issues
    * - The pass-2 rate was stated as 16 interpolants in 18 clocks, but the windows overlap by 14 interpolants.
      - low
      - The text states 15 in 17 clocks (0.88 per clock).
@@ -304,4 +304,14 @@ The move of the descriptor queue from flops into one 2P 256x32 macro, and the re
      - high
      - Markers and zero beats use no shared stage and keep their place in a beat pipeline of the same latency. Only symbols, which the input takes at most every second clock, enter the stages.
      - ``trunc_burst``, ``ver_trunc``, every bit-exact case, and checker assertions that no two symbols reach the demapper or the CORDIC in consecutive clocks
+     - passes
+   * - With one multiply-divide unit for all loops, a loop write that arrives while the unit serves the AGC steps restarts the timing steps, while the AGC sequencer still waits for its answer and could take a result of the timing steps as its own.
+     - medium
+     - The restart cancels the AGC sequencer, the unit's operands and its done pulse are switched to the sequencer of the current loop only, and a step takes a done pulse only after it has issued its own operation.
+     - ``ctl_registers`` (restart during the timing steps, gains read back against the model); restarts in the PLL and AGC steps are not in a committed test
+     - passes, restarts in the PLL and AGC steps not covered
+   * - A calculation now takes up to 380 cycles instead of 165, so a burst that starts within 380 cycles of a loop write takes the previous gains.
+     - low
+     - None. The calculation runs once per register write, and the interface chapter states the bound and that a burst takes the gains of the last finished calculation, never a mixture.
+     - ``ctl_registers``, ``ctl_gains_after_reset`` (STATUS.GAIN_BUSY read after the stated bound)
      - passes

@@ -61,7 +61,8 @@ def burst_symbols(rng, job, burst):
 
 def make_burst(index, burst, case):
     """Job, raw input words, data symbols and every sent symbol of one burst."""
-    rng = np.random.default_rng(case.get("seed", 1) * 1000 + index)
+    # bursts with the same data_index carry the same data
+    rng = np.random.default_rng(case.get("seed", 1) * 1000 + burst.get("data_index", index))
     r, hb, step = rate_split(burst)
     uw_len = burst.get("uw_len", 32)
     uw = int(rng.integers(0, 1 << 62)) | (int(rng.integers(0, 1 << 62)) << 62)
@@ -76,9 +77,11 @@ def make_burst(index, burst, case):
     overrides = {k: int(v, 0) if isinstance(v, str) else v
                  for k, v in case.get("regs", {}).items()}
     if case.get("gains") is None and "bnts" in case:
-        # control gains: program TIM_LOOP with the requested BnTs and the reset damping
-        overrides["TIM_LOOP"] = (fx_ctl.RESET["TIM_LOOP"] & 0xFFFF0000) | \
-            int(round(case["bnts"] * 65536))
+        # control gains: program TIM_LOOP with the requested BnTs and damping, reset damping by default
+        damping = fx_ctl.RESET["TIM_LOOP"] >> 16
+        if "damping" in case:
+            damping = int(round(case["damping"] * 16384))
+        overrides["TIM_LOOP"] = damping << 16 | int(round(case["bnts"] * 65536))
     regs = fx_ctl.registers(overrides)
     late = burst.get("late", False)
     job = fx_ctl.make_job(desc, regs, late)
