@@ -118,14 +118,19 @@ with 24 fractional bits that can be negative. Its base is m = floor(q, 24) and
 its fractional interval is mu = (q mod 2^24) >> 8, unsigned 16 bits. The
 window is x[m - 3] to x[m + 4], and x[n] is zero for n < 0 and for n >= Lb.
 
-The Farrow structure is cubic in mu with eight-tap branch filters c[p][i]
-(p = 0 to 3, i = 0 to 7 for samples m - 3 + i), signed, LSB 2^-16. The branches
-are a minimax fit by iterated weighted least squares of the polynomial response
-to exp(j 2 pi f mu) over |f| <= 0.3 cycles per buffered sample (0.6 Rs at rf =
-1) and mu from 0 to 1. The worst interpolation error of the quantized
-coefficients over that band is -47.6 dB. ``rtl/gen/gen_tim_tables.py``
-generates the coefficients, and its function ``farrow_table()`` returns them as
-a 4 by 8 integer array.
+The Farrow structure is cubic in the centred interval t = mu - 2^15 (signed,
+LSB 2^-16, from -0.5 to just below 0.5) with eight-tap branch filters c[p][i]
+(p = 0 to 3, i = 0 to 7 for samples m - 3 + i), signed 15 bits, LSB 2^-13.
+Each branch is symmetric about the window centre for even p and antisymmetric
+for odd p (c[p][7 - i] = (-1)^p c[p][i]), so only the newer half
+c[p][4..7] is stored and every branch filter takes the sums or differences of
+the four sample pairs x[m + 1 + i] and x[m - i]. The branches are a minimax
+fit, by iterated weighted least squares with that symmetry imposed, of the
+polynomial response to exp(j 2 pi f mu) over |f| <= 0.3 cycles per buffered
+sample (0.6 Rs at rf = 1) and mu from 0 to 1. The worst interpolation error of
+the quantized coefficients over that band is -47.6 dB.
+``rtl/gen/gen_tim_tables.py`` generates the coefficients, and its function
+``farrow_table()`` returns them as a 4 by 8 integer array.
 
 .. list-table::
    :header-rows: 1
@@ -134,23 +139,25 @@ a 4 by 8 integer array.
      - Arithmetic
      - Result
    * - branch
-     - v_p = sat22(rnd(sum_i c[p][i] x[m - 3 + i], 14))
+     - v_p = sat20(rnd(sum_i c[p][i] x[m - 3 + i], 11))
      - LSB 2^-17
    * - square
-     - mu2 = floor(mu mu, 16)
-     - unsigned, LSB 2^-16
+     - t2 = floor(t t, 16)
+     - unsigned 15 bits, LSB 2^-16
    * - cube
-     - mu3 = floor(mu2 mu, 16)
-     - unsigned, LSB 2^-16
+     - t3 = floor(t2 t, 16)
+     - signed 14 bits, LSB 2^-16
    * - output
-     - z = sat16(rnd(2^16 v_0 + v_1 mu + v_2 mu2 + v_3 mu3, 18))
+     - z = sat16(rnd(2^16 v_0 + v_1 t + v_2 t2 + v_3 t3, 18))
      - Q1.15
 
-The polynomial is summed in the power basis with one rounding rather than in
-Horner form, because the powers of mu are formed while the branch filters run
-and the interpolator then takes four clock cycles. Against the exact
-polynomial of the same branch outputs the error stays below 0.8 output LSB,
-which is set by the output rounding.
+The sum of the coefficient magnitudes of any branch is below 2.8, so the
+branch saturation never acts. The polynomial is summed in the power basis with
+one rounding rather than in Horner form, because the powers of t are formed
+while the branch filters run and the interpolator then takes four clock
+cycles. For band-limited inputs up to 0.95 of full scale the error against the
+exact polynomial of the same branch outputs stays below 0.82 output LSB, most
+of it from the output rounding.
 
 Matched filter
 --------------

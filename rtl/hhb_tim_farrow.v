@@ -16,13 +16,16 @@ module hhb_tim_farrow #(
 
   localparam integer ORDER = 4;
   localparam integer SMP_W = 16;
-  localparam integer PROD_W = SMP_W + FARROW_COEF_W;
-  localparam integer SUM_W = PROD_W + 3;
-  localparam integer BRANCH_W = 22;
-  localparam integer BRANCH_SHIFT = 14;
+  localparam integer PAIR_W = SMP_W + 1;
+  localparam integer PROD_W = PAIR_W + FARROW_COEF_W;
+  localparam integer SUM_W = PROD_W + 2;
+  localparam integer BRANCH_W = 20;
+  localparam integer BRANCH_SHIFT = 11;
   localparam integer MU_W = 16;
+  localparam integer SQUARE_W = MU_W - 1;
+  localparam integer CUBE_W = MU_W - 2;
   localparam integer POWER_PROD_W = 2 * MU_W;
-  localparam integer TERM_W = BRANCH_W + MU_W + 1;
+  localparam integer TERM_W = BRANCH_W + MU_W;
   localparam integer TOTAL_W = TERM_W + 2;
   localparam integer OUT_SHIFT = MU_W + 2;
   localparam integer LATENCY = 4;
@@ -52,30 +55,34 @@ module hhb_tim_farrow #(
   assign m_valid = valid_pipe_reg[LATENCY-1];
   assign m_side  = side_pipe_reg[LATENCY-1];
 
-  // powers of mu, truncated to 16 fractional bits
-  reg [MU_W-1:0] mu_a_reg;
-  reg [MU_W-1:0] mu_b_reg;
-  reg [MU_W-1:0] square_a_reg;
-  reg [MU_W-1:0] square_b_reg;
-  reg [MU_W-1:0] cube_reg;
+  // powers of t = mu - 1/2, floored to 16 fractional bits
+  wire signed [MU_W-1:0] centred = {!s_mu[MU_W-1], s_mu[MU_W-2:0]};
+  reg signed [MU_W-1:0] t_a_reg;
+  reg signed [MU_W-1:0] t_b_reg;
+  reg [SQUARE_W-1:0] square_a_reg;
+  reg [SQUARE_W-1:0] square_b_reg;
+  reg signed [CUBE_W-1:0] cube_reg;
   // verilator lint_off UNUSEDSIGNAL
-  // the low halves are dropped by the truncation
-  wire [POWER_PROD_W-1:0] square_prod = s_mu * s_mu;
-  wire [POWER_PROD_W-1:0] cube_prod = square_a_reg * mu_a_reg;
+  // the low halves are dropped by the floor, and the top bits only repeat the sign
+  wire signed [POWER_PROD_W-1:0] square_prod = centred * centred;
+  wire signed [POWER_PROD_W-1:0] cube_prod = $signed({1'b0, square_a_reg}) * t_a_reg;
   // verilator lint_on UNUSEDSIGNAL
 
   always @(posedge clk) begin
-    mu_a_reg <= s_mu;
-    square_a_reg <= square_prod[POWER_PROD_W-1:MU_W];
-    mu_b_reg <= mu_a_reg;
+    t_a_reg <= centred;
+    square_a_reg <= square_prod[MU_W+SQUARE_W-1:MU_W];
+    t_b_reg <= t_a_reg;
     square_b_reg <= square_a_reg;
-    cube_reg <= cube_prod[POWER_PROD_W-1:MU_W];
+    cube_reg <= cube_prod[MU_W+CUBE_W-1:MU_W];
   end
 
   genvar part;
   generate
     for (part = 0; part < 2; part = part + 1) begin : g_part
-      reg signed [PROD_W-1:0] prod_reg[0:ORDER-1][0:FARROW_TAPS-1];
+      reg signed [SMP_W-1:0] newer;
+      reg signed [SMP_W-1:0] older;
+      reg signed [PAIR_W-1:0] paired[0:ORDER-1][0:FARROW_HALF-1];
+      reg signed [PROD_W-1:0] prod_reg[0:ORDER-1][0:FARROW_HALF-1];
       reg signed [SUM_W-1:0] branch_sum[0:ORDER-1];
       reg signed [BRANCH_W-1:0] branch_reg[0:ORDER-1];
       reg signed [BRANCH_W-1:0] v0_reg;
@@ -84,19 +91,35 @@ module hhb_tim_farrow #(
       reg signed [TERM_W-1:0] term3_reg;
       reg signed [SMP_W-1:0] out_reg;
 
+      integer pair;
+      integer branch;
       integer prod_branch;
       integer prod_tap;
       integer sum_branch;
       integer sum_tap;
       integer reg_branch;
 
+      // pre-add about the window centre
+      always @(*) begin
+        for (pair = 0; pair < FARROW_HALF; pair = pair + 1) begin
+          newer = s_window[((FARROW_HALF+pair)*32)+(part*SMP_W)+:SMP_W];
+          older = s_window[((FARROW_HALF-1-pair)*32)+(part*SMP_W)+:SMP_W];
+          for (branch = 0; branch < ORDER; branch = branch + 1) begin
+            if (branch % 2 == 0) begin
+              paired[branch][pair] = {newer[SMP_W-1], newer} + {older[SMP_W-1], older};
+            end else begin
+              paired[branch][pair] = {newer[SMP_W-1], newer} - {older[SMP_W-1], older};
+            end
+          end
+        end
+      end
+
       // branch products, the sequencer's window register is the input register
       always @(posedge clk) begin
         for (prod_branch = 0; prod_branch < ORDER; prod_branch = prod_branch + 1) begin
-          for (prod_tap = 0; prod_tap < FARROW_TAPS; prod_tap = prod_tap + 1) begin
-            prod_reg[prod_branch][prod_tap] <=
-                $signed(s_window[(prod_tap*32)+(part*SMP_W)+:SMP_W]) * $signed(
-                FARROW_COEF[((prod_branch*FARROW_TAPS)+prod_tap)*FARROW_COEF_W+:FARROW_COEF_W]);
+          for (prod_tap = 0; prod_tap < FARROW_HALF; prod_tap = prod_tap + 1) begin
+            prod_reg[prod_branch][prod_tap] <= paired[prod_branch][prod_tap] * $signed(
+                FARROW_COEF[((prod_branch*FARROW_HALF)+prod_tap)*FARROW_COEF_W+:FARROW_COEF_W]);
           end
         end
       end
@@ -105,7 +128,7 @@ module hhb_tim_farrow #(
       always @(*) begin
         for (sum_branch = 0; sum_branch < ORDER; sum_branch = sum_branch + 1) begin
           branch_sum[sum_branch] = $signed(BRANCH_ROUND);
-          for (sum_tap = 0; sum_tap < FARROW_TAPS; sum_tap = sum_tap + 1) begin
+          for (sum_tap = 0; sum_tap < FARROW_HALF; sum_tap = sum_tap + 1) begin
             branch_sum[sum_branch] = branch_sum[sum_branch] +
                 {{(SUM_W - PROD_W) {prod_reg[sum_branch][sum_tap][PROD_W-1]}}, prod_reg[sum_branch][sum_tap]};
           end
@@ -121,9 +144,9 @@ module hhb_tim_farrow #(
       // power terms
       always @(posedge clk) begin
         v0_reg <= branch_reg[0];
-        term1_reg <= branch_reg[1] * $signed({1'b0, mu_b_reg});
+        term1_reg <= branch_reg[1] * t_b_reg;
         term2_reg <= branch_reg[2] * $signed({1'b0, square_b_reg});
-        term3_reg <= branch_reg[3] * $signed({1'b0, cube_reg});
+        term3_reg <= branch_reg[3] * cube_reg;
       end
 
       // one rounding for the whole polynomial

@@ -38,7 +38,7 @@ def resample(x, r, hb):
 
 def interpolate(x, q):
     """Farrow interpolants at positions q in samples, float coefficients."""
-    coef = np.array(fx_tim.farrow(), dtype=float) / 2.0 ** 16
+    coef = np.array(fx_tim.farrow(), dtype=float) / 2.0 ** 13
     q = np.atleast_1d(np.asarray(q, dtype=float))
     base = np.floor(q).astype(np.int64)
     mu = q - base
@@ -47,7 +47,8 @@ def interpolate(x, q):
         index = base - 3 + tap
         inside = (index >= 0) & (index < len(x))
         values = np.where(inside, x[np.clip(index, 0, max(len(x) - 1, 0))], 0.0)
-        weight = coef[0][tap] + mu * (coef[1][tap] + mu * (coef[2][tap] + mu * coef[3][tap]))
+        t = mu - 0.5
+        weight = coef[0][tap] + t * (coef[1][tap] + t * (coef[2][tap] + t * coef[3][tap]))
         out += weight * values
     return out
 

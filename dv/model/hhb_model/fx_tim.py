@@ -20,6 +20,10 @@ PREFILTER_HALF = 2
 PREFILTER_SHIFT = 12
 FRAC_BITS = 24
 MU_SHIFT = 8
+MU_HALF = 1 << 15
+FARROW_COEF_W = 15
+BRANCH_SHIFT = 11
+BRANCH_W = 20
 AGC_MEASURE = 8
 AGC_START = REPLAY_LEAD + AGC_MEASURE + AGC_DELAY
 DETECTOR_START = AGC_START + PREFILTER_HALF
@@ -47,9 +51,14 @@ def _read_farrow(path):
                 if line.startswith("}"):
                     break
                 raw = int(line.strip().rstrip(",").split("'h")[1], 16)
-                values.append(raw - (1 << 20) if raw >> 19 else raw)
+                values.append(raw - (1 << FARROW_COEF_W) if raw >> (FARROW_COEF_W - 1) else raw)
     values.reverse()
-    return [values[8 * p:8 * p + 8] for p in range(4)]
+    rows = []
+    for p in range(4):
+        half = values[4 * p:4 * p + 4]
+        sign = -1 if p % 2 else 1
+        rows.append([sign * c for c in reversed(half)] + half)
+    return rows
 
 
 @functools.lru_cache(maxsize=None)
@@ -126,16 +135,17 @@ def pack(i_value, q_value):
 # interpolator, vectorized over positions
 
 
-def mu_powers(mu):
-    """mu^2 and mu^3 truncated to 16 fractional bits."""
-    square = (mu * mu) >> 16
-    return square, (square * mu) >> 16
+def mu_powers(t):
+    """t^2 and t^3 of the centred interval t = mu - 1/2, floored to 16 fractional bits."""
+    square = (t * t) >> 16
+    return square, (square * t) >> 16
 
 
 def farrow_sum(branch, mu):
-    """Interpolant from the four branch outputs, one rounding in the power basis."""
-    square, cube = mu_powers(mu)
-    total = (branch[0] << 16) + branch[1] * mu + branch[2] * square + branch[3] * cube
+    """Interpolant from the four branch outputs, one rounding in the power basis of mu - 1/2."""
+    t = mu - MU_HALF
+    square, cube = mu_powers(t)
+    total = (branch[0] << 16) + branch[1] * t + branch[2] * square + branch[3] * cube
     return sat(rnd(total, 18), 16)
 
 
@@ -153,7 +163,7 @@ def interpolate(x, q):
         inside = (index >= 0) & (index < length)
         window[:, tap] = np.where(inside, x[np.clip(index, 0, max(length - 1, 0))]
                                   if length else 0, 0)
-    branch = [sat(rnd(window @ coef[p], 14), 22) for p in range(4)]
+    branch = [sat(rnd(window @ coef[p], BRANCH_SHIFT), BRANCH_W) for p in range(4)]
     return farrow_sum(branch, mu)
 
 
@@ -199,7 +209,7 @@ class _Interpolator:
             total = 0
             for c, value in zip(row, values):
                 total += c * value
-            branch.append(sat(rnd(total, 14), 22))
+            branch.append(sat(rnd(total, BRANCH_SHIFT), BRANCH_W))
         return farrow_sum(branch, mu)
 
     def at(self, q):
