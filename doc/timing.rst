@@ -537,7 +537,7 @@ after interpolant 2s - 16, and the read engine then waits for the loop.
 
    * - Stage
      - Clocks
-   * - interpolator (branch products, branch outputs, power terms, sum)
+   * - interpolator (pre-add and branch products, branch outputs, power terms, sum)
      - 4
    * - matched filter (pre-add, products, sum)
      - 3
@@ -547,6 +547,34 @@ after interpolant 2s - 16, and the read engine then waits for the loop.
      - 3
    * - detector and loop filter (products, error, gains, PI output, ratio)
      - 5
+
+The interpolator and the matched filter take one interpolant per clock in both
+passes. The AGC and the detector take one symbol per two clocks, which pass 2
+never exceeds because every symbol has two interpolants. Each of their
+multipliers serves two products of a symbol on two clocks, as follows.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Multiplier
+     - First clock
+     - Second clock
+   * - AGC squarer, one per component
+     - unscaled on-time output, for r_s
+     - scaled on-time output, for p_s
+   * - AGC loop multiplier
+     - K_agc d_s
+     - g_s m_s
+   * - detector product, one per component
+     - previous on-time input times the midpoint, at the midpoint
+     - midpoint times the new on-time input, at the on-time input
+   * - loop gain multiplier
+     - K1 e_s, on the loop path
+     - K2 e_s, one clock later
+
+The integral takes K2 e_s one clock after the proportional path has read it,
+which is in time because the next symbol's detector output comes at least two
+clocks later.
 
 A step that arrives while the read engine waits for it is used in the same
 clock. Because each such window overlaps the next by 14 interpolants, pass 2

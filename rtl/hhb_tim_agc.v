@@ -151,17 +151,15 @@ module hhb_tim_agc #(
     a_q_reg <= s_data[2*SMP_W-1:SMP_W];
   end
 
-  // stage 2: scaling and input power products
-  wire signed [SQUARE_W-1:0] input_ii = a_i_reg * a_i_reg;
-  wire signed [SQUARE_W-1:0] input_qq = a_q_reg * a_q_reg;
+  // stage 2: scaling
   reg b_valid_reg;
   reg b_ontime_reg;
   reg b_measure_reg;
   reg b_window_reg;
   reg signed [SCALED_W-1:0] b_i_reg;
   reg signed [SCALED_W-1:0] b_q_reg;
-  reg [SQUARE_W-1:0] b_ii_reg;
-  reg [SQUARE_W-1:0] b_qq_reg;
+  reg signed [SMP_W-1:0] b_raw_i_reg;
+  reg signed [SMP_W-1:0] b_raw_q_reg;
   reg [GAIN_W-1:0] b_gain_reg;
 
   always @(posedge clk) begin
@@ -175,37 +173,50 @@ module hhb_tim_agc #(
     b_window_reg <= a_window_reg;
     b_i_reg <= a_i_reg * $signed({1'b0, gain_reg});
     b_q_reg <= a_q_reg * $signed({1'b0, gain_reg});
-    b_ii_reg <= input_ii[SQUARE_W-1:0];
-    b_qq_reg <= input_qq[SQUARE_W-1:0];
+    b_raw_i_reg <= a_i_reg;
+    b_raw_q_reg <= a_q_reg;
     b_gain_reg <= gain_reg;
   end
 
-  // stage 3: detector input
-  // verilator lint_off UNUSEDSIGNAL
-  // the floor compares whole units of its own LSB
-  wire [POWER_W-1:0] input_power = b_ii_reg + b_qq_reg;
-  // verilator lint_on UNUSEDSIGNAL
+  // one squarer per component, for the unscaled input in stage 3 and the scaled one in stage 4;
+  // on-time inputs are at least two clocks apart, so the two uses never meet
   reg c_valid_reg;
+  reg c_ontime_reg;
   reg c_measure_reg;
   reg c_window_reg;
   reg signed [SMP_W-1:0] c_i_reg;
   reg signed [SMP_W-1:0] c_q_reg;
-  reg [POWER_W-FLOOR_SHIFT-1:0] c_input_power_reg;
+  reg [SQUARE_W-1:0] c_ii_reg;
+  reg [SQUARE_W-1:0] c_qq_reg;
   reg [GAIN_W-1:0] c_gain_reg;
+  wire scaled_turn = c_valid_reg && c_ontime_reg;
+  wire signed [SMP_W-1:0] square_i = scaled_turn ? c_i_reg : b_raw_i_reg;
+  wire signed [SMP_W-1:0] square_q = scaled_turn ? c_q_reg : b_raw_q_reg;
+  wire signed [SQUARE_W-1:0] square_ii = square_i * square_i;
+  wire signed [SQUARE_W-1:0] square_qq = square_q * square_q;
 
+  // stage 3: detector input and unscaled power products
   always @(posedge clk) begin
     if (rst || clear) begin
       c_valid_reg <= 1'b0;
     end else begin
       c_valid_reg <= b_valid_reg;
     end
+    c_ontime_reg <= b_ontime_reg;
     c_measure_reg <= b_measure_reg;
     c_window_reg <= b_window_reg;
     c_i_reg <= sat_scaled(b_i_reg);
     c_q_reg <= sat_scaled(b_q_reg);
-    c_input_power_reg <= input_power[POWER_W-1:FLOOR_SHIFT];
+    c_ii_reg <= square_ii[SQUARE_W-1:0];
+    c_qq_reg <= square_qq[SQUARE_W-1:0];
     c_gain_reg <= b_gain_reg;
   end
+
+  // verilator lint_off UNUSEDSIGNAL
+  // the floor compares whole units of its own LSB
+  wire [POWER_W-1:0] input_power = c_ii_reg + c_qq_reg;
+  // verilator lint_on UNUSEDSIGNAL
+  wire [POWER_W-FLOOR_SHIFT-1:0] c_input_power = input_power[POWER_W-1:FLOOR_SHIFT];
 
   // the detector input leaves from stage 2, stage 3 only feeds the power path
   assign m_valid = b_valid_reg;
@@ -221,7 +232,7 @@ module hhb_tim_agc #(
     if (rst || clear) begin
       level_sum_reg <= {SUM_W{1'b0}};
     end else if (level_add) begin
-      level_sum_reg <= level_sum_reg + {{(SUM_W - LEVEL_W) {1'b0}}, c_input_power_reg};
+      level_sum_reg <= level_sum_reg + {{(SUM_W - LEVEL_W) {1'b0}}, c_input_power};
     end
   end
 
@@ -280,8 +291,6 @@ module hhb_tim_agc #(
   end
 
   // stage 4: scaled power products and hold decision
-  wire signed [SQUARE_W-1:0] scaled_ii = c_i_reg * c_i_reg;
-  wire signed [SQUARE_W-1:0] scaled_qq = c_q_reg * c_q_reg;
   reg d_valid_reg;
   reg d_hold_reg;
   reg [SQUARE_W-1:0] d_ii_reg;
@@ -294,9 +303,9 @@ module hhb_tim_agc #(
     end else begin
       d_valid_reg <= c_valid_reg && c_measure_reg;
     end
-    d_hold_reg <= c_input_power_reg < {{(POWER_W - FLOOR_SHIFT - 16) {1'b0}}, floor_power};
-    d_ii_reg   <= scaled_ii[SQUARE_W-1:0];
-    d_qq_reg   <= scaled_qq[SQUARE_W-1:0];
+    d_hold_reg <= c_input_power < {{(POWER_W - FLOOR_SHIFT - 16) {1'b0}}, floor_power};
+    d_ii_reg   <= square_ii[SQUARE_W-1:0];
+    d_qq_reg   <= square_qq[SQUARE_W-1:0];
     d_gain_reg <= c_gain_reg;
   end
 
@@ -339,12 +348,24 @@ module hhb_tim_agc #(
     f_gain_reg  <= e_gain_reg;
   end
 
-  // stage 7: error times loop gain
+  // one multiplier takes the error times the loop gain in stage 7 and the gain times the
+  // normalized error in stage 8, which are adjacent clocks of one symbol
   reg g_valid_reg;
   reg g_hold_reg;
   reg signed [NORM_PROD_W-1:0] g_norm_prod_reg;
   reg [GAIN_W-1:0] g_gain_reg;
+  localparam [NORM_PROD_W-1:0] NORM_ROUND = 1 << (NORM_SHIFT - 1);
+  // verilator lint_off UNUSEDSIGNAL
+  // the low bits are dropped by the rounding shift
+  wire signed [NORM_PROD_W-1:0] norm_sum = g_norm_prod_reg + $signed(NORM_ROUND);
+  // verilator lint_on UNUSEDSIGNAL
+  wire signed [NORM_W-1:0] norm = norm_sum[NORM_PROD_W-1:NORM_SHIFT];
+  wire signed [NORM_W-1:0] loop_factor = g_valid_reg ? norm :
+      {{(NORM_W - ERROR_W) {f_error_reg[ERROR_W-1]}}, f_error_reg};
+  wire [GAIN_W-1:0] loop_scale = g_valid_reg ? g_gain_reg : {{(GAIN_W - 16) {1'b0}}, agc_k};
+  wire signed [GAIN_PROD_W-1:0] loop_prod = loop_factor * $signed({1'b0, loop_scale});
 
+  // stage 7: error times loop gain
   always @(posedge clk) begin
     if (rst || clear) begin
       g_valid_reg <= 1'b0;
@@ -352,20 +373,14 @@ module hhb_tim_agc #(
       g_valid_reg <= f_valid_reg;
     end
     g_hold_reg <= f_hold_reg;
-    g_norm_prod_reg <= f_error_reg * $signed({1'b0, agc_k});
+    g_norm_prod_reg <= loop_prod[NORM_PROD_W-1:0];
     g_gain_reg <= f_gain_reg;
   end
 
-  // stage 8: normalized error
+  // stage 8: gain times normalized error
   reg h_valid_reg;
   reg h_hold_reg;
-  reg signed [NORM_W-1:0] h_norm_reg;
-  reg [GAIN_W-1:0] h_gain_reg;
-  localparam [NORM_PROD_W-1:0] NORM_ROUND = 1 << (NORM_SHIFT - 1);
-  // verilator lint_off UNUSEDSIGNAL
-  // the low bits are dropped by the rounding shift
-  wire signed [NORM_PROD_W-1:0] norm_sum = g_norm_prod_reg + $signed(NORM_ROUND);
-  // verilator lint_on UNUSEDSIGNAL
+  reg signed [GAIN_PROD_W-1:0] h_prod_reg;
 
   always @(posedge clk) begin
     if (rst || clear) begin
@@ -374,34 +389,18 @@ module hhb_tim_agc #(
       h_valid_reg <= g_valid_reg;
     end
     h_hold_reg <= g_hold_reg;
-    h_norm_reg <= norm_sum[NORM_PROD_W-1:NORM_SHIFT];
-    h_gain_reg <= g_gain_reg;
+    h_prod_reg <= loop_prod;
   end
 
-  // stage 9: gain times normalized error
-  reg i_valid_reg;
-  reg i_hold_reg;
-  reg signed [GAIN_PROD_W-1:0] i_prod_reg;
-
-  always @(posedge clk) begin
-    if (rst || clear) begin
-      i_valid_reg <= 1'b0;
-    end else begin
-      i_valid_reg <= h_valid_reg;
-    end
-    i_hold_reg <= h_hold_reg;
-    i_prod_reg <= h_norm_reg * $signed({1'b0, h_gain_reg});
-  end
-
-  // stage 10: gain change
+  // stage 9: gain change
   localparam [GAIN_PROD_W-1:0] CHANGE_ROUND = 1 << (STEP_SHIFT - 1);
   // verilator lint_off UNUSEDSIGNAL
   // the low bits are dropped by the rounding shift
-  wire signed [GAIN_PROD_W-1:0] change_sum = i_prod_reg + $signed(CHANGE_ROUND);
+  wire signed [GAIN_PROD_W-1:0] change_sum = h_prod_reg + $signed(CHANGE_ROUND);
   // verilator lint_on UNUSEDSIGNAL
 
-  assign step_push = i_valid_reg;
-  assign step_push_data = i_hold_reg ? {STEP_W{1'b0}} :
+  assign step_push = h_valid_reg;
+  assign step_push_data = h_hold_reg ? {STEP_W{1'b0}} :
       {change_sum[GAIN_PROD_W-1], change_sum[GAIN_PROD_W-1:STEP_SHIFT]};
 
   function automatic [EXP_W-1:0] level_exponent;

@@ -177,7 +177,13 @@ module hhb_tim_ted #(
     end
   end
 
-  // the product of the previous on-time input and the midpoint is formed early
+  // one multiplier per component takes the previous on-time input times the midpoint at the
+  // midpoint and the midpoint times the new on-time input at the on-time input
+  wire signed [ SMP_W-1:0] factor_i = in_ontime ? mid_i_reg : last_i_reg;
+  wire signed [ SMP_W-1:0] factor_q = in_ontime ? mid_q_reg : last_q_reg;
+  wire signed [PROD_W-1:0] detector_i = factor_i * in_i;
+  wire signed [PROD_W-1:0] detector_q = factor_q * in_q;
+
   always @(posedge clk) begin
     if (in_valid && in_ontime) begin
       last_i_reg <= in_i;
@@ -186,8 +192,8 @@ module hhb_tim_ted #(
     if (in_valid && !in_ontime) begin
       mid_i_reg <= in_i;
       mid_q_reg <= in_q;
-      last_mid_i_reg <= last_i_reg * in_i;
-      last_mid_q_reg <= last_q_reg * in_q;
+      last_mid_i_reg <= detector_i;
+      last_mid_q_reg <= detector_q;
     end
   end
 
@@ -208,8 +214,8 @@ module hhb_tim_ted #(
     b_settled_reg <= settled;
     b_last_i_reg  <= last_mid_i_reg;
     b_last_q_reg  <= last_mid_q_reg;
-    b_new_i_reg   <= in_i * mid_i_reg;
-    b_new_q_reg   <= in_q * mid_q_reg;
+    b_new_i_reg   <= detector_i;
+    b_new_q_reg   <= detector_q;
   end
 
   // stage 2: detector output
@@ -239,19 +245,28 @@ module hhb_tim_ted #(
     c_error_reg <= b_settled_reg ? error_sum[ERROR_SHIFT+ERROR_W-1:ERROR_SHIFT] : {ERROR_W{1'b0}};
   end
 
-  // stage 3: loop gains
+  // stage 3: loop gains, one multiplier takes K1 and then K2
+  // the integral of symbol s is needed only by symbol s + 1, at least two clocks later
   reg d_valid_reg;
+  reg int_valid_reg;
+  reg signed [ERROR_W-1:0] d_error_reg;
   reg signed [GAIN_PROD_W-1:0] d_prop_reg;
   reg signed [GAIN_PROD_W-1:0] d_int_reg;
+  wire signed [ERROR_W-1:0] gain_error = d_valid_reg ? d_error_reg : c_error_reg;
+  wire [15:0] gain_factor = d_valid_reg ? k2 : k1;
+  wire signed [GAIN_PROD_W-1:0] gain_prod = gain_error * $signed({1'b0, gain_factor});
 
   always @(posedge clk) begin
     if (rst || clear) begin
-      d_valid_reg <= 1'b0;
+      d_valid_reg   <= 1'b0;
+      int_valid_reg <= 1'b0;
     end else begin
-      d_valid_reg <= c_valid_reg;
+      d_valid_reg   <= c_valid_reg;
+      int_valid_reg <= d_valid_reg;
     end
-    d_prop_reg <= c_error_reg * $signed({1'b0, k1});
-    d_int_reg  <= c_error_reg * $signed({1'b0, k2});
+    d_error_reg <= c_error_reg;
+    d_prop_reg  <= gain_prod;
+    d_int_reg   <= gain_prod;
   end
 
   // stage 4: PI output rounded to the step LSB and clamped
@@ -276,7 +291,7 @@ module hhb_tim_ted #(
       integral_reg <= {INT_W{1'b0}};
     end else begin
       e_valid_reg <= d_valid_reg;
-      if (d_valid_reg) begin
+      if (int_valid_reg) begin
         if (integral_sum > INT_HI) begin
           integral_reg <= INT_HI[INT_W-1:0];
         end else if (integral_sum < INT_LO) begin
@@ -346,7 +361,7 @@ module hhb_tim_ted #(
   // the clamped integral rounds to 15 bits, so the 16-bit saturation is a sign extension
   assign rate = {offset_sum[INT_W-1], offset_sum[INT_W-1:OFFSET_SHIFT]};
   assign rate_busy = pb_valid_reg || pc_valid_reg || pf_valid_reg || b_valid_reg || c_valid_reg ||
-      d_valid_reg;
+      d_valid_reg || int_valid_reg;
 
   function automatic signed [PF_SUM_W-1:0] pf_add;
     input signed [SMP_W-1:0] a;
