@@ -163,19 +163,20 @@ Matched filter
 --------------
 
 The matched filter has 25 symmetric taps h[n] for n = -12 to 12 (plus and minus
-6 symbols), signed, LSB 2^-17. The taps are the unit-energy root-raised-cosine
+6 symbols), signed 14 bits, LSB 2^-13. The taps are the unit-energy root-raised-cosine
 pulse with roll-off 0.2 sampled at half-symbol spacing and halved, refined by a
 ridge least-squares fit (weight 0.1 on the distance from those taps) that
 drives the combined response with an untruncated transmit pulse towards a
-Nyquist pulse. Its truncation ISI is -64.7 dB, its loss against the ideal
-matched filter is below 0.001 dB, and its on-time gain is 0.999994. A noiseless
+Nyquist pulse. With the quantized taps its truncation ISI is -65.2 dB, its
+loss against the ideal matched filter is about 0.001 dB, and its on-time gain
+is 1.000013. A noiseless
 input of unit-amplitude symbols (each symbol a_k shaped by the unit-energy
 pulse in symbol time, so that the input is sum a_k p(t - k)) therefore gives
 on-time outputs equal to a_k. The function ``mf_table()`` returns the 25 taps.
 
 The output for interpolant j is
 
-  y_j = sat16(rnd(sum_{n=-12..12} h[n] z_{j+n}, 17))
+  y_j = sat16(rnd(sum_{n=-12..12} h[n] z_{j+n}, 13))
 
 in Q1.15. y_j depends on interpolants j - 12 to j + 12 of the same pass, so
 every pass produces 12 interpolants beyond its last forwarded output. The
@@ -375,7 +376,7 @@ at zero frequency for QPSK without noise, which falls by 14.5 dB against the
 plain detector, and the scale gives the prefiltered detector the slope of the
 plain one below, so the loop gains are unchanged. The function
 ``prefilter_table()`` of ``rtl/gen/gen_tim_tables.py`` returns the taps
-(4147, -9759, 12723, -9759, 4147). The prefilter never changes the forwarded
+(4145, -9756, 12719, -9756, 4145). The prefilter never changes the forwarded
 stream or the AGC.
 
 Gardner detector

@@ -21,8 +21,8 @@ module hhb_tim_mf #(
   localparam integer LENGTH = 2 * MF_HALF + 1;
   localparam integer PAIR_W = SMP_W + 1;
   localparam integer PROD_W = PAIR_W + MF_COEF_W;
-  localparam integer SUM_W = PROD_W + 4;
-  localparam integer OUT_SHIFT = 17;
+  localparam integer SUM_W = PROD_W + 1;
+  localparam integer OUT_SHIFT = 13;
   localparam integer LATENCY = 3;
 
   wire [KIND_W-1:0] in_kind = s_side[KIND_LSB+:KIND_W];

@@ -21,8 +21,8 @@ FARROW_BAND = 0.3
 FARROW_COEF_W = 15
 FARROW_COEF_FRAC = 13
 MF_HALF = 12
-MF_COEF_W = 18
-MF_COEF_FRAC = 17
+MF_COEF_W = 14
+MF_COEF_FRAC = 13
 MF_RIDGE = 0.1
 PREFILTER_HALF = 2
 PREFILTER_COEF_W = 16
@@ -135,7 +135,7 @@ def _mf_design():
 
 
 def mf_table():
-    """Integer matched-filter taps h[n] for n = -12..12, LSB 2^-17, symmetric."""
+    """Integer matched-filter taps h[n] for n = -12..12, LSB 2^-13, symmetric."""
     h = _mf_design()
     h = 0.5 * (h + h[::-1])
     return np.round(h * 2 ** MF_COEF_FRAC).astype(np.int64)

@@ -3,7 +3,7 @@
 localparam integer PREFILTER_HALF = 2;
 localparam integer PREFILTER_COEF_W = 16;
 localparam [47:0] PREFILTER_COEF = {
-    16'h1033,
-    16'hd9e1,
-    16'h31b3
+    16'h1031,
+    16'hd9e4,
+    16'h31af
 };

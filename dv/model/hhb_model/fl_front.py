@@ -54,7 +54,7 @@ def interpolate(x, q):
 
 
 def matched_filter(z):
-    taps = np.array(fx_tim.matched(), dtype=float) / 2.0 ** 17
+    taps = np.array(fx_tim.matched(), dtype=float) / 2.0 ** fx_tim.MF_SHIFT
     return np.convolve(z, taps[::-1], mode="valid")
 
 
@@ -115,7 +115,7 @@ def pass2(x, rf, tau, job):
     j = -MF_HALF - 2
     symbols = []
     last = None
-    taps = np.array(fx_tim.matched(), dtype=float) / 2.0 ** 17
+    taps = np.array(fx_tim.matched(), dtype=float) / 2.0 ** fx_tim.MF_SHIFT
     while True:
         z.append(interpolate(x, [q])[0])
         centre = j - MF_HALF

@@ -24,6 +24,7 @@ MU_HALF = 1 << 15
 FARROW_COEF_W = 15
 BRANCH_SHIFT = 11
 BRANCH_W = 20
+MF_SHIFT = 13
 AGC_MEASURE = 8
 AGC_START = REPLAY_LEAD + AGC_MEASURE + AGC_DELAY
 DETECTOR_START = AGC_START + PREFILTER_HALF
@@ -171,7 +172,7 @@ def matched_filter(z):
     """y[j] for every j whose 25 interpolants are all in z (z[0] is j = -12)."""
     taps = np.array(matched(), dtype=np.int64)
     full = np.convolve(np.asarray(z, dtype=np.int64), taps[::-1], mode="valid")
-    return sat(rnd(full, 17), 16)
+    return sat(rnd(full, MF_SHIFT), 16)
 
 
 def pass1_count(length, step):
@@ -317,7 +318,7 @@ def pass2(job, xi, xq, pos, frac, uw_len):
             for n in range(2 * MF_HALF + 1):
                 acc_i += taps[n] * z_i[offset + n]
                 acc_q += taps[n] * z_q[offset + n]
-            y[centre] = (sat(rnd(acc_i, 17), 16), sat(rnd(acc_q, 17), 16))
+            y[centre] = (sat(rnd(acc_i, MF_SHIFT), 16), sat(rnd(acc_q, MF_SHIFT), 16))
             g = symbol_gain(centre >> 1)
             u[centre] = (sat(rnd(y[centre][0] * g, 12), 16),
                          sat(rnd(y[centre][1] * g, 12), 16))
