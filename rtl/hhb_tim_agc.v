@@ -178,8 +178,8 @@ module hhb_tim_agc #(
     b_gain_reg <= gain_reg;
   end
 
-  // one squarer per component, for the unscaled input in stage 3 and the scaled one in stage 4;
-  // on-time inputs are at least two clocks apart, so the two uses never meet
+  // one squarer per component serves the unscaled input in stage 3 and the scaled one in stage 4,
+  // which never meet because on-time inputs are at least two clocks apart
   reg c_valid_reg;
   reg c_ontime_reg;
   reg c_measure_reg;
