@@ -155,24 +155,23 @@ The sum of the coefficient magnitudes of any branch is below 2.8, so the
 branch saturation never acts. The polynomial is summed in the power basis with
 one rounding rather than in Horner form, because the powers of t are formed
 while the branch filters run and the interpolator then takes four clock
-cycles. For band-limited inputs up to 0.95 of full scale the error against the
-exact polynomial of the same branch outputs stays below 0.82 output LSB, most
-of it from the output rounding.
+cycles. Against the exact polynomial of the same branch outputs the error is
+at most 0.5 + |v_2| / 2 + 3 |v_3| / 4 output LSB (v_p in real units), from the
+output rounding and the floors of the powers of t.
 
 Matched filter
 --------------
 
 The matched filter has 25 symmetric taps h[n] for n = -12 to 12 (plus and minus
-6 symbols), signed 14 bits, LSB 2^-13. The taps are the unit-energy root-raised-cosine
-pulse with roll-off 0.2 sampled at half-symbol spacing and halved, refined by a
-ridge least-squares fit (weight 0.1 on the distance from those taps) that
-drives the combined response with an untruncated transmit pulse towards a
-Nyquist pulse. With the quantized taps its truncation ISI is -65.2 dB, its
-loss against the ideal matched filter is about 0.001 dB, and its on-time gain
-is 1.000013. A noiseless
-input of unit-amplitude symbols (each symbol a_k shaped by the unit-energy
-pulse in symbol time, so that the input is sum a_k p(t - k)) therefore gives
-on-time outputs equal to a_k. The function ``mf_table()`` returns the 25 taps.
+6 symbols), signed 14 bits, LSB 2^-13. The taps are the unit-energy
+root-raised-cosine pulse with roll-off 0.2 sampled at half-symbol spacing and
+halved, refined by a ridge least-squares fit (weight 0.1 on the distance from
+those taps) that drives the combined response with an untruncated transmit
+pulse towards a Nyquist pulse. With the quantized taps its truncation ISI is
+-65.2 dB, its loss against the ideal matched filter is about 0.001 dB, and its
+on-time gain is 1.000013. A noiseless input of unit-amplitude symbols (each
+symbol a_k shaped by the unit-energy pulse in symbol time, so that the input
+is sum a_k p(t - k)) therefore gives on-time outputs equal to a_k. The function ``mf_table()`` returns the 25 taps.
 
 The output for interpolant j is
 
