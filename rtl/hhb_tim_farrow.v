@@ -81,8 +81,11 @@ module hhb_tim_farrow #(
     for (part = 0; part < 2; part = part + 1) begin : g_part
       reg signed [SMP_W-1:0] newer;
       reg signed [SMP_W-1:0] older;
-      reg signed [PAIR_W-1:0] paired[0:ORDER-1][0:FARROW_HALF-1];
-      reg signed [PROD_W-1:0] prod_reg[0:ORDER-1][0:FARROW_HALF-1];
+      reg signed [PAIR_W-1:0] pair_sum[0:FARROW_HALF-1];
+      reg signed [PAIR_W-1:0] pair_diff[0:FARROW_HALF-1];
+      reg signed [PAIR_W-1:0] pair_sum_reg[0:FARROW_HALF-1];
+      reg signed [PAIR_W-1:0] pair_diff_reg[0:FARROW_HALF-1];
+      reg signed [PROD_W-1:0] prod[0:ORDER-1][0:FARROW_HALF-1];
       reg signed [SUM_W-1:0] branch_sum[0:ORDER-1];
       reg signed [BRANCH_W-1:0] branch_reg[0:ORDER-1];
       reg signed [BRANCH_W-1:0] v0_reg;
@@ -92,34 +95,41 @@ module hhb_tim_farrow #(
       reg signed [SMP_W-1:0] out_reg;
 
       integer pair;
-      integer branch;
+      integer reg_pair;
       integer prod_branch;
       integer prod_tap;
       integer sum_branch;
       integer sum_tap;
       integer reg_branch;
 
-      // pre-add about the window centre
+      // pre-add about the window centre, the sequencer's window register is the input register
       always @(*) begin
         for (pair = 0; pair < FARROW_HALF; pair = pair + 1) begin
           newer = s_window[((FARROW_HALF+pair)*32)+(part*SMP_W)+:SMP_W];
           older = s_window[((FARROW_HALF-1-pair)*32)+(part*SMP_W)+:SMP_W];
-          for (branch = 0; branch < ORDER; branch = branch + 1) begin
-            if (branch % 2 == 0) begin
-              paired[branch][pair] = {newer[SMP_W-1], newer} + {older[SMP_W-1], older};
-            end else begin
-              paired[branch][pair] = {newer[SMP_W-1], newer} - {older[SMP_W-1], older};
-            end
-          end
+          pair_sum[pair] = {newer[SMP_W-1], newer} + {older[SMP_W-1], older};
+          pair_diff[pair] = {newer[SMP_W-1], newer} - {older[SMP_W-1], older};
         end
       end
 
-      // branch products, the sequencer's window register is the input register
       always @(posedge clk) begin
+        for (reg_pair = 0; reg_pair < FARROW_HALF; reg_pair = reg_pair + 1) begin
+          pair_sum_reg[reg_pair]  <= pair_sum[reg_pair];
+          pair_diff_reg[reg_pair] <= pair_diff[reg_pair];
+        end
+      end
+
+      // branch products, sums for even branches and differences for odd ones
+      always @(*) begin
         for (prod_branch = 0; prod_branch < ORDER; prod_branch = prod_branch + 1) begin
           for (prod_tap = 0; prod_tap < FARROW_HALF; prod_tap = prod_tap + 1) begin
-            prod_reg[prod_branch][prod_tap] <= paired[prod_branch][prod_tap] * $signed(
-                FARROW_COEF[((prod_branch*FARROW_HALF)+prod_tap)*FARROW_COEF_W+:FARROW_COEF_W]);
+            if (prod_branch % 2 == 0) begin
+              prod[prod_branch][prod_tap] = pair_sum_reg[prod_tap] * $signed(
+                  FARROW_COEF[((prod_branch*FARROW_HALF)+prod_tap)*FARROW_COEF_W+:FARROW_COEF_W]);
+            end else begin
+              prod[prod_branch][prod_tap] = pair_diff_reg[prod_tap] * $signed(
+                  FARROW_COEF[((prod_branch*FARROW_HALF)+prod_tap)*FARROW_COEF_W+:FARROW_COEF_W]);
+            end
           end
         end
       end
@@ -130,7 +140,7 @@ module hhb_tim_farrow #(
           branch_sum[sum_branch] = $signed(BRANCH_ROUND);
           for (sum_tap = 0; sum_tap < FARROW_HALF; sum_tap = sum_tap + 1) begin
             branch_sum[sum_branch] = branch_sum[sum_branch] +
-                {{(SUM_W - PROD_W) {prod_reg[sum_branch][sum_tap][PROD_W-1]}}, prod_reg[sum_branch][sum_tap]};
+                {{(SUM_W - PROD_W) {prod[sum_branch][sum_tap][PROD_W-1]}}, prod[sum_branch][sum_tap]};
           end
         end
       end
