@@ -289,6 +289,6 @@ The move of the descriptor queue from flops into one 2P 256x32 macro, and the re
      - passes
    * - ``hhb_tim`` took 151,451 cells in ``make synth``. Its Farrow branches were fitted in powers of mu, where no branch is symmetric, so every branch filter ran eight full products with 20-bit coefficients. The matched-filter taps had 18 bits, and the AGC and the detector had a multiplier for every product although a symbol leaves them at least two clocks.
      - medium
-     - The branches are fitted in powers of mu - 1/2 with even branches symmetric and odd ones antisymmetric, folded with pre-adders and held in 15 bits (worst interpolation error -47.6 dB as before). The matched-filter taps have 14 bits (ISI -65.2 dB). The AGC squarers, the AGC loop multiplier, the detector products and the loop gains each serve two products of a symbol. The unit takes 112,471 cells.
+     - The branches are fitted in powers of mu - 1/2 with even branches symmetric and odd ones antisymmetric, folded with pre-adders and held in 15 bits (worst interpolation error -47.6 dB as before). The matched-filter taps have 14 bits (ISI -65.2 dB). The AGC squarers, the AGC loop multiplier, the detector products and the loop gains each serve two products of a symbol. The unit takes 111,195 cells.
      - timing unit bench, ``measure_timing.py``, ``throughput``, ``throughput_search64``, ``ver_evm_rates``, ``ver_bnts_*``
      - passes

@@ -537,7 +537,7 @@ after interpolant 2s - 16, and the read engine then waits for the loop.
 
    * - Stage
      - Clocks
-   * - interpolator (pre-add and branch products, branch outputs, power terms, sum)
+   * - interpolator (pre-add, branch products and outputs, power terms, sum)
      - 4
    * - matched filter (pre-add, products, sum)
      - 3
