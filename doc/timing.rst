@@ -118,14 +118,19 @@ with 24 fractional bits that can be negative. Its base is m = floor(q, 24) and
 its fractional interval is mu = (q mod 2^24) >> 8, unsigned 16 bits. The
 window is x[m - 3] to x[m + 4], and x[n] is zero for n < 0 and for n >= Lb.
 
-The Farrow structure is cubic in mu with eight-tap branch filters c[p][i]
-(p = 0 to 3, i = 0 to 7 for samples m - 3 + i), signed, LSB 2^-16. The branches
-are a minimax fit by iterated weighted least squares of the polynomial response
-to exp(j 2 pi f mu) over |f| <= 0.3 cycles per buffered sample (0.6 Rs at rf =
-1) and mu from 0 to 1. The worst interpolation error of the quantized
-coefficients over that band is -47.6 dB. ``rtl/gen/gen_tim_tables.py``
-generates the coefficients, and its function ``farrow_table()`` returns them as
-a 4 by 8 integer array.
+The Farrow structure is cubic in the centred interval t = mu - 2^15 (signed,
+LSB 2^-16, from -0.5 to just below 0.5) with eight-tap branch filters c[p][i]
+(p = 0 to 3, i = 0 to 7 for samples m - 3 + i), signed 15 bits, LSB 2^-13.
+Each branch is symmetric about the window centre for even p and antisymmetric
+for odd p (c[p][7 - i] = (-1)^p c[p][i]), so only the newer half
+c[p][4..7] is stored and every branch filter takes the sums or differences of
+the four sample pairs x[m + 1 + i] and x[m - i]. The branches are a minimax
+fit, by iterated weighted least squares with that symmetry imposed, of the
+polynomial response to exp(j 2 pi f mu) over |f| <= 0.3 cycles per buffered
+sample (0.6 Rs at rf = 1) and mu from 0 to 1. The worst interpolation error of
+the quantized coefficients over that band is -47.6 dB.
+``rtl/gen/gen_tim_tables.py`` generates the coefficients, and its function
+``farrow_table()`` returns them as a 4 by 8 integer array.
 
 .. list-table::
    :header-rows: 1
@@ -134,41 +139,43 @@ a 4 by 8 integer array.
      - Arithmetic
      - Result
    * - branch
-     - v_p = sat22(rnd(sum_i c[p][i] x[m - 3 + i], 14))
+     - v_p = sat20(rnd(sum_i c[p][i] x[m - 3 + i], 11))
      - LSB 2^-17
    * - square
-     - mu2 = floor(mu mu, 16)
-     - unsigned, LSB 2^-16
+     - t2 = floor(t t, 16)
+     - unsigned 15 bits, LSB 2^-16
    * - cube
-     - mu3 = floor(mu2 mu, 16)
-     - unsigned, LSB 2^-16
+     - t3 = floor(t2 t, 16)
+     - signed 14 bits, LSB 2^-16
    * - output
-     - z = sat16(rnd(2^16 v_0 + v_1 mu + v_2 mu2 + v_3 mu3, 18))
+     - z = sat16(rnd(2^16 v_0 + v_1 t + v_2 t2 + v_3 t3, 18))
      - Q1.15
 
-The polynomial is summed in the power basis with one rounding rather than in
-Horner form, because the powers of mu are formed while the branch filters run
-and the interpolator then takes four clock cycles. Against the exact
-polynomial of the same branch outputs the error stays below 0.8 output LSB,
-which is set by the output rounding.
+The sum of the coefficient magnitudes of any branch is below 2.8, so the
+branch saturation never acts. The polynomial is summed in the power basis with
+one rounding rather than in Horner form, because the powers of t are formed
+while the branch filters run and the interpolator then takes four clock
+cycles. Against the exact polynomial of the same branch outputs the error is
+at most 0.5 + |v_2| / 2 + 3 |v_3| / 4 output LSB (v_p in real units), from the
+output rounding and the floors of the powers of t.
 
 Matched filter
 --------------
 
 The matched filter has 25 symmetric taps h[n] for n = -12 to 12 (plus and minus
-6 symbols), signed, LSB 2^-17. The taps are the unit-energy root-raised-cosine
-pulse with roll-off 0.2 sampled at half-symbol spacing and halved, refined by a
-ridge least-squares fit (weight 0.1 on the distance from those taps) that
-drives the combined response with an untruncated transmit pulse towards a
-Nyquist pulse. Its truncation ISI is -64.7 dB, its loss against the ideal
-matched filter is below 0.001 dB, and its on-time gain is 0.999994. A noiseless
-input of unit-amplitude symbols (each symbol a_k shaped by the unit-energy
-pulse in symbol time, so that the input is sum a_k p(t - k)) therefore gives
-on-time outputs equal to a_k. The function ``mf_table()`` returns the 25 taps.
+6 symbols), signed 14 bits, LSB 2^-13. The taps are the unit-energy
+root-raised-cosine pulse with roll-off 0.2 sampled at half-symbol spacing and
+halved, refined by a ridge least-squares fit (weight 0.1 on the distance from
+those taps) that drives the combined response with an untruncated transmit
+pulse towards a Nyquist pulse. With the quantized taps its truncation ISI is
+-65.2 dB, its loss against the ideal matched filter is about 0.001 dB, and its
+on-time gain is 1.000013. A noiseless input of unit-amplitude symbols (each
+symbol a_k shaped by the unit-energy pulse in symbol time, so that the input
+is sum a_k p(t - k)) therefore gives on-time outputs equal to a_k. The function ``mf_table()`` returns the 25 taps.
 
 The output for interpolant j is
 
-  y_j = sat16(rnd(sum_{n=-12..12} h[n] z_{j+n}, 17))
+  y_j = sat16(rnd(sum_{n=-12..12} h[n] z_{j+n}, 13))
 
 in Q1.15. y_j depends on interpolants j - 12 to j + 12 of the same pass, so
 every pass produces 12 interpolants beyond its last forwarded output. The
@@ -368,7 +375,7 @@ at zero frequency for QPSK without noise, which falls by 14.5 dB against the
 plain detector, and the scale gives the prefiltered detector the slope of the
 plain one below, so the loop gains are unchanged. The function
 ``prefilter_table()`` of ``rtl/gen/gen_tim_tables.py`` returns the taps
-(4147, -9759, 12723, -9759, 4147). The prefilter never changes the forwarded
+(4145, -9756, 12719, -9756, 4145). The prefilter never changes the forwarded
 stream or the AGC.
 
 Gardner detector
@@ -527,7 +534,7 @@ after interpolant 2s - 16, and the read engine then waits for the loop.
 
    * - Stage
      - Clocks
-   * - interpolator (branch products, branch outputs, power terms, sum)
+   * - interpolator (pre-add, branch products and outputs, power terms, sum)
      - 4
    * - matched filter (pre-add, products, sum)
      - 3
@@ -537,6 +544,34 @@ after interpolant 2s - 16, and the read engine then waits for the loop.
      - 3
    * - detector and loop filter (products, error, gains, PI output, ratio)
      - 5
+
+The interpolator and the matched filter take one interpolant per clock in both
+passes. The AGC and the detector take one symbol per two clocks, which pass 2
+never exceeds because every symbol has two interpolants. Each of their
+multipliers serves two products of a symbol on two clocks, as follows.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Multiplier
+     - First clock
+     - Second clock
+   * - AGC squarer, one per component
+     - unscaled on-time output, for r_s
+     - scaled on-time output, for p_s
+   * - AGC loop multiplier
+     - K_agc d_s
+     - g_s m_s
+   * - detector product, one per component
+     - previous on-time input times the midpoint, at the midpoint
+     - midpoint times the new on-time input, at the on-time input
+   * - loop gain multiplier
+     - K1 e_s, on the loop path
+     - K2 e_s, one clock later
+
+The integral takes K2 e_s one clock after the proportional path has read it,
+which is in time because the next symbol's detector output comes at least two
+clocks later.
 
 A step that arrives while the read engine waits for it is used in the same
 clock. Because each such window overlaps the next by 14 interpolants, pass 2
