@@ -26,8 +26,6 @@ AGC_LOOP_DELAY = 8
 ENTRIES = 32
 # kd of the timing loop is T 2496 2^-28, so the table holds the slope the calculator assumes
 TIM_KD_SLOPE = 2496.0 / 4096.0
-MF_FRAC = 17
-PREFILTER_FRAC = 12
 SYMBOL_SPAN = 60
 SLOPE_STEP = 1e-5
 INDEX_SHIFT = 7
@@ -104,8 +102,8 @@ def detector_weights():
     sys.path.insert(0, MODEL_DIR)
     from hhb_model import fx_tim
 
-    taps = np.convolve(np.array(fx_tim.prefilter()) / 2.0**PREFILTER_FRAC,
-                       np.array(gen_tim_tables.mf_table()) / 2.0**MF_FRAC)
+    taps = np.convolve(np.array(fx_tim.prefilter()) / 2.0**gen_tim_tables.PREFILTER_FRAC,
+                       np.array(gen_tim_tables.mf_table()) / 2.0**gen_tim_tables.MF_COEF_FRAC)
     half = (len(taps) - 1) // 2
     padded = np.concatenate([np.zeros(3), taps, np.zeros(3)])
 
