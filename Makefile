@@ -6,7 +6,7 @@ SOFT_F := rtl/hhb_soft.f
 MODELS := $(sort $(wildcard dv/models/*.v))
 VERILATOR_LINT := verilator --lint-only -Wall --top-module hhb_top -Irtl
 
-.PHONY: all lint elab test measure fer formal mutants coverage synth clean
+.PHONY: all lint elab test measure fer formal mutants coverage synth pnr gls clean
 
 all: lint elab test
 
@@ -42,6 +42,23 @@ synth:
 	SYNTH_DIR=$(SYNTH_DIR) SYNTH_TOP=$(SYNTH_TOP) openroad -no_splash -exit syn/sta.tcl > $(SYNTH_DIR)/sta.log 2>&1 \
 	  || { tail -5 $(SYNTH_DIR)/sta.log; echo "synth: timing failed, see $(SYNTH_DIR)/sta.log"; exit 1; }
 	$(PYTHON) syn/summary.py $(SYNTH_DIR) $(SYNTH_TOP)
+
+# layout of one hardened block by the OpenROAD flow, and its netlist in a
+# testbench, both outside the per-landing CI
+BLOCK ?= hhb_out
+PNR_RUNS ?= $(abspath ..)/pnr-runs
+PNR_CORES ?= 4
+
+pnr:
+	mkdir -p $(PNR_RUNS)/$(BLOCK)
+	cd $(PNR_RUNS)/$(BLOCK) && env -u MAKEFLAGS -u MAKELEVEL make -f $(FLOW_HOME)/Makefile \
+	  DESIGN_CONFIG=$(abspath syn/pnr/config.mk) BLOCK=$(BLOCK) NUM_CORES=$(PNR_CORES) finish > flow.log 2>&1 \
+	  || { tail -5 $(PNR_RUNS)/$(BLOCK)/flow.log; echo "pnr: flow failed, see $(PNR_RUNS)/$(BLOCK)/flow.log"; exit 1; }
+	$(PYTHON) syn/pnr/drc.py $(PNR_RUNS)/$(BLOCK) --cores $(PNR_CORES)
+	$(PYTHON) syn/pnr/figures.py $(PNR_RUNS)/$(BLOCK)
+
+gls:
+	$(PYTHON) syn/pnr/gls.py --block $(BLOCK) --run $(PNR_RUNS)/$(BLOCK) --build-dir $(BUILD_DIR)/gls_$(BLOCK)
 
 measure:
 	$(PYTHON) dv/tests/unit_front.py --measure control --bnts 0.01 --bursts 4 --amplitude 32

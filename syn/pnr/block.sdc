@@ -1,0 +1,79 @@
+set clk_period 12.5
+create_clock -name clk -period $clk_period [get_ports clk]
+
+# Ports at the chip boundary keep the budget of the chip: 30 % of the period
+# for the neighbour and its wiring, and 0.5 ns as its shortest path.
+set chip_max [expr {0.3 * $clk_period}]
+set chip_min 0.5
+
+# Ports between blocks: the driving block may take 40 % of the period from
+# its register to its output pin and 10 % is left to the wire, so the
+# receiving block sees its inputs arrive at half the period. Both sides keep
+# at least 0.3 ns for hold.
+set block_out [expr {0.4 * $clk_period}]
+set block_wire [expr {0.1 * $clk_period}]
+set block_min 0.3
+
+# The soft reset leaves its flop in hhb_ctl within 10 % of the period and its
+# buffer tree across the die takes 20 %, so it arrives with rst_n at 30 %.
+# A block may then pass it on to an output within the output budget.
+set reset_out [expr {0.1 * $clk_period}]
+set reset_in [expr {0.3 * $clk_period}]
+
+set chip_names {}
+set chip_patterns rst_n
+if {[info exists ::env(PNR_CHIP_PORTS)]} {
+  lappend chip_patterns {*}$::env(PNR_CHIP_PORTS)
+}
+foreach pattern $chip_patterns {
+  foreach port [get_ports $pattern] {
+    lappend chip_names [get_full_name $port]
+  }
+}
+
+proc port_kind {port chip_names} {
+  set name [get_full_name $port]
+  if {$name eq "soft_rst"} {
+    return reset
+  } elseif {[lsearch -exact $chip_names $name] >= 0} {
+    return chip
+  }
+  return block
+}
+
+set data_inputs [all_inputs -no_clocks]
+foreach port $data_inputs {
+  switch [port_kind $port $chip_names] {
+    chip {
+      set_input_delay -clock clk -max $chip_max $port
+      set_input_delay -clock clk -min $chip_min $port
+    }
+    reset {
+      set_input_delay -clock clk -max $reset_in $port
+      set_input_delay -clock clk -min $block_min $port
+    }
+    block {
+      set_input_delay -clock clk -max [expr {$block_out + $block_wire}] $port
+      set_input_delay -clock clk -min $block_min $port
+    }
+  }
+}
+foreach port [all_outputs] {
+  switch [port_kind $port $chip_names] {
+    chip {
+      set_output_delay -clock clk -max $chip_max $port
+      set_output_delay -clock clk -min $chip_min $port
+    }
+    reset {
+      set_output_delay -clock clk -max [expr {$clk_period - $reset_out}] $port
+      set_output_delay -clock clk -min [expr {-$block_min}] $port
+    }
+    block {
+      set_output_delay -clock clk -max [expr {$clk_period - $block_out}] $port
+      set_output_delay -clock clk -min [expr {-$block_min}] $port
+    }
+  }
+}
+
+set_driving_cell -lib_cell sg13g2_buf_4 -pin X $data_inputs
+set_load 0.006 [all_outputs]

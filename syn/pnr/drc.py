@@ -1,0 +1,84 @@
+#!/usr/bin/env python3
+"""KLayout DRC of a laid-out block with the rule deck of the PDK."""
+
+import argparse
+import os
+import pathlib
+import subprocess
+import sys
+
+import klayout.db as db
+
+PLATFORM = "ihp-sg13g2"
+FLOW_PIN_DATATYPE = 16
+DECK_PIN_DATATYPE = 20
+
+
+def copy_pins(source, target):
+    # the flow writes pin shapes on datatype 16 only, the deck reads them on 20
+    layout = db.Layout()
+    layout.read(str(source))
+    copied = 0
+    for index in list(layout.layer_indexes()):
+        info = layout.get_info(index)
+        if info.datatype != FLOW_PIN_DATATYPE:
+            continue
+        pin_index = layout.layer(info.layer, DECK_PIN_DATATYPE)
+        for cell in layout.each_cell():
+            shapes = cell.shapes(index)
+            copied += shapes.size()
+            cell.shapes(pin_index).insert(shapes)
+    layout.write(str(target))
+    return copied
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("run", help="run folder, named after its block")
+    parser.add_argument("--cores", type=int, default=4)
+    args = parser.parse_args()
+
+    run_dir = pathlib.Path(args.run).resolve()
+    block = run_dir.name
+    gds = run_dir / "results" / PLATFORM / block / "base" / "6_final.gds"
+    if not gds.is_file():
+        print(f"drc: missing {gds}", file=sys.stderr)
+        return 1
+    deck = pathlib.Path(os.environ["PDK_ROOT"]) / "ihp-sg13g2/libs.tech/klayout/tech/drc/run_drc.py"
+    drc_dir = run_dir / "drc"
+    drc_dir.mkdir(exist_ok=True)
+    for old in drc_dir.glob("*.lyrdb"):
+        old.unlink()
+
+    pinned = drc_dir / f"{block}.gds"
+    if copy_pins(gds, pinned) == 0:
+        print(f"drc: no pin shapes on datatype {FLOW_PIN_DATATYPE} in {gds}", file=sys.stderr)
+        return 1
+
+    # the extra rules run on one core and take longer than the rest together
+    command = [
+        sys.executable, str(deck), f"--path={pinned}", f"--topcell={top_cell(pinned)}",
+        f"--run_dir={drc_dir}", f"--mp={args.cores}", "--disable_extra_rules",
+    ]
+    with open(drc_dir / "drc.log", "w") as log:
+        result = subprocess.run(command, stdout=log, stderr=subprocess.STDOUT, check=False)
+    if result.returncode != 0:
+        print(f"drc: run_drc.py failed, see {drc_dir / 'drc.log'}", file=sys.stderr)
+        return 1
+    if not list(drc_dir.glob("*.lyrdb")):
+        print(f"drc: no results in {drc_dir}", file=sys.stderr)
+        return 1
+    return 0
+
+
+def top_cell(gds):
+    layout = db.Layout()
+    layout.read(str(gds))
+    tops = [cell.name for cell in layout.top_cells()]
+    if len(tops) != 1:
+        raise SystemExit(f"drc: {gds} has top cells {tops}")
+    return tops[0]
+
+
+if __name__ == "__main__":
+    sys.exit(main())

@@ -1,0 +1,115 @@
+#!/usr/bin/env python3
+"""Netlist simulation of one laid-out block inside an existing testbench."""
+
+import argparse
+import os
+import pathlib
+import re
+import subprocess
+import sys
+
+ROOT = pathlib.Path(__file__).resolve().parents[2]
+sys.path.insert(0, str(ROOT / "dv" / "tests"))
+
+PLATFORM = "ihp-sg13g2"
+
+# testbench of each block: runner module and its arguments
+BENCHES = {
+    "hhb_dil": ("unit_dil", []),
+    "hhb_ldpc": ("run", ["--case", "ldpc_short", "--build", "hub"]),
+    "hhb_ldpc_group": ("run", ["--case", "ldpc_short", "--build", "hub"]),
+}
+TOP_BENCH = ("run", ["--case", "short_qpsk", "--build", "hub"])
+
+PORT_LINE = re.compile(r"^\s*(input|output|inout)\s+(?:wire\s+)?(\[[^\]]+\]\s*)?\\?([\w$]+)\s*;")
+
+
+def netlist_ports(text, top):
+    match = re.search(r"^module\s+%s\s*\(" % re.escape(top), text, re.M)
+    if not match:
+        raise SystemExit(f"gls: no module {top} in the netlist")
+    end = text.index("endmodule", match.end())
+    ports = []
+    for line in text[match.end():end].splitlines():
+        port = PORT_LINE.match(line)
+        if port:
+            ports.append((port.group(1), (port.group(2) or "").strip(), port.group(3)))
+    if not ports:
+        raise SystemExit(f"gls: no ports found in module {top}")
+    return ports
+
+
+def write_wrapper(path, top, ports):
+    # the netlist runs as <top>_gate under a shell that flags X on its outputs
+    outputs = [name for direction, _, name in ports if direction == "output"]
+    lines = [f"module {top} #(", "    parameter integer BUILD = 1", ") ("]
+    lines.append(",\n".join(f"    {direction} wire {width + ' ' if width else ''}{name}"
+                            for direction, width, name in ports))
+    lines.append(");")
+    lines.append("")
+    lines.append(f"  {top}_gate u_gate (")
+    lines.append(",\n".join(f"      .{name}({name})" for _, _, name in ports))
+    lines.append("  );")
+    lines.append("")
+    lines.append("  reg reset_done = 1'b0;")
+    lines.append("  always @(posedge clk) if (!rst_n) reset_done <= 1'b1;")
+    lines.append("  always @(negedge clk) begin")
+    lines.append(f"    if (reset_done && rst_n && (^{{{', '.join(outputs)}}} === 1'bx))")
+    lines.append('      $display("ERROR gls: X on an output of %m at %0t", $time);')
+    lines.append("  end")
+    lines.append("")
+    lines.append("endmodule")
+    path.write_text("\n".join(lines) + "\n")
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("--block", required=True)
+    parser.add_argument("--run", required=True, help="layout run folder of the block")
+    parser.add_argument("--build-dir", required=True)
+    args = parser.parse_args()
+
+    run_dir = pathlib.Path(args.run).resolve()
+    result_dir = run_dir / "results" / PLATFORM / args.block / "base"
+    netlist = result_dir / "1_2_yosys.v"
+    if not netlist.is_file():
+        print(f"gls: missing {netlist}", file=sys.stderr)
+        return 1
+    text = netlist.read_text()
+    modules = re.findall(r"^module\s+(\w+)", text, re.M)
+    if len(modules) != 1:
+        print(f"gls: expected one flat module in {netlist}, found {modules}", file=sys.stderr)
+        return 1
+    top = modules[0]
+
+    out_dir = pathlib.Path(args.build_dir).resolve()
+    out_dir.mkdir(parents=True, exist_ok=True)
+    gate = out_dir / f"{top}_gate.v"
+    gate.write_text(re.sub(r"^module\s+%s\b" % top, f"module {top}_gate", text, count=1, flags=re.M))
+    wrapper = out_dir / f"{top}_wrapper.v"
+    write_wrapper(wrapper, top, netlist_ports(text, top))
+
+    cells = pathlib.Path(os.environ["PDK_ROOT"]) / "ihp-sg13g2/libs.ref/sg13g2_stdcell/verilog"
+    rtl_file = f"rtl/{top}.v"
+    runner_name, runner_args = BENCHES.get(args.block, TOP_BENCH)
+    runner = __import__(runner_name)
+    plain_run = subprocess.run
+
+    def gate_level_run(command, *positional, **keywords):
+        # Icarus builds only: the unit's RTL file gives way to the netlist
+        if isinstance(command, list) and command and command[0] == "iverilog":
+            if rtl_file not in command:
+                raise SystemExit(f"gls: {rtl_file} is not in the bench's sources")
+            command = [word for word in command if word != rtl_file]
+            command[1:1] = ["-gno-specify"]
+            command += [str(wrapper), str(gate), str(cells / "sg13g2_stdcell.v"),
+                        str(cells / "sg13g2_udp.v")]
+        return plain_run(command, *positional, **keywords)
+
+    runner.subprocess.run = gate_level_run
+    sys.argv = [runner_name, "--sim", "icarus", "--build-dir", str(out_dir)] + runner_args
+    return runner.main()
+
+
+if __name__ == "__main__":
+    sys.exit(main())
