@@ -480,28 +480,28 @@ slot's half while the update reads the other's.
      - Built as
      - Reason
    * - posteriors
-     - ``g_group[g].g_post[s].u_post``
+     - ``g_group[g].u_group.g_post[s].u_post``
      - 64 x 256 (24 used)
      - 8
      - 131,072
      - 4 1P 64x64 each
      - one access per slot and cycle, 256 bits wide
    * - message signs
-     - ``g_group[g].u_signs``
+     - ``g_group[g].u_group.u_signs``
      - 256 x 32 (176 used)
      - 4
      - 32,768
      - 2P 256x32
      - one read and one write of one edge per cycle
    * - minima
-     - ``g_group[g].u_minima``
+     - ``g_group[g].u_group.u_minima``
      - 256 x 64 (240 used)
      - 4
      - 65,536
      - 2 2P 256x32 each
      - one read and one write of a record per window, ten words each
    * - q buffer
-     - ``g_group[g].u_cnu.u_qbuf``
+     - ``g_group[g].u_group.u_cnu.u_qbuf``
      - 64 x 288 (48 used)
      - 4
      - 73,728

@@ -315,22 +315,22 @@ stores and are not listed.
      - 49,152 in all
      - 1P 256 x 48, four
      - over 4,096 bits, the deinterleaver's double buffer (`Deinterleaver`, section Storage)
-   * - ``u_ldpc.u_core.g_group[*].g_post[*].u_post`` (eight)
+   * - ``u_ldpc.u_core.g_group[*].u_group.u_group.g_post[*].u_post`` (eight)
      - 64 x 256 each (24 used)
      - 131,072 in all
      - 1P 64 x 64, four each
      - over 4,096 bits, posteriors of one slot (`Decoder`, section Memories)
-   * - ``u_ldpc.u_core.g_group[*].u_signs`` (four)
+   * - ``u_ldpc.u_core.g_group[*].u_group.u_signs`` (four)
      - 256 x 32 each (176 used)
      - 32,768 in all
      - 2P 256 x 32
      - over 4,096 bits, message signs per edge
-   * - ``u_ldpc.u_core.g_group[*].u_minima`` (four)
+   * - ``u_ldpc.u_core.g_group[*].u_group.u_minima`` (four)
      - 256 x 64 each (240 used)
      - 65,536 in all
      - 2P 256 x 32, two each
      - over 4,096 bits, minima records read over ten cycles
-   * - ``u_ldpc.u_core.g_group[*].u_cnu.u_qbuf`` (four)
+   * - ``u_ldpc.u_core.g_group[*].u_group.u_cnu.u_qbuf`` (four)
      - 64 x 288 each (48 used)
      - 73,728 in all
      - 2P 64 x 32, nine each

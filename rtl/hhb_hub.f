@@ -29,6 +29,7 @@ rtl/hhb_dil_drain.v
 rtl/hhb_ldpc.v
 rtl/hhb_ldpc_cnu.v
 rtl/hhb_ldpc_core.v
+rtl/hhb_ldpc_group.v
 rtl/hhb_ldpc_jobq.v
 rtl/hhb_ldpc_rom.v
 rtl/hhb_ldpc_rot.v

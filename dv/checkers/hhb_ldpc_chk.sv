@@ -196,26 +196,26 @@ module hhb_ldpc_chk #(
       a_post_one_access :
       assert property (@(posedge clk) disable iff (rst) $onehot0(
           {
-            u_core.g_group[g].g_post[k].load_write,
-            u_core.g_group[g].g_post[k].upd_write,
-            u_core.g_group[g].g_post[k].min_read,
-            u_core.g_group[g].g_post[k].hd_read
+            u_core.g_group[g].u_group.g_post[k].load_write,
+            u_core.g_group[g].u_group.g_post[k].upd_write,
+            u_core.g_group[g].u_group.g_post[k].min_read,
+            u_core.g_group[g].u_group.g_post[k].hd_read
           }
       ));
     end
 
     a_sign_conflict :
     assert property (@(posedge clk) disable iff (rst)
-        u_core.g_group[g].u_signs.wr_en && u_core.g_group[g].u_signs.rd_en |->
-        u_core.g_group[g].u_signs.wr_addr != u_core.g_group[g].u_signs.rd_addr);
+        u_core.g_group[g].u_group.u_signs.wr_en && u_core.g_group[g].u_group.u_signs.rd_en |->
+        u_core.g_group[g].u_group.u_signs.wr_addr != u_core.g_group[g].u_group.u_signs.rd_addr);
     a_minima_conflict :
     assert property (@(posedge clk) disable iff (rst)
-        u_core.g_group[g].u_minima.wr_en && u_core.g_group[g].u_minima.rd_en |->
-        u_core.g_group[g].u_minima.wr_addr != u_core.g_group[g].u_minima.rd_addr);
+        u_core.g_group[g].u_group.u_minima.wr_en && u_core.g_group[g].u_group.u_minima.rd_en |->
+        u_core.g_group[g].u_group.u_minima.wr_addr != u_core.g_group[g].u_group.u_minima.rd_addr);
     a_qbuf_conflict :
     assert property (@(posedge clk) disable iff (rst)
-        u_core.g_group[g].u_cnu.u_qbuf.wr_en && u_core.g_group[g].u_cnu.u_qbuf.rd_en |->
-        u_core.g_group[g].u_cnu.u_qbuf.wr_addr != u_core.g_group[g].u_cnu.u_qbuf.rd_addr);
+        u_core.g_group[g].u_group.u_cnu.u_qbuf.wr_en && u_core.g_group[g].u_group.u_cnu.u_qbuf.rd_en |->
+        u_core.g_group[g].u_group.u_cnu.u_qbuf.wr_addr != u_core.g_group[g].u_group.u_cnu.u_qbuf.rd_addr);
   end
 
   // a job entry is rewritten only after its job has left, and read only after it is written
@@ -235,7 +235,7 @@ module hhb_ldpc_chk #(
   for (genvar g = 0; g < GROUPS; g++) begin : g_record
     a_update_record_hold :
     assert property (@(posedge clk) disable iff (rst) !u_core.win_end |=> $stable(
-        u_core.g_group[g].u_cnu.upd_rec_reg
+        u_core.g_group[g].u_group.u_cnu.upd_rec_reg
     ));
   end
 
