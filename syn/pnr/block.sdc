@@ -6,11 +6,13 @@ create_clock -name clk -period $clk_period [get_ports clk]
 set chip_max [expr {0.3 * $clk_period}]
 set chip_min 0.5
 
-# Ports between blocks: the driving block may take 40 % of the period from
+# Ports between blocks: the driving block may take 35 % of the period from
 # its register to its output pin and 10 % is left to the wire, so the
-# receiving block sees its inputs arrive at half the period. Both sides keep
-# at least 0.3 ns for hold.
-set block_out [expr {0.4 * $clk_period}]
+# receiving block sees its inputs arrive at 45 %. A ready may depend on the
+# data inputs of its stream, so ready outputs are due at 60 % and ready
+# inputs arrive at 70 %. Both sides keep at least 0.3 ns for hold.
+set block_out [expr {0.35 * $clk_period}]
+set ready_out [expr {0.6 * $clk_period}]
 set block_wire [expr {0.1 * $clk_period}]
 set block_min 0.3
 
@@ -26,7 +28,7 @@ if {[info exists ::env(PNR_CHIP_PORTS)]} {
   lappend chip_patterns {*}$::env(PNR_CHIP_PORTS)
 }
 foreach pattern $chip_patterns {
-  foreach port [get_ports $pattern] {
+  foreach port [get_ports -quiet $pattern] {
     lappend chip_names [get_full_name $port]
   }
 }
@@ -37,6 +39,8 @@ proc port_kind {port chip_names} {
     return reset
   } elseif {[lsearch -exact $chip_names $name] >= 0} {
     return chip
+  } elseif {[string match *ready $name]} {
+    return ready
   }
   return block
 }
@@ -50,6 +54,10 @@ foreach port $data_inputs {
     }
     reset {
       set_input_delay -clock clk -max $reset_in $port
+      set_input_delay -clock clk -min $block_min $port
+    }
+    ready {
+      set_input_delay -clock clk -max [expr {$ready_out + $block_wire}] $port
       set_input_delay -clock clk -min $block_min $port
     }
     block {
@@ -66,6 +74,10 @@ foreach port [all_outputs] {
     }
     reset {
       set_output_delay -clock clk -max [expr {$clk_period - $reset_out}] $port
+      set_output_delay -clock clk -min [expr {-$block_min}] $port
+    }
+    ready {
+      set_output_delay -clock clk -max [expr {$clk_period - $ready_out}] $port
       set_output_delay -clock clk -min [expr {-$block_min}] $port
     }
     block {

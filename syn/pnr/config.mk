@@ -29,7 +29,7 @@ export CORE_AREA = 20 20 $(shell echo $$(($(DIE_WIDTH) - 20))) $(shell echo $$((
 
 # macros
 SRAM_DIR := $(PDK_ROOT)/ihp-sg13g2/libs.ref/sg13g2_sram
-export PNR_MACROS = $(filter-out -,$(word 5,$(BLOCK_ROW)))
+export PNR_MACROS = $(subst $(comma), ,$(filter-out -,$(word 5,$(BLOCK_ROW))))
 export ADDITIONAL_LEFS = $(foreach m,$(PNR_MACROS),$(SRAM_DIR)/lef/$(m).lef)
 export ADDITIONAL_GDS = $(foreach m,$(PNR_MACROS),$(SRAM_DIR)/gds/$(m).gds)
 export ADDITIONAL_SLOW_LIBS = $(foreach m,$(PNR_MACROS),$(SRAM_DIR)/lib/$(m)_slow_1p08V_125C.lib)
