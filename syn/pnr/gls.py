@@ -39,6 +39,15 @@ def netlist_ports(text, top):
     return ports
 
 
+def stream_valid(name, outputs):
+    # data registers are not reset, so a stream's data is checked while its valid is high
+    stem = name.rsplit("_", 1)[0] + "_"
+    for valid in (stem + "tvalid", stem + "valid"):
+        if valid in outputs and valid != name:
+            return valid
+    return None
+
+
 def write_wrapper(path, top, ports):
     # the netlist runs as <top>_gate under a shell that flags X on its outputs
     outputs = [name for direction, _, name in ports if direction == "output"]
@@ -54,8 +63,12 @@ def write_wrapper(path, top, ports):
     lines.append("  reg reset_done = 1'b0;")
     lines.append("  always @(posedge clk) if (!rst_n) reset_done <= 1'b1;")
     lines.append("  always @(negedge clk) begin")
-    lines.append(f"    if (reset_done && rst_n && (^{{{', '.join(outputs)}}} === 1'bx))")
-    lines.append('      $display("ERROR gls: X on an output of %m at %0t", $time);')
+    lines.append("    if (reset_done && rst_n) begin")
+    for name in outputs:
+        valid = stream_valid(name, outputs)
+        condition = f"^{name} === 1'bx" if valid is None else f"{valid} && ^{name} === 1'bx"
+        lines.append(f"      if ({condition}) $display(\"ERROR gls: X on {name} of %m at %0t\", $time);")
+    lines.append("    end")
     lines.append("  end")
     lines.append("")
     lines.append("endmodule")
