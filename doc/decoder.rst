@@ -323,7 +323,10 @@ Z = 64 the same slot of groups 0 and 1 or of groups 2 and 3, and one at Z = 128
 the same slot of all four groups. Lane l of the codeword is lane l mod 32 of
 group base + l / 32. The groups of one codeword hold identical sequencer state
 and run in lock step. A group whose slot holds no codeword takes part in no
-decision and is never waited on.
+decision and is never waited on. A group is the module ``hhb_ldpc_group``, so
+that the layout hardens it once for its four instances. The window
+controller, the two rotators and the stop decisions over the groups stay in
+``hhb_ldpc_core``.
 
 A codeword is loaded into the first free allocation in the order slot 0 of
 groups 0, 1, 2, 3, then slot 1 of groups 0, 1, 2, 3 (pairs 0-1 and 2-3 at Z =

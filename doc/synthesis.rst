@@ -430,3 +430,216 @@ stores and are not listed.
      - 66
      - flops
      - 4,096 bits or less
+
+Layout
+------
+
+The hub build is laid out with the OpenROAD flow scripts on the ``ihp-sg13g2``
+platform at 80 MHz, as hardened blocks. A flat run of the whole build (about
+680,000 cells, 750,000 after buffering) cannot finish in a 300-minute session,
+because the flow routes about 30,000 cells an hour on 8 cores. Every unit is
+therefore a block of its own, and a unit over about 100,000 cells is split at a
+natural boundary, so that every run finishes in about four hours on 8 cores.
+
+``make pnr BLOCK=<block>`` runs the flow for one block in
+``$(PNR_RUNS)/<block>``, by default ``../pnr-runs`` beside the checkout and
+outside the repository, with ``PNR_CORES`` threads (4 by default). It then runs
+the KLayout DRC of the block's GDS and prints the figures. ``make gls
+BLOCK=<block>`` simulates the block's netlist from that run. Neither target is
+part of the per-landing CI.
+
+.. list-table::
+   :header-rows: 1
+
+   * - File
+     - Contents
+   * - ``syn/pnr/config.mk``
+     - flow settings of every block, reads its row of ``blocks.txt``
+   * - ``syn/pnr/blocks.txt``
+     - top module, die size, macros and chip-boundary ports of each block
+   * - ``syn/pnr/block.sdc``
+     - clock and port budgets of every block
+   * - ``syn/pnr/pdn.tcl``
+     - power grid of the standard cells and the macros
+   * - ``syn/pnr/corners.tcl``
+     - slack per corner after extraction, run at the end of the flow
+   * - ``syn/pnr/drc.py``
+     - pin layer copy and KLayout DRC with the PDK's deck
+   * - ``syn/pnr/figures.py``
+     - figures of one or more runs, from the flow's and KLayout's reports
+   * - ``syn/pnr/gls.py``
+     - netlist simulation of a block in an existing testbench
+
+Partition
+~~~~~~~~~
+
+The cells below are those of ``make synth`` for the unit.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Block
+     - Cells
+     - Macros
+     - Boundary
+   * - ``hhb_out``
+     - 3,945
+     - none
+     - the unit
+   * - ``hhb_dil``
+     - 8,041
+     - four 1P 256 x 48
+     - the unit
+   * - ``hhb_ctl``
+     - 29,599
+     - one 2P 256 x 32
+     - the unit
+   * - ``hhb_ldpc_group``, four instances
+     - 21,297 each
+     - eight 1P 64 x 64, three 2P 256 x 32, nine 2P 64 x 32
+     - one lane group of the decoder (`Decoder`, section Lane groups and slots)
+   * - ``hhb_ldpc`` without its groups
+     - about 46,700
+     - one 2P 256 x 32 and the four group blocks
+     - the rest of the decoder
+   * - ``hhb_rsmp``
+     - 52,890
+     - two 2P 256 x 32
+     - the unit
+   * - ``hhb_trk``
+     - 70,907
+     - none
+     - the unit
+   * - ``hhb_tim``
+     - 151,451
+     - one 2P 1024 x 32
+     - to be split, the unit is over 100,000 cells
+   * - ``hhb_acq``
+     - 230,090
+     - five
+     - to be split, the correlator ``hhb_acq_corr`` apart from the rest
+
+Port budgets
+~~~~~~~~~~~~
+
+Every block is timed on its own, so a path between two blocks is split into
+budgets that add up to the clock period. The driving block may take its share
+from its register to its output pin, a margin of 10 % of the period is left to
+the wire between the blocks, and the sum of both is the input delay that the
+receiving block's SDC assumes. The output delay of the driving block is the
+rest of the period. A block that meets its budgets therefore meets the paths to
+its neighbours. A ready output may depend on the data inputs of its stream
+(the deinterleaver's ready follows the kind of the beat offered), so readies
+have a later budget of their own. A ready input must then reach its registers
+within 30 % of the period.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Driving block, register to pin
+     - Wire
+     - Input delay, maximum
+     - Output delay, maximum
+   * - data and valid between blocks
+     - 35 % (4.375 ns)
+     - 10 % (1.25 ns)
+     - 5.625 ns
+     - 8.125 ns
+   * - ready between blocks (port names ending in ``ready``)
+     - 60 % (7.5 ns)
+     - 10 % (1.25 ns)
+     - 8.75 ns
+     - 5.0 ns
+   * - ``soft_rst``
+     - 10 % (1.25 ns), a flop of ``hhb_ctl``
+     - 20 % (2.5 ns), buffer tree across the die
+     - 3.75 ns
+     - 11.25 ns
+   * - chip boundary, and ``rst_n``
+     - 30 % (3.75 ns)
+     - included
+     - 3.75 ns
+     - 3.75 ns
+
+The chip-boundary ports (``s_apb_*``, ``s_axis_*``, ``sync`` and ``irq`` of
+``hhb_ctl``, ``m_axis_*`` of ``hhb_out``) keep the budgets of the chip's SDC,
+described under Constraints. Every minimum input delay between blocks is
+0.3 ns, and every output between blocks must arrive at least 0.3 ns after the
+clock edge, so hold also adds up. Input drive and output load are those of the
+chip's SDC. The port delays refer to the clock at the block's clock pin, so the
+top-level clock tree must reach the clock pins of all blocks with a skew inside
+the wire margin.
+
+The SDC has no false path. Both resets are buffered by the flow and timed as
+above, after placement.
+
+Flow settings
+~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Setting
+     - Value
+     - Reason
+   * - ``SYNTH_HDL_FRONTEND``
+     - ``slang``
+     - the same front end as ``make synth``
+   * - ``SYNTH_ARGS``
+     - ``-noabc``
+     - with the generic ABC pass, adders become slow ripple chains
+   * - ``CORNERS``
+     - ``slow fast``
+     - setup at 1.08 V and 125 °C, hold at 1.32 V and -40 °C
+   * - ``HOLD_SLACK_MARGIN``
+     - 0.2 ns
+     - hold is repaired with a margin for the changes of routing
+   * - ``DIE_AREA``, ``CORE_AREA``
+     - from ``blocks.txt``, the core 20 um inside the die
+     - the power ring needs the 20 um and a core of 100 um or more
+   * - ``ADDITIONAL_LEFS``, ``ADDITIONAL_GDS``, ``ADDITIONAL_SLOW_LIBS``, ``ADDITIONAL_TYP_LIBS``, ``ADDITIONAL_FAST_LIBS``
+     - the views of the block's SRAM macros
+     - the macros come from the PDK
+   * - ``MACRO_PLACE_HALO``
+     - 20 um on each side
+     - room for the macro pins and grid, half the platform's 40 um to keep the dies small
+   * - ``PDN_TCL``
+     - ``syn/pnr/pdn.tcl``
+     - the platform's grid and a macro grid, which joins ``VDD!`` and ``VDDARRAY!`` to VDD and ``VSS!`` to VSS with Metal5 stripes over the Metal4 pins of every macro, tied to TopMetal1
+   * - ``PLACE_DENSITY``
+     - 0.60
+     - below the platform's 0.65, to leave room for routing around the macros
+   * - ``TNS_END_PERCENT``
+     - 100
+     - repair works on every failing endpoint, not only the worst 5 %
+   * - ``FILL_CELLS``
+     - ``sg13g2_fill_1``, ``sg13g2_fill_2``
+     - the decap cells break rule M1.b of the KLayout deck
+   * - ``POST_FINAL_REPORT_TCL``
+     - ``syn/pnr/corners.tcl``
+     - the flow's own metrics give the worst slack over all corners only
+
+The flow writes pin shapes on datatype 16 only, while the KLayout deck reads
+them on datatype 20, so ``drc.py`` copies them before it runs the PDK's
+``run_drc.py`` with ``--mp`` set to ``PNR_CORES`` and
+``--disable_extra_rules``. The extra rules run on one core and take longer than
+the rest together.
+
+Netlist simulation
+~~~~~~~~~~~~~~~~~~
+
+``make gls BLOCK=<block>`` takes the block's synthesized netlist from its
+layout run (``1_2_yosys.v`` of the flow's synthesis step) and simulates it in
+Icarus Verilog in place of the unit's RTL, inside an existing testbench: the
+deinterleaver's unit bench for ``hhb_dil``, the decoder bench of the case
+``ldpc_short`` for ``hhb_ldpc`` and ``hhb_ldpc_group``, and the top-level case
+``short_qpsk`` of the hub build for every other block, with all other units in
+RTL. The IHP cells are read from the PDK's Verilog models with
+``-gno-specify``, and the macros from the behavioral models in ``dv/models``.
+Every flop and macro word starts unknown. The bench compares the outputs with
+the model bit for bit as in the RTL runs. A shell around the netlist also
+reports every X on an output of the block after the first clock edge with
+``rst_n`` low. The data outputs of a stream (``m_cw_tdata`` beside
+``m_cw_tvalid``) are checked while their valid is high, because data
+registers are not reset. A run that reports an X fails.

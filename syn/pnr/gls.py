@@ -48,10 +48,25 @@ def stream_valid(name, outputs):
     return None
 
 
-def write_wrapper(path, top, ports):
+def rtl_parameters(rtl_path, top):
+    text = rtl_path.read_text()
+    match = re.search(r"^module\s+%s\s*#\s*\((.*?)\)\s*\(" % re.escape(top), text, re.M | re.S)
+    if not match:
+        return []
+    return re.findall(r"parameter\s+(?:integer\s+)?(\w+)\s*=\s*([^,\n]+)", match.group(1))
+
+
+def write_wrapper(path, top, ports, parameters):
     # the netlist runs as <top>_gate under a shell that flags X on its outputs
+    # and a parameter that differs from the one the netlist was built with
     outputs = [name for direction, _, name in ports if direction == "output"]
-    lines = [f"module {top} #(", "    parameter integer BUILD = 1", ") ("]
+    lines = [f"module {top}"]
+    if parameters:
+        lines[0] += " #("
+        lines.append(",\n".join(f"    parameter integer {name} = {value.strip()}"
+                                for name, value in parameters))
+        lines.append(")")
+    lines.append("(")
     lines.append(",\n".join(f"    {direction} wire {width + ' ' if width else ''}{name}"
                             for direction, width, name in ports))
     lines.append(");")
@@ -60,10 +75,20 @@ def write_wrapper(path, top, ports):
     lines.append(",\n".join(f"      .{name}({name})" for _, _, name in ports))
     lines.append("  );")
     lines.append("")
+    for name, value in parameters:
+        lines.append(f"  initial if ({name} != {value.strip()}) "
+                     f"$display(\"ERROR gls: {name} differs from the netlist's\");")
+    names = [name for _, _, name in ports]
+    if "rst_n" in names:
+        in_reset = "!rst_n"
+    elif "rst" in names:
+        in_reset = "rst"
+    else:
+        raise SystemExit(f"gls: {top} has neither rst_n nor rst")
     lines.append("  reg reset_done = 1'b0;")
-    lines.append("  always @(posedge clk) if (!rst_n) reset_done <= 1'b1;")
+    lines.append(f"  always @(posedge clk) if ({in_reset}) reset_done <= 1'b1;")
     lines.append("  always @(negedge clk) begin")
-    lines.append("    if (reset_done && rst_n) begin")
+    lines.append(f"    if (reset_done && !({in_reset})) begin")
     for name in outputs:
         valid = stream_valid(name, outputs)
         condition = f"^{name} === 1'bx" if valid is None else f"{valid} && ^{name} === 1'bx"
@@ -100,7 +125,8 @@ def main():
     gate = out_dir / f"{top}_gate.v"
     gate.write_text(re.sub(r"^module\s+%s\b" % top, f"module {top}_gate", text, count=1, flags=re.M))
     wrapper = out_dir / f"{top}_wrapper.v"
-    write_wrapper(wrapper, top, netlist_ports(text, top))
+    rtl_path = ROOT / "rtl" / f"{top}.v"
+    write_wrapper(wrapper, top, netlist_ports(text, top), rtl_parameters(rtl_path, top))
 
     cells = pathlib.Path(os.environ["PDK_ROOT"]) / "ihp-sg13g2/libs.ref/sg13g2_stdcell/verilog"
     rtl_file = f"rtl/{top}.v"
