@@ -620,11 +620,13 @@ Flow settings
      - ``syn/pnr/corners.tcl``
      - the flow's own metrics give the worst slack over all corners only
 
-The flow writes pin shapes on datatype 16 only, while the KLayout deck reads
-them on datatype 20, so ``drc.py`` copies them before it runs the PDK's
-``run_drc.py`` with ``--mp`` set to ``PNR_CORES`` and
-``--disable_extra_rules``. The extra rules run on one core and take longer than
-the rest together.
+``drc.py`` runs the PDK's ``run_drc.py`` on the block's GDS with ``--mp`` set
+to ``PNR_CORES`` and ``--disable_extra_rules``, because the extra rules run on
+one core and take longer than the rest together. Some versions of the flow
+write pin shapes on datatype 16 only, where the deck reads them on datatype 20,
+so ``drc.py`` first copies every datatype-16 shape to datatype 20. The flow
+used here writes its pins on datatype 2 with their labels on 25, and there was
+nothing to copy.
 
 Netlist simulation
 ~~~~~~~~~~~~~~~~~~
@@ -643,3 +645,27 @@ reports every X on an output of the block after the first clock edge with
 ``rst_n`` low. The data outputs of a stream (``m_cw_tdata`` beside
 ``m_cw_tvalid``) are checked while their valid is high, because data
 registers are not reset. A run that reports an X fails.
+
+Results
+~~~~~~~
+
+The runs below were made with ``make pnr`` on the revision that introduced the
+layout, with ``PNR_CORES=4`` on a shared 8-core machine whose load stayed
+between 35 and 41 during the runs, so run times are two to four times those of
+an idle machine. Setup is given at the slow corner and hold at the fast corner,
+both after extraction. The router's violations are counted after detailed
+routing, and KLayout's by ``drc.py``. The netlist simulation column comes from
+``make gls``.
+
+RESULTS_TABLE
+
+Not laid out
+~~~~~~~~~~~~
+
+``hhb_rsmp``, ``hhb_tim``, ``hhb_acq`` and ``hhb_trk`` were not laid out,
+because their area is being reworked, and ``hhb_tim`` and ``hhb_acq`` are still
+to be split. The rest of the decoder (``hhb_ldpc`` with the four group blocks as
+macros) needs the abstract of the group block and was not run. The top-level
+assembly of the blocks (floorplan, block placement and the routes between the
+blocks) was not built, because the blocks it needs are not all laid out.
+Until then, not every cell of the hub build lies in a laid-out block.

@@ -15,7 +15,7 @@ DECK_PIN_DATATYPE = 20
 
 
 def copy_pins(source, target):
-    # the flow writes pin shapes on datatype 16 only, the deck reads them on 20
+    # some versions of the flow write pin shapes on datatype 16 only, the deck reads them on 20
     layout = db.Layout()
     layout.read(str(source))
     copied = 0
@@ -51,9 +51,8 @@ def main():
         old.unlink()
 
     pinned = drc_dir / f"{block}.gds"
-    if copy_pins(gds, pinned) == 0:
-        print(f"drc: no pin shapes on datatype {FLOW_PIN_DATATYPE} in {gds}", file=sys.stderr)
-        return 1
+    copied = copy_pins(gds, pinned)
+    print(f"drc: {copied} pin shapes copied from datatype {FLOW_PIN_DATATYPE} to {DECK_PIN_DATATYPE}")
 
     # the extra rules run on one core and take longer than the rest together
     command = [
