@@ -649,15 +649,100 @@ registers are not reset. A run that reports an X fails.
 Results
 ~~~~~~~
 
-The runs below were made with ``make pnr`` on the revision that introduced the
-layout, with ``PNR_CORES=4`` on a shared 8-core machine whose load stayed
-between 35 and 41 during the runs, so run times are two to four times those of
-an idle machine. Setup is given at the slow corner and hold at the fast corner,
+The runs below are the steps of ``make pnr`` (the flow command, ``drc.py`` and
+``figures.py``), started one by one on a copy of the source tree outside the
+repository, with ``PNR_CORES=4`` on a shared 8-core machine whose load stayed
+between 15 and 41, so run times are two to four times those of an idle
+machine. Setup is given at the slow corner and hold at the fast corner,
 both after extraction. The router's violations are counted after detailed
 routing, and KLayout's by ``drc.py``. The netlist simulation column comes from
 ``make gls``.
 
-RESULTS_TABLE
+.. list-table::
+   :header-rows: 1
+
+   * - Block
+     - Cells
+     - Cell area (um²)
+     - Macro area (um²)
+     - Utilization
+     - Setup WNS, TNS (ns)
+     - Hold WNS (ns)
+     - Router DRC
+     - KLayout DRC
+     - Run time
+     - ``make gls``
+   * - ``hhb_out``
+     - 6,135
+     - 110,348
+     - 0
+     - 0.58
+     - +0.144, 0
+     - +0.118
+     - 0
+     - 5, all global density
+     - 99 min, 0.97 GB
+     - pass
+   * - ``hhb_dil``
+     - not finished
+     -
+     -
+     -
+     -
+     -
+     - 4,534 after the second of the router's passes
+     -
+     - over 110 min
+     - fails, X on control outputs
+   * - ``hhb_ctl``
+     - not finished, started after ``hhb_out``
+     -
+     -
+     -
+     -
+     -
+     -
+     -
+     -
+     - not run
+   * - ``hhb_ldpc_group``
+     - not finished, started after ``hhb_dil``
+     -
+     -
+     -
+     -
+     -
+     -
+     -
+     -
+     - fails, X on data outputs until 1.4 us
+
+The five KLayout violations of ``hhb_out`` are the minimum global densities of
+Activ and of Metal1 to Metal4 (35 %), which the block alone does not reach.
+They are checked again on the assembled chip after its fill. The run time is
+the wall time of the flow, with its peak memory, and the KLayout DRC took a
+further 10 minutes.
+
+The router of ``hhb_dil`` starts with about 9,300 violations, most of them
+Metal2 spacing and shorts. The macro placer could align only 7 of the 264 pins
+of each macro to the routing tracks, which is the first suspect.
+
+``make gls BLOCK=hhb_out`` passes the case ``short_qpsk`` bit for bit, with no
+X on any output, in 2.4 minutes. ``make gls BLOCK=hhb_dil`` runs the one unit
+case that Icarus runs (``dil_stall``; the others are listed for Verilator
+only). It ends at the bench's time limit after the outputs turn X. The drain's
+``lane_reg[6]`` is never cleared in the netlist: its next value is
+``L & !L`` of its own output ``L`` while the drain is idle, which is 0 but
+evaluates to X from an unknown start, and the X reaches ``m_cw_tvalid``,
+``s_llr_tready``, ``m_job_valid`` and ``busy`` when the first codeword is
+drained. This is the pessimism of X in the simulation, not a fault of the
+logic. A reset of the drain's lane counter would remove it. ``make gls
+BLOCK=hhb_ldpc_group`` (synthesized netlist of the group's run) passes
+``ldpc_short`` bit for bit in 21 minutes, but the groups' ``hd_data``,
+``post_data``, ``upd_out``, ``min_shift``, ``upd_shift`` and ``slot_mode``
+carry X from reset until 1.4 us, while unwritten macro words and unreset
+pipeline registers pass through. These outputs have no valid beside them, so
+the shell counts every X and the run fails.
 
 Not laid out
 ~~~~~~~~~~~~

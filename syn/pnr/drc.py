@@ -61,7 +61,10 @@ def main():
     ]
     with open(drc_dir / "drc.log", "w") as log:
         result = subprocess.run(command, stdout=log, stderr=subprocess.STDOUT, check=False)
-    if result.returncode != 0:
+    # run_drc.py also exits non-zero when it has found violations, which
+    # figures.py counts
+    found = "Violations were detected" in (drc_dir / "drc.log").read_text(errors="replace")
+    if result.returncode != 0 and not found:
         print(f"drc: run_drc.py failed, see {drc_dir / 'drc.log'}", file=sys.stderr)
         return 1
     if not list(drc_dir.glob("*.lyrdb")):
