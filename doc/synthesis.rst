@@ -706,7 +706,7 @@ routing, and KLayout's by ``drc.py``. The netlist simulation column comes from
      -
      - not run
    * - ``hhb_ldpc_group``
-     - not finished, started after ``hhb_dil``
+     - queued behind ``hhb_dil``, synthesis done
      -
      -
      -
