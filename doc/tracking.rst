@@ -48,11 +48,11 @@ Ports
      - DATA, SOB or EOB
    * - ``s_job_valid``, ``s_job_ready``, ``s_job_data``
      - in, out, in
-     - 1, 1, 544
+     - 1, 1, 238
      - job from ``hhb_acq``
    * - ``m_job_valid``, ``m_job_ready``, ``m_job_data``
      - out, in, out
-     - 1, 1, 544
+     - 1, 1, 134
      - job to ``hhb_dil``
    * - ``m_llr_tvalid``, ``m_llr_tready``
      - out, in
@@ -103,12 +103,9 @@ Job fields
      - loop gains
    * - ``RING``
      - 16APSK ring ratio
-   * - ``TRUNC``
-     - written as 0
-   * - ``FREQ_TRACK``
-     - written as ``FREQ_COARSE``
 
-Every other field is passed on unchanged. The input queue holds two jobs. The
+The record from ``MOD`` on is passed on unchanged. ``NCW``, the pilot pattern,
+``PHASE``, ``INV_AMP``, the loop gains and ``RING`` end here. The input queue holds two jobs. The
 head job is taken when the SOB of its burst reaches the input, and it is
 offered on ``m_job`` when the SOB is accepted. The SOB leaves ``m_llr`` only
 after the job has been transferred. The job is passed ahead of the burst
@@ -396,6 +393,29 @@ it across. With QPSK at Es/N0 = 1.5 dB the loop shows
 cycle slips at BnTs 0.01 and fewer at 0.005, so 0.005 is the better setting
 for low-SNR traffic whose coarse frequency error is small.
 
+The bandwidth is measured with ``dv/tests/measure_pll.py`` on the bit-accurate
+model. Eight noiseless QPSK bursts of 1,536 symbols without pilots each see a
+frequency step of 0.001 cycles per symbol from their first symbol. The phase
+error of every derotated symbol against the sent one is averaged over the
+bursts, the loop of this section is fitted to it, and the noise bandwidth of
+the fitted loop is reported.
+
+.. list-table::
+   :header-rows: 1
+
+   * - ``PLL_LOOP`` setting
+     - ``PLL_K1``, ``PLL_K2``
+     - Measured BnTs
+     - Make target
+   * - BnTs 0.01, damping 0.707 (reset)
+     - 1654, 1353
+     - 0.00997 (-0.3 %)
+     - ``make measure``
+   * - BnTs 0.05, damping 0.707
+     - 6928, 25056
+     - 0.05021 (+0.4 %)
+     - ``make measure``
+
 Tracked frequency
 ~~~~~~~~~~~~~~~~~
 
@@ -536,6 +556,21 @@ clock. The datapath has no internal stall. An input symbol is accepted only
 while the datapath and the 32-entry output queue together hold fewer than 32
 beats, so backpressure on ``m_llr`` stops the input without changing any value.
 Output values depend only on the input symbols and the job.
+
+The demapper takes two clocks per symbol. Its ring scaling, projections,
+metrics, minima and noise scaling are built once for eight labels and two
+bits, and each symbol passes through them twice, with labels 0 to 7 and bits
+0 and 1 in the first clock and labels 8 to 15 and bits 2 and 3 in the second.
+For QPSK and 8PSK the first pass takes its points from the outer-ring values,
+which equal the inner-ring values because R1 = R2 = 16384. Markers and zero
+beats use none of the shared stages, so they may follow a symbol in the next
+clock. Every beat leaves the demapper 11 clocks after it enters.
+
+The vectoring CORDIC shares its steps in the same way. Each of its eight
+stages runs steps 2k and 2k + 1 of one symbol in two clocks, and the angle and
+magnitude leave 16 clocks after the folded input, as they did with one stage
+per step. Markers and zero beats pass beside the stages, and their angle and
+magnitude are not used.
 
 Resets
 ------

@@ -116,7 +116,7 @@ and the longest wait on a ``figure:`` line.
      - 17-bit record
    * - ``ctl_job.txt`` to ``dec_job.txt``
      - the seven job ports
-     - 544-bit job
+     - job record of the link
    * - ``out.txt``
      - ``m_axis``
      - {tuser, tlast, tdata}
@@ -153,7 +153,21 @@ next to an event do not depend on the exact cycle in which it acts. Samples
 that fall inside a reset are still driven, so they must be dropped without
 ``OVF``. The APB master writes ``CTRL.SOFT_RESET`` with its setup phase in a
 given line (op 6), which places ``soft_rst`` two cycles later for 64 cycles, and
-it makes an access in the first cycle after each reset ends.
+it makes an access in the first cycle after each reset ends. After the reset at
+the start of the run, the master takes its first command at the falling edge
+after ``rst_n`` rises, so that access has its setup phase in the first cycle
+out of reset.
+
+A burst with ``push_in`` set to the name of a ``soft_reset`` or ``rst_n`` event
+is pushed in the first cycle after that reset. After a soft reset the staging
+words are written during the reset and the ``PUSH`` comes first. After
+``rst_n`` the staging words are cleared, so the ten staging writes come first
+and the ``PUSH`` follows them, and ``DESC0`` and ``DESC5`` then read back the
+staged words. ``push_after_reset`` makes the pushes that wait for no event the
+first commands after the reset at the start of the run, ahead of the start of
+the samples and of every register access. Both take the reset register values,
+so the jobs carry the reset gains whether or not the first gain calculation
+has ended.
 
 What leaves a unit before a reset depends on cycle timing that the model does
 not reproduce. These bursts are therefore cut bursts:
@@ -294,8 +308,16 @@ folder, compiles each bench once per simulator and build, runs it and prints a
 ``PASS`` or ``FAIL`` line per test and ``N passed, N failed`` at the end. A
 missing tool, file, build or vector is a failure. ``--case`` (a name pattern),
 ``--sim`` and ``--build`` select a subset. ``--jobs N`` runs up to N
-simulations at once. Vectors are still written one case at a time, because the
-model builds its tables once per process.
+simulations at once, by default as many as ``nproc`` reports. Vectors are
+still written one case at a time, because the model builds its tables once per
+process.
+
+A case marked ``"tier": "regress"`` runs only in ``make regress``, and a case
+with ``"ci_sims"`` runs in ``make test`` in those simulators alone. The runner
+and the unit scripts ``unit_front.py`` and ``unit_dil.py`` take ``--all`` to
+run every case in every simulator that its ``"sims"`` lists, as ``make
+regress`` does. A case without either field runs in both targets, so a new case
+joins CI unless it is marked.
 
 A case that fails because of a reported design fault carries ``"known_issue"``
 with a one-line reason. It is still run. When it fails the runner prints
@@ -323,7 +345,9 @@ and its bursts. A top-level burst gives the descriptor fields by their job
 names, the symbol rate, the start sample (or none, to start where the previous
 burst ends), the lead in symbols ahead of the unique word, the channel
 parameters of ``channel.Burst`` and an optional ``push_at`` sample. ``LEN``
-covers the lead, the burst and 8 symbols of tail unless the case gives it.
+covers the lead, the burst and 8 symbols of tail unless the case gives it. A
+burst without ``uw_thr`` gets 0 in ``DESC4`` [31:16] and so takes
+``UW_THRESHOLD``.
 A burst with ``guard`` g and no ``LEN`` gets a lead of g / 2 symbols and a
 ``LEN`` that ends g / 2 symbol periods after its last symbol, so two such bursts
 without start samples leave g symbol periods between them. ``step_symbol``,
@@ -336,6 +360,10 @@ burst), which limits it to the burst's ``LEN`` samples. A slow burst's noise per
 above that of a fast one, so without the window it would bury the first
 symbols of a fast burst that follows at a short guard. Later tests add case
 files only.
+
+A burst with ``push_with`` (a tag) is staged 100 samples before the start of
+that burst, and its ``PUSH`` is accessed ``push_offset`` lines after the line of
+that start (negative for before).
 
 ``apb_shape`` rearranges the staging writes of the command file so that they
 meet the store of the last push. With ``sparse`` a write that leaves its
@@ -515,13 +543,16 @@ back, and the other top-level cases leave one idle cycle between transfers
      - a burst of 150 samples at 20 Msym/s, which ends before the search has an outcome, then a normal burst
    * - ``ctl_registers``
      - hub, soft
-     - unmapped addresses, PSTRB on read-write registers and on ``EVENTS``, writes to read-only registers, the gain calculator after loop writes (restarted while it runs, quotients by zero, done within 165 cycles, not started by a write without strobes), every illegal descriptor field, 16 pushes with the level read after each and a refused 17th, events, masks and ``irq``, counters cleared by a write, 16 late bursts and one normal burst
+     - unmapped addresses, PSTRB on read-write registers and on ``EVENTS``, writes to read-only registers, the gain calculator after loop writes (restarted while it runs, quotients by zero, done within 380 cycles, not started by a write without strobes), every illegal descriptor field, 16 pushes with the level read after each and a refused 17th, events, masks and ``irq``, counters cleared by a write, 16 late bursts and one normal burst
    * - ``ctl_sync_late``
      - hub, soft
      - a descriptor behind a later one (late after it), ``sync`` moving the counter past two queued descriptors (both late, in order) while the next one waits for its start on the new count, two descriptors with one start time, ``COUNT_LO`` and ``COUNT_HI`` before and after the sync
    * - ``ctl_resets``
      - hub, soft
      - ``rst_n`` with a descriptor queued, a soft reset with a descriptor queued, a soft reset in the middle of a three-codeword burst with 70 % ready, ``rst_n`` in the middle of another, an access in the first cycle after each, samples dropped without ``OVF``, register values and gains after each reset with a gain calculation running when it starts, a push refused during the soft reset
+   * - ``ctl_gains_after_reset``
+     - hub, soft
+     - a push in the first cycles after the reset at the start of the run with START = 40, a push in the first cycle after a soft reset and one in the first cycles after a mid-traffic ``rst_n``, the bursts pushed after ``rst_n`` starting within 80 samples of its end, while the first gain calculation may still run, and the reset gains read back after each reset
    * - ``apb_wait_push``
      - hub, soft
      - two pushes of one descriptor back to back (the second waits, starts at the same time and is late), then a push after rewriting ``DESC0`` and ``DESC1`` in order (``DESC0`` in the cycle after the push, the ``PUSH`` waits), in Icarus and Verilator
@@ -536,7 +567,7 @@ back, and the other top-level cases leave one idle cycle between transfers
      - four groups of a one-sample burst, a descriptor already late and a third descriptor: the third starts 14 cycles after the first (on time) or 13 cycles after it (late), then two late pops 10 cycles apart, and a burst that starts 10 cycles after a late pop, just in time, ``CNT_LATE`` 8. In the model, each of the four boundary starts moved by one cycle toward the other outcome takes that outcome
    * - ``apb_wait_close_starts``
      - hub, soft
-     - the groups of ``apb_wait_late`` with a second burst that starts two samples after the first instead of a late descriptor, a known issue (see Runs)
+     - the groups of ``apb_wait_late`` with a second burst that starts two samples after the first instead of a late descriptor, which is popped late
    * - ``backpressure_hold``
      - hub, soft
      - ``m_axis`` held low for 9,000 cycles, longer than a burst's output, while the output of one burst waits and two more bursts arrive, then 40 % ready, four bursts with QPSK and 8PSK
@@ -612,6 +643,9 @@ back, and the other top-level cases leave one idle cycle between transfers
    * - ``ver_no_uw``
      - hub, soft
      - four bursts without a usable unique word, each followed by a normal burst: another word on air than the descriptor holds, the word 40 symbols after the start with a 16-symbol window, noise only, and 150 samples of noise that end before the search, every one reported ``NO_UW`` with nothing forwarded
+   * - ``uw_thr_desc``
+     - hub, soft
+     - seven bursts back to back at 20 Msym/s with unique words of 8, 16, 128, 8, 8, 32 and 64 symbols, ``UW_THRESHOLD`` 0.30 and ``UW_THR`` 0.90, 0.70, 0, 0.90, 0, 0.55 and 0.35. The fourth burst carries another word on air and is reported ``NO_UW``, and the fifth sends the same symbols with ``UW_THR`` zero, so the register's 0.30 finds a word in them
    * - ``ver_levels``
      - hub, soft
      - bursts 6 dB apart (amplitudes 800 and 400, 600 and 300) at the 8-symbol guard, strong then weak and weak then strong, at 20 and 2.5 Msym/s and across the rate change, every modulation, 18 dB, every estimate checked
@@ -642,6 +676,135 @@ back, and the other top-level cases leave one idle cycle between transfers
    * - ``ver_trunc``
      - hub, soft
      - ``LEN`` ending inside the second 8PSK codeword at 2.5 Msym/s and 40 symbols after the unique word at 20 Msym/s (TRUNC, zero LLRs), and 10 symbols after the unique word, inside the confirmation span of the search (``NO_UW``), each followed by a whole burst
+
+CI and regression
+-----------------
+
+``.ci/run`` installs the missing tools and packages and runs ``make lint elab
+test coverage formal`` and then ``make mutants``. ``make test`` runs one case
+of every feature and corner case of the requirements and of every cover point
+of the test plan, every case that a mutant row names, the decoder throughput
+cases ``ldpc_rate56_*``, the timing measurement on the RTL and the short FER
+check. ``make regress`` runs every case in every build and simulator that the
+case lists, and then the coverage report over those runs
+(``coverage_report.py --all``), with its results in ``build/coverage_regress``.
+The measurements of ``make test`` are not repeated there. Both targets use the
+same bench folders, so after ``make test`` Verilator finds every bench current
+and ``make regress`` builds none of them again.
+
+Job counts follow ``nproc``: ``JOBS``, ``MUTANT_JOBS``, the ``--jobs``
+defaults of the scripts and the ``-j`` of every Verilator build. ``.ci/run``
+sets ``OBJCACHE=ccache``, so the mutant builds of one bench share the objects
+that a row does not change.
+
+The cases below run in ``make regress`` only. Each names the cases of ``make
+test`` that cover the same feature.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cases in ``make regress`` only
+     - Same feature in ``make test``
+   * - ``ver_no_uw``
+     - ``no_uw``, ``cut_burst``
+   * - ``ver_guard_rates``
+     - ``guard_rates``, ``back_to_back``
+   * - ``ver_saturated``
+     - ``saturated``
+   * - ``ver_levels``, ``apsk_levels_evm``
+     - ``apsk_levels``
+   * - ``ver_offsets``
+     - ``carrier_offsets``
+   * - ``ver_pll_step``, ``ver_pll_step_8psk`` (known issue)
+     - ``pll_step``
+   * - ``ver_trunc``
+     - ``trunc_burst``
+   * - ``ver_bnts_20``, ``ver_bnts_2_5``, ``ver_bnts_0_3125``
+     - ``measure_timing.py`` at the same three rates
+   * - ``apsk_evm_phases``
+     - ``ver_evm_rates``, ``measure_timing.py``
+   * - ``apsk_ring_low``
+     - ``apsk_ring_high``
+   * - ``cw_8psk_r34``, ``sweep_qpsk``, ``sweep_8psk``, ``sweep_8psk_r34``, ``sweep_8psk_r34_z128``
+     - ``modcods``, ``sweep_16apsk``
+   * - ``throughput_long``, ``throughput_search64``
+     - ``throughput``
+   * - ``ctl_late_chain``
+     - ``late_descriptor``, ``ctl_sync_late``
+   * - ``apb_wait_desc9``, ``apb_wait_full``, ``apb_wait_late``, ``apb_wait_close_starts`` (known issue)
+     - ``apb_wait_push``, ``ctl_registers``
+   * - ``backpressure_hold``
+     - ``backpressure``
+   * - ``random_init_seed7``
+     - ``random_init``
+   * - ``ldpc_job_store``, ``ldpc_retire_queue``, ``ldpc_out_queue``, ``ldpc_two_slots``
+     - ``ldpc_short``, ``ldpc_rate56_*``
+   * - ``ldpc_soft_reset`` and the six ``ldpc_reset_mid_*`` cases
+     - ``ctl_resets``
+
+The times below come from one run of ``.ci/run`` on a clone of this revision
+with an empty ``HOME``, the whole run restricted to two cores with ``taskset -c
+0,1`` on an 8-core machine that other builds kept at a load average between 32
+and 49. The run took 57 min 43 s and 3,030 CPU seconds, so it had less than one
+core on average, and every step passed. Peak memory of all its processes
+together was 2.6 GB, with 2.0 GB in the largest one. The coverage cases
+``cov_acq_edges``, ``cov_eop_found``, ``cov_push_pop``, ``cov_result_queues``
+and ``cov_rsmp_flush`` came later and are not in these figures.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Step
+     - Wall time
+     - Result
+   * - ``make lint elab``
+     - 1 min
+     - clean
+   * - ``make test``, front-end response and unit benches
+     - 3 min
+     - 11 timing and acquisition and 4 deinterleaver runs pass
+   * - ``make test``, ``run.py``
+     - 22 min, 13 of them bench builds
+     - 52 runs and ``check_codes`` pass, ``53 passed, 0 failed``
+   * - ``make test``, ``measure_timing.py`` and ``fer.py --bursts 200``
+     - 4 min
+     - pass
+   * - ``make coverage``
+     - 10 s
+     - 99.4 % lines, 98.1 % branches, every cover point of the test plan hit
+   * - ``make formal``
+     - 3.5 min
+     - four jobs pass
+   * - ``make mutants``
+     - 24 min
+     - 28 passed, 0 failed, M09 and M29 waived, 334 of 495 compiles taken from ccache
+
+``make regress JOBS=2`` was then run once on the same clone, with the five
+coverage cases above, under ``taskset -c 0,1`` at a load average between 21
+and 38. It took 43 min 18 s and 3,053 CPU seconds, most of it in the top-level
+cases, because the change of the testbench since the timed run made both
+top-level benches build again. Peak memory of all its processes together was
+6.2 GB. The results are listed below.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Step
+     - Result
+   * - ``unit_front.py --all``
+     - 18 runs pass
+   * - ``unit_dil.py --all``
+     - 4 runs pass
+   * - ``run.py --all``
+     - 119 runs and ``check_codes`` pass, ``120 passed, 0 failed``, and the known issues ``apb_wait_close_starts`` (both builds) and ``ver_pll_step_8psk`` (hub) fail as listed
+   * - ``coverage_report.py --all``
+     - 125 runs merged, 99.6 % lines (2,010 of 2,018), 98.5 % branches (1,275 of 1,294), every cover point of the test plan hit, 6 cover properties of the checkers with no hit
+
+In ``make test`` Icarus runs ``short_qpsk`` in both builds, ``ldpc_short``
+and the unit-bench cases ``front_short`` and ``dil_stall``. The other Icarus
+runs (``apb_wait_push``, ``ldpc_soft_reset``, ``ldpc_reset_mid_load_*``,
+``ldpc_reset_mid_output_*``, ``front_edges``, ``front_estimates`` and
+``front_rates``) are made by ``make regress``.
 
 Code checks
 -----------
@@ -677,9 +840,12 @@ EVM and timing-loop BnTs targets on the RTL of ``hhb_tim``. At 20, 2.5 and
 0.3125 Msym/s it builds one case of noiseless QPSK bursts at 32 LSB rms with
 the model and runs it through the timing bench in Verilator with ``+dump=1``,
 so the bench checks the matched stream against the model and also writes the
-beats that the RTL produced. The loop registers keep their reset values. The
-figures are computed in Python from the dumped pass-2 symbols, never from the
-model's.
+beats that the RTL produced. The cases run at the reset loop registers, and
+the BnTs bursts run again with ``TIM_LOOP`` at BnTs 0.02 and damping 0.5, the
+setting furthest from a loop without delay. ``make measure`` runs the BnTs cases alone on the
+grid of BnTs 0.002, 0.01 and 0.02 and damping 0.5, 0.707 and 1.0 at the three
+rates. The figures are computed in Python from the dumped pass-2 symbols,
+never from the model's.
 
 .. list-table::
    :header-rows: 1
@@ -693,41 +859,106 @@ model's.
      - data symbols after a least-squares fit of gain, phase and frequency
      - the worst burst is at or below -35 dB
    * - BnTs
-     - 2, no clock offset up to 400 symbols after the unique word, 2,000 ppm from there, four codewords
-     - data-aided timing error after the step, averaged over the bursts, fitted with the PI loop of `Timing recovery` at its delay, noise bandwidth of the fit
+     - 4 pairs, each one burst sent twice, no clock offset up to 400 symbols after the unique word and +500 or -500 ppm from there, four codewords
+     - data-aided timing error after the step, with the sign of the step removed and averaged over the bursts so that the pattern jitter of each pair cancels, fitted with the loop model of `Control` (section Loop models) with D = 14, noise bandwidth of the fit
      - within 10 % of the programmed value
+
+The fitted model is simpler than the timing loop. Fitted to the step response
+of the linearized timing loop of `Control` over the same 1,100 symbols, it
+reads the bandwidth 0 to 3.6 % below that loop's own, most at BnTs 0.02.
 
 The unique-word answers come from the acquisition model, which the acquisition
 bench matches bit for bit. A figure that misses its target fails the test
 unless the script lists it as a known issue with its reason, and it is then
-reported as KNOWN. The three rates run in parallel on one Verilator build of
-the bench. ``make measure`` runs the longer sweep of the bit-accurate model.
+reported as KNOWN. The cases run up to three at a time (``--jobs``) on one
+Verilator build of the bench, which ``make test`` takes from ``build/front``,
+where ``unit_front.py`` has just built it. Verilator finds its sources and
+options unchanged and skips the build. ``make measure`` runs the longer sweep
+of the bit-accurate model and the BnTs grid on the RTL.
 
-The figures of this revision at the reset BnTs of 0.01 follow.
+The figures of this revision follow. The model columns of ``make measure``
+(``unit_front.py --measure control``) were not run again after the change of
+the timing correction table, so they are not given here.
 
 .. list-table::
    :header-rows: 1
 
    * - Rate (Msym/s)
-     - EVM, worst and mean, RTL (``make test``)
-     - BnTs, RTL (``make test``)
-     - EVM, worst and mean of 4 bursts, model (``make measure``, 32 LSB rms)
-     - BnTs, model (``make measure``)
+     - EVM, worst and mean, reset setting
+     - BnTs, reset setting (0.00999)
+     - BnTs, BnTs 0.02 and damping 0.5
    * - 20
-     - -38.6 dB, -39.9 dB
-     - 0.01051 (+5.2 %)
-     - -37.9 dB, -38.8 dB
-     - 0.00955 (-4.5 %)
+     - -39.2 dB, -40.2 dB
+     - 0.01048 (+4.8 %)
+     - 0.02135 (+6.7 %)
    * - 2.5
-     - -40.3 dB, -42.3 dB
-     - 0.01028 (+2.8 %)
-     - -38.3 dB, -40.4 dB
-     - 0.00952 (-4.8 %)
+     - -40.8 dB, -42.5 dB
+     - 0.00998 (-0.2 %)
+     - 0.02017 (+0.8 %)
    * - 0.3125
-     - -38.9 dB, -41.2 dB
-     - 0.00976 (-2.3 %)
-     - -36.1 dB, -38.7 dB
-     - 0.00960 (-4.0 %)
+     - -40.0 dB, -41.8 dB
+     - 0.00966 (-3.3 %)
+     - 0.03214 (+60.7 %), known issue
+
+Every figure in this table is from ``make test`` on the RTL. At 0.3125 Msym/s
+and BnTs 0.02 with damping 0.5, one of the four burst pairs rings after the
+step, which the loop model does not predict.
+
+The BnTs grid of ``make measure`` on the RTL follows, with four pairs per rate.
+A figure outside 10 % is a listed known issue of ``measure_timing.py``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - BnTs, damping
+     - 20 Msym/s
+     - 2.5 Msym/s
+     - 0.3125 Msym/s
+   * - 0.002, 0.5
+     - 0.00194 (-2.8 %)
+     - 0.00179 (-10.6 %)
+     - 0.00190 (-4.8 %)
+   * - 0.002, 0.707
+     - 0.00193 (-3.4 %)
+     - 0.00174 (-13.1 %)
+     - 0.00186 (-7.1 %)
+   * - 0.002, 1
+     - 0.00191 (-4.3 %)
+     - 0.00170 (-15.0 %)
+     - 0.00182 (-9.0 %)
+   * - 0.01, 0.5
+     - 0.01095 (+9.5 %)
+     - 0.00957 (-4.3 %)
+     - 0.01107 (+10.8 %)
+   * - 0.01, 0.707
+     - 0.01065 (+6.6 %)
+     - 0.00911 (-8.9 %)
+     - 0.01401 (+40.1 %)
+   * - 0.01, 1
+     - 0.01088 (+8.9 %)
+     - 0.00905 (-9.4 %)
+     - 0.01508 (+50.9 %)
+   * - 0.02, 0.5
+     - 0.02135 (+6.7 %)
+     - 0.02017 (+0.8 %)
+     - 0.03214 (+60.7 %)
+   * - 0.02, 0.707
+     - 0.01965 (-1.8 %)
+     - 0.01853 (-7.4 %)
+     - 0.03948 (+97.3 %)
+   * - 0.02, 1
+     - 0.01884 (-5.8 %)
+     - 0.01838 (-8.1 %)
+     - 0.04341 (+117.0 %)
+
+At 0.3125 Msym/s one or two of the four pairs ring or jump after the step at
+BnTs 0.01 and 0.02, which the loop model does not predict. At 2.5 Msym/s and
+BnTs 0.002 the fit reads 10.6 to 15.0 % low, against 4 % low in the loop model.
+Neither is explained yet. The gains are the same at every rate, and the same
+settings give -5.8 to +9.5 % at 20 Msym/s and -9.4 to +0.8 % at 2.5 Msym/s
+for BnTs 0.01 and 0.02, so the correction table alone does not explain them.
+The figure depends on the bursts, because the reset setting measured with
+other bursts in ``make test`` gives -3.3 % at 0.3125 Msym/s.
 
 Every burst meets the EVM target. At an input of 600 LSB rms the model gives
 -39.0, -38.7 and -36.2 dB on its worst bursts (``make measure``).
@@ -800,17 +1031,17 @@ Cover points
 Coverage
 --------
 
-Every Verilator bench of ``make test`` is built with ``--coverage-line`` and
-``--coverage-user``: the top-level and decoder benches of ``run.py`` and the
-timing, acquisition and deinterleaver unit benches. Each Verilator run writes
-its own data file, ``test/coverage/<test>.dat`` for ``run.py`` and
-``<test>.dat`` beside the bench build (``front/acq-verilator`` for example) for
-the unit benches. The unit scripts pass no coverage plusarg, so the small
-module ``dv/tests/hhb_cov_file.sv`` is bound into their benches and names the
-file from ``+test``. It removes an old file of that name at the start of the
-run, so a run that ends early leaves no data behind. Icarus runs are not
-instrumented, and neither are the benches that the FER script and the mutant
-runner build through ``run.py``. The timing measurement builds its bench
+Every Verilator bench of ``make test`` and ``make regress`` is built with
+``--coverage-line`` and ``--coverage-user``: the top-level and decoder benches
+of ``run.py`` and the timing, acquisition and deinterleaver unit benches. Each
+Verilator run writes its own data file, ``test/coverage/<test>.dat`` for
+``run.py`` and ``<test>.dat`` beside the bench build (``front/acq-verilator``
+for example) for the unit benches. The unit scripts pass no coverage plusarg,
+so the small module ``dv/tests/hhb_cov_file.sv`` is bound into their benches
+and names the file from ``+test``. It removes an old file of that name at the
+start of the run, so a run that ends early leaves no data behind. Icarus runs
+are not instrumented, and neither are the benches that the FER script and the
+mutant runner build through ``run.py``. The timing measurement builds its bench
 through ``unit_front.py``, so it is instrumented, but its data is not merged.
 
 The instrumented C++ is compiled at ``-O1`` (``OPT_FAST``) instead of the
@@ -820,12 +1051,12 @@ single files of the hub bench once the coverage counters were added. At
 ``MAKEFLAGS`` already sets it, as the mutant runner does.
 
 ``make coverage`` runs no simulation. ``dv/tests/coverage_report.py`` lists,
-from the case files, every Verilator run that ``make test`` makes and fails
-unless each one has its log and a data file newer than every file of
-``rtl/``, ``rtl/gen/``, ``dv/checkers/``, ``dv/tb/`` and ``dv/models/``. So
-``make test`` must run first, in the same build folder, and a run with
-``--case`` or ``--sim icarus`` alone does not produce a complete set. The
-script merges the data files with ``verilator_coverage`` and writes
+from the case files, every Verilator run that ``make test`` makes (``make
+regress`` with ``--all``) and fails unless each one has its log and a data file
+newer than every file of ``rtl/``, ``rtl/gen/``, ``dv/checkers/``, ``dv/tb/``
+and ``dv/models/``. So ``make test`` must run first, in the same build folder,
+and a run with ``--case`` or ``--sim icarus`` alone does not produce a complete
+set. The script merges the data files with ``verilator_coverage`` and writes
 ``merged.dat``, the annotated sources, an lcov ``coverage.info`` and the list
 of points never hit (``uncovered.txt``) into ``coverage`` of the build folder.
 
@@ -882,7 +1113,7 @@ RAM wrappers that run only during elaboration. Code that is merely hard to
 reach is not waived, and neither is logic of a feature that the tests do not
 use.
 
-Two cases exist for coverage. They are short and run in Verilator only.
+Seven cases exist for coverage. They are short and run in Verilator only.
 
 .. list-table::
    :header-rows: 1
@@ -896,13 +1127,28 @@ Two cases exist for coverage. They are short and run in Verilator only.
    * - ``cov_cic_ratios``
      - top level, hub
      - one burst at each CIC ratio that no other case uses (3, 5, 6, 7 and 9 to 14), every modulation, ``UW_THRESHOLD`` of 0.4375 and a write to ``CNT_OVF``, every codeword decoded
+   * - ``cov_acq_edges``
+     - acquisition
+     - two bursts of two codewords and one codeword (Z = 64, QPSK) at 10 % ready, so the symbol FIFO fills, and four bursts whose samples end with the last sample that their search needs (unique words of 16, 32, 64 and 128 symbols)
+   * - ``cov_eop_found``
+     - top level, hub
+     - two bursts whose samples end with the last sample that their search needs, so ``hhb_tim`` sends the EOP before the found answer arrives, then a normal burst
+   * - ``cov_push_pop``
+     - top level, hub
+     - eight empty bursts, each followed by one whose ``PUSH`` is accessed 2 lines before to 5 lines after the start line of the first, so that one push falls in the cycle of a pop, then a normal burst
+   * - ``cov_result_queues``
+     - top level, hub
+     - 17 empty bursts while ``m_axis`` is held for 25,000 cycles, so both result-record FIFOs of ``hhb_out`` fill and ``hhb_trk`` holds its record, then a normal burst
+   * - ``cov_rsmp_flush``
+     - top level, hub
+     - two pairs of bursts at R = 16, each pair a burst that ends by its length and a burst of 30 or 12 samples that starts 8 or 2 samples later and ends while the shadow copy still finishes the first, then a normal burst
 
-The figures below come from one run of ``make test`` with ``JOBS=6``
-followed by ``make coverage`` on an 8-core machine. All 120 Verilator runs
-wrote a data file. The known issues ``apb_wait_close_starts`` and
-``ver_pll_step_8psk`` failed their checks, and their coverage is not counted.
-Every cover point of the test plan was hit. The 16 waivers take out 25 lines
-and 66 branches.
+The figures below come from one run of ``make test`` with ``JOBS=6``, made when
+it still ran every case as ``make regress`` does now, followed by ``make
+coverage`` on an 8-core machine. All 120 Verilator runs wrote a data file. The
+known issues ``apb_wait_close_starts`` and ``ver_pll_step_8psk`` failed their
+checks, and their coverage is not counted. Every cover point of the test plan
+was hit. The 16 waivers take out 25 lines and 66 branches.
 
 .. list-table::
    :header-rows: 1
@@ -965,12 +1211,51 @@ folder.
    * - ``hhb_trk``
      - a result record held by ``m_res_ready``
 
-These cover properties of the checkers had no hits either: ``c_eop_found`` and
-``c_fifo_full`` (``hhb_acq_chk``), ``c_push_and_pop`` (``hhb_ctl_chk``),
-``c_back_to_back_status``, ``c_tres_full``, ``c_kres_full`` and
-``c_wait_for_record`` (``hhb_out_chk``), ``c_flush_in_place``, ``c_job_held`` and
-``c_sob_waits`` (``hhb_rsmp_chk``), and three unlabelled properties of
-``hhb_trk_chk`` (job output held, result output held, end of burst held).
+The 13 cover properties of the checkers below had no hits in that run. The
+five coverage cases added since reach seven of them. This was read from the
+coverage data of those cases alone, each run once in Verilator. ``make test``
+and ``make coverage`` were not run again, so the figures above do not include
+them.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Checker
+     - Cover property
+     - Reached by, or why not
+   * - ``hhb_acq_chk``
+     - ``c_eop_found``
+     - ``cov_eop_found`` (2 hits). The acquisition bench cannot reach it, because its input is the model's matched stream, which has an EOP only where every timing needs one.
+   * - ``hhb_acq_chk``
+     - ``c_fifo_full``
+     - ``cov_acq_edges``
+   * - ``hhb_ctl_chk``
+     - ``c_push_and_pop``
+     - ``cov_push_pop`` (1 hit)
+   * - ``hhb_out_chk``
+     - ``c_tres_full``, ``c_kres_full``
+     - ``cov_result_queues``
+   * - ``hhb_trk_chk``
+     - result output held
+     - ``cov_result_queues``
+   * - ``hhb_rsmp_chk``
+     - ``c_flush_in_place``
+     - ``cov_rsmp_flush``
+   * - ``hhb_out_chk``
+     - ``c_back_to_back_status``
+     - Cannot be reached. ``status_valid`` pulses when word 5 of a status record is accepted, and every record has six words, so two pulses are at least six cycles apart.
+   * - ``hhb_out_chk``
+     - ``c_wait_for_record``
+     - Not reached. ``hhb_tim`` pushes a burst's record when the burst's EOB leaves it, and that EOB still has to pass ``hhb_acq``, ``hhb_trk`` and ``hhb_dil`` before ``hhb_out`` can begin the status record, so the record is always queued first. Only a bench of ``hhb_out`` alone could reach it, and there is none.
+   * - ``hhb_rsmp_chk``
+     - ``c_job_held``
+     - Cannot be reached. ``hhb_rsmp`` takes a job only while the job queue of ``hhb_tim`` has room, and that room shrinks only at a transfer from ``hhb_rsmp``, so every job is transferred in the first cycle it is offered (`Front end`, section Jobs).
+   * - ``hhb_rsmp_chk``
+     - ``c_sob_waits``
+     - Not reached. The front-end chapter does not describe the sequencer state it watches, so no case could be derived from the specification.
+   * - ``hhb_trk_chk``
+     - job output held, end of burst held
+     - Not reached. Both need ``hhb_dil`` to refuse a job or a later burst's EOB to reach the head of the output queue of ``hhb_trk`` while its record is held. In ``cov_result_queues`` the result FIFOs of ``hhb_out`` fill first. With 20 empty bursts and a data burst behind them, the held output filled the burst buffer of ``hhb_tim``, which dropped samples and set ``OVF``, and the model, which has no timing, does not predict that.
 
 Coverage costs little in ``make test``. The hub top-level bench built and
 ran ``short_qpsk``, ``cut_burst`` and ``ctl_registers`` in 649 s and 487 CPU
@@ -1001,10 +1286,11 @@ is never used again. Later draws only add rows (``draw.py --add N``). They first
 even out the control and datapath counts and then take lines from the units
 with the fewest rows of that class.
 
-The test of each row is the cheapest existing test that fails on the mutant. A
-unit bench is cheaper than the decoder bench, which is cheaper than the
-top-level bench, and for one bench the case with fewer simulated cycles is
-cheaper. The test column takes one of three forms.
+The test of each row is the cheapest existing test that fails on the mutant,
+and it is always a case of ``make test``. A unit bench is cheaper than the
+decoder bench, which is cheaper than the top-level bench, and for one bench the
+case with fewer simulated cycles is cheaper. The test column takes one of three
+forms.
 
 .. list-table::
    :header-rows: 1
@@ -1024,18 +1310,18 @@ proved equivalent is not waived, because the proof shows that no test can kill
 it.
 
 ``make mutants`` runs every row, or the rows of the units listed in
-``MUTANT_UNITS``, with ``MUTANT_JOBS`` rows in parallel (4 by default). It
-writes the vectors of every case that a row names once, from the unmutated
-model, then copies the tree for each row, applies the row and compiles only
-the bench that its test needs. The C++ of these builds is compiled without
+``MUTANT_UNITS``, with ``MUTANT_JOBS`` rows in parallel (``nproc`` by default).
+It writes the vectors of every case that a row names once, from the unmutated
+model, then copies the tree for each row, applies the row and compiles only the
+bench that its test needs. The C++ of these builds is compiled without
 optimization, because the builds take far longer than the runs. A row counts as
-killed only when its test fails on its own checks, a bound checker or its
-cycle watchdog. A build error, a crash of the runner, the wall-clock limit of
-900 s per run, or a case marked as a known issue is not a kill. Every row
-prints one line, ``PASS`` when killed or proved equivalent, ``WAIVED`` when
-waived, or ``FAIL`` when it survived, was not killed, lost its line or failed
-its proof. The run ends with ``N passed, N failed``, in which waived rows count
-in neither.
+killed only when its test fails on its own checks, a bound checker or its cycle
+watchdog. A build error, a crash of the runner, the wall-clock limit of 900 s
+per run, or a case marked as a known issue is not a kill. Every row prints one
+line, ``PASS`` when killed or proved equivalent, ``WAIVED`` when waived, or
+``FAIL`` when it survived, was not killed, lost its line or failed its proof.
+The run ends with ``N passed, N failed``, in which waived rows count in
+neither.
 
 ``dv/mutants/run.py --try`` runs a list of tests in order on one build of each
 mutant and stops at the first that fails. It is how the tests of the table
@@ -1272,13 +1558,14 @@ Verilator). The decoder bench was bit exact at every point.
 The required Es/N0 at FER 1e-2 is 1.73 dB for the RTL and 1.71 dB for the
 floating-point decoder, a gap of 0.02 dB against the 0.3 dB allowed.
 
-``check_codes`` passes. In the last run of ``make test`` (``JOBS=6``) the
-runner reported 116 passing runs and three known issues
-(``apb_wait_close_starts`` in both builds and ``ver_pll_step_8psk`` in the hub
-build), with no failure. The timing and acquisition benches passed 17 runs,
-the deinterleaver bench 4, and ``measure_timing.py`` 6. In the passing cases
-every internal stream, job port and result port matched the model bit for
-bit, every check held, and every case read ``CNT_OVF`` as zero.
+``check_codes`` passes. In the last run of ``make test`` over every case
+(``JOBS=6``, the list that ``make regress`` now runs) the runner reported 116
+passing runs and three known issues (``apb_wait_close_starts`` in both builds
+and ``ver_pll_step_8psk`` in the hub build), with no failure. The timing and
+acquisition benches passed 17 runs, the deinterleaver bench 4, and
+``measure_timing.py`` 6. In the passing cases every internal stream, job port
+and result port matched the model bit for bit, every check held, and every case
+read ``CNT_OVF`` as zero.
 
 The decoder cases at the limit of 16 iterations gave the figures below
 (``make test``, cases ``ldpc_rate56_z32`` to ``ldpc_rate56_z128``, rate 5/6,
@@ -1311,11 +1598,13 @@ widest search window (``throughput_search64``) the peak is 519 samples.
 ``ver_pll_step_8psk`` loses its codeword after the frequency step, as the
 tracking chapter states for 8PSK at rate 3/4.
 
-``apb_wait_close_starts`` is marked as a known issue. The model takes every
-offered job, whereas ``hhb_rsmp`` keeps ``s_job_ready`` low for at least two
-cycles after a start (`Front end`, section Jobs). A descriptor that starts two
-samples after another start is therefore refused and popped late by the
-design, as specified, while the model starts it.
+With the descriptor threshold of `Interface` (section Descriptor),
+``uw_thr_desc``, ``ctl_registers``, ``ctl_resets``, ``no_uw``, ``ver_no_uw``,
+``apb_wait_push`` and ``short_qpsk`` passed in Verilator in both builds,
+``short_qpsk`` in Icarus in both builds, and ``cov_uw_lengths`` on the
+acquisition bench. The rest of ``make test`` was not run again. With the
+control unit of the revision before, ``uw_thr_desc`` fails at the first job and
+``ctl_registers`` at the read-back of ``DESC4`` (hub build, Verilator).
 
 The main path ``main_qpsk`` in the hub build also passed once in Icarus, outside
 the suite, with ``run.py --case main_qpsk --sim icarus --build hub --all-sims``.

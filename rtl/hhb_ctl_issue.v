@@ -36,11 +36,11 @@ module hhb_ctl_issue #(
     output wire                  m_smp_eob,
     output wire                  m_job_valid,
     input  wire                  m_job_ready,
-    output wire [`HHB_JOB_W-1:0] m_job_data,
+    output wire [`HHB_CTL_JOB_W-1:0] m_job_data,
     output wire                  burst_active
 );
 
-  localparam integer JOB_W = `HHB_JOB_W;
+  localparam integer JOB_W = `HHB_CTL_JOB_W;
   localparam integer COUNT_W = 48;
   localparam integer LEN_W = 32;
   localparam integer IQ_W = `HHB_IQ_W;
@@ -77,10 +77,11 @@ module hhb_ctl_issue #(
   reg [LEN_W-1:0] remain_reg;
   reg end_len_reg;
   reg prev_offer_reg;
+  reg older_offer_reg;
   reg prev_in_burst_reg;
 
   // descriptor words of the head
-  // DESC1 [31:16] is the tag, DESC2 [7] and [31:30] and DESC4 [31:16] are zero
+  // DESC1 [31:16] is the tag, DESC2 [7] and [31:30] are zero, hhb_ctl reads DESC4 [31:16]
   /* verilator lint_off UNUSEDSIGNAL */
   wire [31:0] desc1 = head_words[63:32];
   wire [31:0] desc2 = head_words[95:64];
@@ -109,44 +110,46 @@ module hhb_ctl_issue #(
   wire head_is_late = b_shifted_reg ? b_next_late_reg : b_head_late_reg;
 
   // state after the sample in stage C, used only when that sample offers nothing
-  wire last_offer = c_valid_reg ? c_offer : prev_offer_reg;
+  // an offer in either of the two samples before holds off the next offer,
+  // because hhb_rsmp takes no job in the two cycles after one
+  wire recent_offer = c_valid_reg ? (c_offer || prev_offer_reg) : (prev_offer_reg || older_offer_reg);
   wire last_in_burst = c_valid_reg ? active_reg : prev_in_burst_reg;
   wire still_active = active_reg && !(c_valid_reg && remain_reg == LEN_ONE);
 
-  wire start_next = b_valid_reg && !last_offer && head_valid && head_is_zero;
-  wire               late_next = b_valid_reg && !last_offer && head_valid && head_is_late &&
+  wire start_next = b_valid_reg && !recent_offer && head_valid && head_is_zero;
+  wire               late_next = b_valid_reg && !recent_offer && head_valid && head_is_late &&
       !still_active && !last_in_burst;
 
   // job record of the head
   reg [JOB_W-1:0] job_next;
   always @(*) begin
     job_next = {JOB_W{1'b0}};
-    job_next[`HHB_JOB_TAG] = desc1[31:16];
-    job_next[`HHB_JOB_CIC_R] = desc2[4:0];
-    job_next[`HHB_JOB_HB] = desc2[6:5];
-    job_next[`HHB_JOB_STEP] = desc3[23:0];
-    job_next[`HHB_JOB_MOD] = desc2[9:8];
-    job_next[`HHB_JOB_RATE] = desc2[11:10];
-    job_next[`HHB_JOB_ZSEL] = desc2[13:12];
-    job_next[`HHB_JOB_DEPTH] = desc2[16:14];
-    job_next[`HHB_JOB_UW_LEN] = desc2[23:17];
-    job_next[`HHB_JOB_SEARCH] = desc2[29:24];
-    job_next[`HHB_JOB_NCW] = desc3[31:24];
-    job_next[`HHB_JOB_PILOT_NP] = desc4[11:0];
-    job_next[`HHB_JOB_PILOT_LP] = desc4[15:12];
-    job_next[`HHB_JOB_UW] = head_uw;
-    job_next[`HHB_JOB_TIM_K1] = tim_k1;
-    job_next[`HHB_JOB_TIM_K2] = tim_k2;
-    job_next[`HHB_JOB_AGC_K] = agc_k;
-    job_next[`HHB_JOB_AGC_TARGET] = agc_level[15:0];
-    job_next[`HHB_JOB_AGC_FLOOR] = agc_level[31:16];
-    job_next[`HHB_JOB_PLL_K1] = pll_k1;
-    job_next[`HHB_JOB_PLL_K2] = pll_k2;
-    job_next[`HHB_JOB_UW_THR] = uw_threshold;
-    job_next[`HHB_JOB_RING] = apsk_ring;
-    job_next[`HHB_JOB_MAX_ITER] = decoder[5:0];
-    job_next[`HHB_JOB_OFFSET] = decoder[11:8];
-    job_next[`HHB_JOB_LATE] = late_next;
+    job_next[`HHB_CTL_JOB_TAG] = desc1[31:16];
+    job_next[`HHB_CTL_JOB_CIC_R] = desc2[4:0];
+    job_next[`HHB_CTL_JOB_HB] = desc2[6:5];
+    job_next[`HHB_CTL_JOB_STEP] = desc3[23:0];
+    job_next[`HHB_CTL_JOB_MOD] = desc2[9:8];
+    job_next[`HHB_CTL_JOB_RATE] = desc2[11:10];
+    job_next[`HHB_CTL_JOB_ZSEL] = desc2[13:12];
+    job_next[`HHB_CTL_JOB_DEPTH] = desc2[16:14];
+    job_next[`HHB_CTL_JOB_UW_LEN] = desc2[23:17];
+    job_next[`HHB_CTL_JOB_SEARCH] = desc2[29:24];
+    job_next[`HHB_CTL_JOB_NCW] = desc3[31:24];
+    job_next[`HHB_CTL_JOB_PILOT_NP] = desc4[11:0];
+    job_next[`HHB_CTL_JOB_PILOT_LP] = desc4[15:12];
+    job_next[`HHB_CTL_JOB_UW] = head_uw;
+    job_next[`HHB_CTL_JOB_TIM_K1] = tim_k1;
+    job_next[`HHB_CTL_JOB_TIM_K2] = tim_k2;
+    job_next[`HHB_CTL_JOB_AGC_K] = agc_k;
+    job_next[`HHB_CTL_JOB_AGC_TARGET] = agc_level[15:0];
+    job_next[`HHB_CTL_JOB_AGC_FLOOR] = agc_level[31:16];
+    job_next[`HHB_CTL_JOB_PLL_K1] = pll_k1;
+    job_next[`HHB_CTL_JOB_PLL_K2] = pll_k2;
+    job_next[`HHB_CTL_JOB_UW_THR] = uw_threshold;
+    job_next[`HHB_CTL_JOB_RING] = apsk_ring;
+    job_next[`HHB_CTL_JOB_MAX_ITER] = decoder[5:0];
+    job_next[`HHB_CTL_JOB_OFFSET] = decoder[11:8];
+    job_next[`HHB_CTL_JOB_LATE] = late_next;
   end
 
   assign counter      = counter_reg;
@@ -234,11 +237,13 @@ module hhb_ctl_issue #(
       remain_reg        <= {LEN_W{1'b0}};
       end_len_reg       <= 1'b0;
       prev_offer_reg    <= 1'b0;
+      older_offer_reg   <= 1'b0;
       prev_in_burst_reg <= 1'b0;
     end else begin
       end_len_reg <= 1'b0;
       if (c_take) begin
         prev_offer_reg    <= c_offer;
+        older_offer_reg   <= prev_offer_reg;
         prev_in_burst_reg <= sob || active_reg;
         if (sob) begin
           active_reg  <= (c_len_reg != LEN_ONE);

@@ -13,10 +13,10 @@ module hhb_acq_chk #(
     input logic [`HHB_KIND_W-1:0] s_mf_tkind,
     input logic s_job_valid,
     input logic s_job_ready,
-    input logic [`HHB_JOB_W-1:0] s_job_data,
+    input logic [`HHB_TIM_JOB_W-1:0] s_job_data,
     input logic m_job_valid,
     input logic m_job_ready,
-    input logic [`HHB_JOB_W-1:0] m_job_data,
+    input logic [`HHB_ACQ_JOB_W-1:0] m_job_data,
     input logic m_uw_valid,
     input logic m_uw_ready,
     input logic m_uw_found,
@@ -29,6 +29,7 @@ module hhb_acq_chk #(
     input logic busy,
     input logic burst_start,
     input logic estimate_start,
+    input logic word_sample,
     input logic est_done,
     input logic [`HHB_TAG_W-1:0] job_tag_reg,
     input logic job_valid_reg,
@@ -88,7 +89,7 @@ module hhb_acq_chk #(
     end else begin
       if (m_job_valid && m_job_ready) begin
         job_ahead <= 1'b1;
-        job_tag   <= m_job_data[`HHB_JOB_TAG];
+        job_tag   <= m_job_data[`HHB_ACQ_JOB_TAG];
       end
       if (sym_take && m_sym_tkind == `HHB_KIND_SOB) begin
         out_open  <= 1'b1;
@@ -208,6 +209,10 @@ module hhb_acq_chk #(
   a_estimate_bound :
   assert property (@(posedge clk) disable iff (rst) estimating |-> estimate_age < ESTIMATE_LIMIT);
 
+  // the estimator's shared multipliers need a free clock after every unique-word symbol
+  a_word_spacing :
+  assert property (@(posedge clk) disable iff (rst) word_sample |=> !word_sample);
+
   // idle means nothing held
   a_idle_empty :
   assert property (@(posedge clk) disable iff (rst)
@@ -254,8 +259,9 @@ bind hhb_acq hhb_acq_chk u_hhb_acq_chk (
     .busy            (busy),
     .burst_start     (burst_start),
     .estimate_start  (estimate_start),
+    .word_sample     (word_sample),
     .est_done        (est_done),
-    .job_tag_reg     (job_reg[`HHB_JOB_TAG]),
+    .job_tag_reg     (job_reg[`HHB_ACQ_JOB_TAG]),
     .job_valid_reg   (job_valid_reg),
     .fifo_s_valid    (fifo_s_valid),
     .fifo_s_ready    (fifo_s_ready),

@@ -61,7 +61,8 @@ def burst_symbols(rng, job, burst):
 
 def make_burst(index, burst, case):
     """Job, raw input words, data symbols and every sent symbol of one burst."""
-    rng = np.random.default_rng(case.get("seed", 1) * 1000 + index)
+    # bursts with the same data_index carry the same data
+    rng = np.random.default_rng(case.get("seed", 1) * 1000 + burst.get("data_index", index))
     r, hb, step = rate_split(burst)
     uw_len = burst.get("uw_len", 32)
     uw = int(rng.integers(0, 1 << 62)) | (int(rng.integers(0, 1 << 62)) << 62)
@@ -76,9 +77,11 @@ def make_burst(index, burst, case):
     overrides = {k: int(v, 0) if isinstance(v, str) else v
                  for k, v in case.get("regs", {}).items()}
     if case.get("gains") is None and "bnts" in case:
-        # control gains: program TIM_LOOP with the requested BnTs and the reset damping
-        overrides["TIM_LOOP"] = (fx_ctl.RESET["TIM_LOOP"] & 0xFFFF0000) | \
-            int(round(case["bnts"] * 65536))
+        # control gains: program TIM_LOOP with the requested BnTs and damping, reset damping by default
+        damping = fx_ctl.RESET["TIM_LOOP"] >> 16
+        if "damping" in case:
+            damping = int(round(case["damping"] * 16384))
+        overrides["TIM_LOOP"] = damping << 16 | int(round(case["bnts"] * 65536))
     regs = fx_ctl.registers(overrides)
     late = burst.get("late", False)
     job = fx_ctl.make_job(desc, regs, late)
@@ -152,8 +155,8 @@ def write_stream(path, beats):
             handle.write("%x %x\n" % (kind, data))
 
 
-def write_jobs(path, jobs):
-    write_stream(path, [(KIND_DATA, pack_job(job)) for job in jobs])
+def write_jobs(path, jobs, link):
+    write_stream(path, [(KIND_DATA, pack_job(job, link)) for job in jobs])
 
 
 def write_tim(case, result, out_dir, rng):
@@ -173,7 +176,7 @@ def write_tim(case, result, out_dir, rng):
         lines.append("%x %x %x\n" % (gap, kind, data))
     with open(os.path.join(out_dir, "tim_in.txt"), "w") as handle:
         handle.writelines(lines)
-    write_jobs(os.path.join(out_dir, "tim_job_in.txt"), result["rsmp_jobs"])
+    write_jobs(os.path.join(out_dir, "tim_job_in.txt"), result["rsmp_jobs"], "rsmp")
 
     # answers after a random part of pass 1 beyond the samples the search needs
     with open(os.path.join(out_dir, "tim_uw_in.txt"), "w") as handle:
@@ -187,7 +190,7 @@ def write_tim(case, result, out_dir, rng):
                             search["needed"] + int(rng.integers(0, case.get("answer_delay", 64))))
             handle.write("%d %d %x %x %x\n" % (index, after, answer[0], answer[1], answer[2]))
     write_stream(os.path.join(out_dir, "mf.txt"), result["mf"])
-    write_jobs(os.path.join(out_dir, "tim_job.txt"), result["tim_jobs"])
+    write_jobs(os.path.join(out_dir, "tim_job.txt"), result["tim_jobs"], "tim")
     write_stream(os.path.join(out_dir, "tim_res.txt"), result["tim_res"])
 
 
@@ -228,12 +231,12 @@ def write_acq(case, result, out_dir):
         lines.append("%x %x %x %x\n" % (mode, need, kind, data))
     with open(os.path.join(out_dir, "acq_mf_in.txt"), "w") as handle:
         handle.writelines(lines)
-    write_jobs(os.path.join(out_dir, "acq_job_in.txt"), result["tim_jobs"])
+    write_jobs(os.path.join(out_dir, "acq_job_in.txt"), result["tim_jobs"], "tim")
     uw_beats = [(KIND_DATA, (a[0] << 32) | (a[1] << 16) | a[2])
                 for a in result["answers"] if a is not None]
     write_stream(os.path.join(out_dir, "uw.txt"), uw_beats)
     write_stream(os.path.join(out_dir, "sym.txt"), result["sym"])
-    write_jobs(os.path.join(out_dir, "acq_job.txt"), result["acq_jobs"])
+    write_jobs(os.path.join(out_dir, "acq_job.txt"), result["acq_jobs"], "acq")
 
 
 # acquisition measurements
@@ -362,6 +365,54 @@ def measure_acq_false(bursts, esn0):
                   "  ".join("%7.3f" % (count / float(bursts)) for count in counts))
 
 
+def measure_acq_threshold(bursts):
+    """False-detection and miss rates against word length and UW_THR at 0 and 12 dB Es/N0."""
+    thresholds = [round(0.3 + 0.05 * step, 2) for step in range(14)]
+    levels = (0.0, 12.0)
+    delay = plan_delay(4)
+    print("UW_THR per length, %.4f Msym/s, window 16 symbols, 6 random lead symbols, "
+          "%d bursts per entry" % (ACQ_RATE / 1e6, bursts))
+    print("  false: found without a word; miss: not found within one symbol of the word")
+    print("  length  UW_THR  false 0 dB  false 12 dB  miss 0 dB  miss 12 dB")
+    picked = {}
+    for length in (8, 16, 32, 64, 128):
+        false = {level: [0] * len(thresholds) for level in levels}
+        miss = {level: [0] * len(thresholds) for level in levels}
+        for index in range(bursts):
+            for level in levels:
+                for with_word in (False, True):
+                    burst = {"rate": ACQ_RATE, "uw_len": length, "timing": (0.37 * index) % 1.0,
+                             "lead": 6, "phase": 0.7 * index, "esn0": level,
+                             "no_uw": not with_word}
+                    job, samples = pass1_samples(index, burst, 1100 + index)
+                    for column, threshold in enumerate(thresholds):
+                        trial = dict(job, uw_thr=int(round(threshold * THRESHOLD_ONE)))
+                        result = fx_acq.search(trial, samples)
+                        found = result is not None and result["found"]
+                        if not with_word:
+                            false[level][column] += int(found)
+                        elif not (found and abs(uw_offset(result, burst) - delay) <= 1.0):
+                            miss[level][column] += 1
+        for column, threshold in enumerate(thresholds):
+            print("  %6d  %6.2f  %10.3f  %11.3f  %9.3f  %10.3f" % (
+                length, threshold, false[0.0][column] / float(bursts),
+                false[12.0][column] / float(bursts), miss[0.0][column] / float(bursts),
+                miss[12.0][column] / float(bursts)))
+
+        # the lowest threshold with no false detection at either level, then misses decide
+        clean = [column for column in range(len(thresholds))
+                 if all(false[level][column] == 0 for level in levels)]
+        choice = clean[0] if clean else len(thresholds) - 1
+        rates = [false[0.0][choice], false[12.0][choice], miss[0.0][choice], miss[12.0][choice]]
+        picked[length] = (thresholds[choice], rates)
+    print("UW_THR to program per length, with its rates")
+    print("  length  UW_THR  register  false 0 dB  false 12 dB  miss 0 dB  miss 12 dB")
+    for length, (threshold, rates) in sorted(picked.items()):
+        print("  %6d  %6.2f  0x%04X    %10.3f  %11.3f  %9.3f  %10.3f" % (
+            (length, threshold, int(round(threshold * THRESHOLD_ONE)))
+            + tuple(count / float(bursts) for count in rates)))
+
+
 def slipped(job, symbols, data, extra):
     """Whether the PLL loses the data symbols of one burst."""
     trial = dict(job, freq_coarse=job["freq_coarse"] + extra)
@@ -444,7 +495,8 @@ def compile_bench(sim, unit, out_dir):
         checkers = [checker] if os.path.exists(os.path.join(ROOT, checker)) else []
         exe = os.path.join(out_dir, "obj", top)
         cmd = ["verilator", "--binary", "--timing", "--assert", "--timescale", "1ns/1ps",
-               "-Wno-fatal", "-Irtl", "-Irtl/gen", "-j", "0", "--top-module", top,
+               "-Wno-fatal", "-Irtl", "-Irtl/gen", "-j", str(len(os.sched_getaffinity(0))),
+               "--top-module", top,
                "--coverage-line", "--coverage-user", "-DHHB_COV_TOP=" + top,
                "-DHHB_COV_DIR=\"%s\"" % out_dir, "-Mdir", os.path.join(out_dir, "obj"),
                "-o", top] + sources(unit) + checkers + ["dv/tests/hhb_cov_file.sv"]
@@ -527,12 +579,15 @@ def measure_targets(gains, bursts_per_rate, bnts=0.01, amplitude=32.0):
               (rate / 1e6, value, 100.0 * (value / bnts - 1.0), k1, k2, delay))
 
 
-def load_cases(pattern):
+def load_cases(pattern, every):
     cases = []
     for path in sorted(glob.glob(os.path.join(ROOT, "dv", "tests", "cases", "*.json"))):
         with open(path) as handle:
             case = json.load(handle)
-        if case.get("suite") == SUITE and fnmatch.fnmatch(case["name"], pattern):
+        if case.get("suite") == SUITE and fnmatch.fnmatch(case["name"], pattern) \
+                and (every or case.get("tier") != "regress"):
+            if not every:
+                case["sims"] = case.get("ci_sims", case.get("sims", list(SIMS)))
             cases.append(case)
     return cases
 
@@ -543,7 +598,10 @@ def main():
     parser.add_argument("--unit", choices=sorted(BENCHES), help="one bench only")
     parser.add_argument("--sim", choices=SIMS, help="one simulator only")
     parser.add_argument("--vectors-only", action="store_true")
-    parser.add_argument("--measure-acq", choices=("timing", "detection", "frequency"),
+    parser.add_argument("--all", action="store_true",
+                        help="every case in every simulator it lists, as make regress runs them")
+    parser.add_argument("--measure-acq",
+                        choices=("timing", "detection", "frequency", "threshold"),
                         help="print an acquisition figure of the model")
     parser.add_argument("--esn0", type=float, default=12.0,
                         help="Es/N0 in dB of the noisy acquisition measurements")
@@ -562,6 +620,9 @@ def main():
     if args.measure_acq == "detection":
         measure_acq_false(args.bursts, args.esn0)
         return 0
+    if args.measure_acq == "threshold":
+        measure_acq_threshold(args.bursts)
+        return 0
     if args.measure_acq == "frequency":
         measure_acq_freq(args.bursts, args.esn0)
         return 0
@@ -573,7 +634,7 @@ def main():
         with open(args.case_file) as handle:
             cases = [json.load(handle)]
     else:
-        cases = load_cases(args.case)
+        cases = load_cases(args.case, args.all)
     if not cases:
         print("no case matches %s" % args.case)
         return 1

@@ -1,5 +1,5 @@
 #!/usr/bin/env python3
-"""Constant tables of hhb_rsmp: CIC shift and fine gain, droop FIR, halfband."""
+"""Constant tables of hhb_rsmp: CIC shift and fine gain, droop FIR, halfband, and the widths that hold the droop taps."""
 
 import argparse
 import math
@@ -135,7 +135,40 @@ def verilog_text(tables):
         value = taps[index]
         literal = f"-16'sd{-value}" if value < 0 else f"16'sd{value}"
         lines.append(f"localparam signed [15:0] RSMP_HB_C{index // 2} = {literal};")
-    lines.append("")
+    lines += [
+        "",
+        "function signed [15:0] rsmp_hb_tap;",
+        "  input integer index;",
+        "  begin",
+        "    case (index)",
+    ]
+    last = (HB_TAPS - 1) // 4
+    for unique in range(last):
+        lines.append(f"      {unique}: rsmp_hb_tap = RSMP_HB_C{unique};")
+    lines += [
+        f"      default: rsmp_hb_tap = RSMP_HB_C{last};",
+        "    endcase",
+        "  end",
+        "endfunction",
+        "",
+        "function integer rsmp_droop_width;",
+        "  input integer tap;",
+        "  begin",
+        "    case (tap)",
+    ]
+    for tap in range(half + 1):
+        largest = max(abs(tables["droop"][r][tap]) for r in range(2, R_MAX + 1))
+        width = largest.bit_length() + 1
+        if tap < half:
+            lines.append(f"      {tap}: rsmp_droop_width = {width};")
+        else:
+            lines.append(f"      default: rsmp_droop_width = {width};")
+    lines += [
+        "    endcase",
+        "  end",
+        "endfunction",
+        "",
+    ]
     return "\n".join(lines)
 
 

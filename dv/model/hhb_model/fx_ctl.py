@@ -52,6 +52,11 @@ EVENT_BITS = {"PUSH_FULL": 0, "DESC_ILLEGAL": 1, "OVF": 2, "LATE": 3, "NO_UW": 4
 
 
 @functools.lru_cache(maxsize=None)
+def timing_correction_table():
+    return tuple(gen_gain_table.timing_correction_table())
+
+
+@functools.lru_cache(maxsize=None)
 def correction_table(delay):
     return tuple(gen_gain_table.correction_table(delay))
 
@@ -86,15 +91,15 @@ def second_order_gains(loop, kd, table):
     zt = (z * theta) >> 14
     den = (1 << 24) + 2 * zt + t2
     c = table[gen_gain_table.table_index(b, z)]
+    cc = (c * c) >> 15
     dk = den * kd
-    return _sat16(_round(zt * c << 15, dk)), _sat16(_round(t2 * c << 21, dk))
+    return _sat16(_round(zt * c << 15, dk)), _sat16(_round(t2 * cc << 21, dk))
 
 
 def gains(regs):
     target = regs["AGC_LEVEL"] & 0xFFFF
     kd_tim = _sat16((target * TIM_KD_FACTOR) >> 16)
-    tim_k1, tim_k2 = second_order_gains(regs["TIM_LOOP"], kd_tim,
-                                        correction_table(gen_gain_table.TIM_LOOP_DELAY))
+    tim_k1, tim_k2 = second_order_gains(regs["TIM_LOOP"], kd_tim, timing_correction_table())
     pll_k1, pll_k2 = second_order_gains(regs["PLL_LOOP"], PLL_KD,
                                         correction_table(gen_gain_table.PLL_LOOP_DELAY))
     b = regs["AGC_LOOP"] & 0xFFFF
@@ -120,7 +125,7 @@ def descriptor_words(desc):
                 | desc["zsel"] << 12 | desc["depth"] << 14 | desc["uw_len"] << 17
                 | desc["search"] << 24)
     words[3] = desc["step"] | desc["ncw"] << 24
-    words[4] = desc["pilot_np"] | desc["pilot_lp"] << 12
+    words[4] = desc["pilot_np"] | desc["pilot_lp"] << 12 | desc.get("uw_thr", 0) << 16
     words[5] = desc["len"]
     for i in range(4):
         words[6 + i] = (desc["uw"] >> (32 * i)) & 0xFFFFFFFF
@@ -142,7 +147,7 @@ def make_job(desc, regs, late):
     job.update(gains(regs))
     job["agc_target"] = regs["AGC_LEVEL"] & 0xFFFF
     job["agc_floor"] = regs["AGC_LEVEL"] >> 16
-    job["uw_thr"] = regs["UW_THRESHOLD"] & 0xFFFF
+    job["uw_thr"] = desc.get("uw_thr", 0) or regs["UW_THRESHOLD"] & 0xFFFF
     job["ring"] = regs["APSK_RING"] & 0xFFFF
     job["max_iter"] = regs["DECODER"] & 0x3F
     job["offset"] = (regs["DECODER"] >> 8) & 0xF
@@ -240,6 +245,7 @@ def run(cycles, pushes, regs, soft_resets=()):
     active = False
     left = 0
     prev_offered = False
+    older_offered = False
     prev_in_burst = False
     sample = 0
 
@@ -263,7 +269,7 @@ def run(cycles, pushes, regs, soft_resets=()):
         return events.setdefault(cycle, {"valid": 0, "sob": 0, "eob": 0, "data": 0})
 
     def flush(threshold):
-        nonlocal active, prev_offered, prev_in_burst, epoch, load_free
+        nonlocal active, prev_offered, older_offered, prev_in_burst, epoch, load_free
         for cycle in [c for c in events if c >= threshold]:
             if events[cycle]["eob"] and cycle in eob_bursts:
                 cut.add(eob_bursts[cycle])
@@ -273,6 +279,7 @@ def run(cycles, pushes, regs, soft_resets=()):
             ghosts.append([len(jobs) - 1, left])
         active = False
         prev_offered = False
+        older_offered = False
         prev_in_burst = False
         del queue[:]
         del ready_at[:]
@@ -309,7 +316,7 @@ def run(cycles, pushes, regs, soft_resets=()):
         head = queue[0] if queue and ready_at[0] is not None and ready_at[0] <= cycle else None
         delta = (counter - head["start"]) & COUNTER_MASK if head else None
         offered = False
-        if not prev_offered and head is not None:
+        if not prev_offered and not older_offered and head is not None:
             if delta == 0:
                 load_free = pop_head(cycle, load_free)
                 if active:
@@ -338,6 +345,7 @@ def run(cycles, pushes, regs, soft_resets=()):
                 event(out + 1)["eob"] = 1
                 eob_bursts[out + 1] = len(jobs) - 1
                 active = False
+        older_offered = prev_offered
         prev_offered = offered
         prev_in_burst = in_burst
         sample += 1
