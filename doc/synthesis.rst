@@ -4,8 +4,8 @@ Synthesis
 The hub build is synthesized with Yosys for the IHP SG13G2 standard cells at
 the slow corner (1.08 V, 125 °C) and timed with OpenSTA at 80 MHz. The
 ``make synth`` target runs both and writes its reports into
-``$(BUILD_DIR)/synth``. It runs outside the per-landing CI. The same SDC is
-meant for the layout flow.
+``$(BUILD_DIR)/synth``. It runs outside the per-landing CI. The layout (below)
+keeps this SDC's budgets at the chip's ports.
 
 Flow
 ----
