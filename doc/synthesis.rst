@@ -753,6 +753,11 @@ They are checked again on the assembled chip after its fill. The run time is
 the wall time of the flow, with its peak memory, and the KLayout DRC took a
 further 10 minutes.
 
+At its floorplan, ``hhb_ctl`` misses its budgets by up to 5.46 ns (total
+-11.44 ns) on combinational paths from the ready input ``m_job_ready`` to the
+sample outputs (``m_smp_eob``), which the budgets do not allow for. The
+ready arrives at 70 % of the period and the sample outputs are due at 35 %.
+
 The router of ``hhb_dil`` starts with about 9,300 violations, most of them
 Metal2 spacing and shorts. The macro placer could align only 7 of the 264 pins
 of each macro to the routing tracks, which is the first suspect.
