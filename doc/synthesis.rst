@@ -4,8 +4,8 @@ Synthesis
 The hub build is synthesized with Yosys for the IHP SG13G2 standard cells at
 the slow corner (1.08 V, 125 °C) and timed with OpenSTA at 80 MHz. The
 ``make synth`` target runs both and writes its reports into
-``$(BUILD_DIR)/synth``. It runs outside the per-landing CI. The same SDC is
-meant for the layout flow.
+``$(BUILD_DIR)/synth``. It runs outside the per-landing CI. The layout (below)
+keeps this SDC's budgets at the chip's ports.
 
 Flow
 ----
@@ -340,22 +340,22 @@ stores and are not listed.
      - 49,152 in all
      - 1P 256 x 48, four
      - over 4,096 bits, the deinterleaver's double buffer (`Deinterleaver`, section Storage)
-   * - ``u_ldpc.u_core.g_group[*].g_post[*].u_post`` (eight)
+   * - ``u_ldpc.u_core.g_group[*].u_group.u_group.g_post[*].u_post`` (eight)
      - 64 x 256 each (24 used)
      - 131,072 in all
      - 1P 64 x 64, four each
      - over 4,096 bits, posteriors of one slot (`Decoder`, section Memories)
-   * - ``u_ldpc.u_core.g_group[*].u_signs`` (four)
+   * - ``u_ldpc.u_core.g_group[*].u_group.u_signs`` (four)
      - 256 x 32 each (176 used)
      - 32,768 in all
      - 2P 256 x 32
      - over 4,096 bits, message signs per edge
-   * - ``u_ldpc.u_core.g_group[*].u_minima`` (four)
+   * - ``u_ldpc.u_core.g_group[*].u_group.u_minima`` (four)
      - 256 x 64 each (240 used)
      - 65,536 in all
      - 2P 256 x 32, two each
      - over 4,096 bits, minima records read over ten cycles
-   * - ``u_ldpc.u_core.g_group[*].u_cnu.u_qbuf`` (four)
+   * - ``u_ldpc.u_core.g_group[*].u_group.u_cnu.u_qbuf`` (four)
      - 64 x 288 each (48 used)
      - 73,728 in all
      - 2P 64 x 32, nine each
@@ -460,3 +460,332 @@ stores and are not listed.
      - 66
      - flops
      - 4,096 bits or less
+
+Layout
+------
+
+The hub build is laid out with the OpenROAD flow scripts on the ``ihp-sg13g2``
+platform at 80 MHz, as hardened blocks. A flat run of the whole build (about
+680,000 cells, 750,000 after buffering) cannot finish in a 300-minute session,
+because the flow routes about 30,000 cells an hour on 8 cores. Every unit is
+therefore a block of its own, and a unit over about 100,000 cells is split at a
+natural boundary, so that every run finishes in about four hours on 8 cores.
+
+``make pnr BLOCK=<block>`` runs the flow for one block in
+``$(PNR_RUNS)/<block>``, by default ``../pnr-runs`` beside the checkout and
+outside the repository, with ``PNR_CORES`` threads (4 by default). It then runs
+the KLayout DRC of the block's GDS and prints the figures. ``make gls
+BLOCK=<block>`` simulates the block's netlist from that run. Neither target is
+part of the per-landing CI.
+
+.. list-table::
+   :header-rows: 1
+
+   * - File
+     - Contents
+   * - ``syn/pnr/config.mk``
+     - flow settings of every block, reads its row of ``blocks.txt``
+   * - ``syn/pnr/blocks.txt``
+     - top module, die size, macros and chip-boundary ports of each block
+   * - ``syn/pnr/block.sdc``
+     - clock and port budgets of every block
+   * - ``syn/pnr/pdn.tcl``
+     - power grid of the standard cells and the macros
+   * - ``syn/pnr/corners.tcl``
+     - slack per corner after extraction, run at the end of the flow
+   * - ``syn/pnr/drc.py``
+     - pin layer copy and KLayout DRC with the PDK's deck
+   * - ``syn/pnr/figures.py``
+     - figures of one or more runs, from the flow's and KLayout's reports
+   * - ``syn/pnr/gls.py``
+     - netlist simulation of a block in an existing testbench
+
+Partition
+~~~~~~~~~
+
+The cells below are those of ``make synth`` for the unit.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Block
+     - Cells
+     - Macros
+     - Boundary
+   * - ``hhb_out``
+     - 3,945
+     - none
+     - the unit
+   * - ``hhb_dil``
+     - 8,041
+     - four 1P 256 x 48
+     - the unit
+   * - ``hhb_ctl``
+     - 29,599
+     - one 2P 256 x 32
+     - the unit
+   * - ``hhb_ldpc_group``, four instances
+     - 21,297 each
+     - eight 1P 64 x 64, three 2P 256 x 32, nine 2P 64 x 32
+     - one lane group of the decoder (`Decoder`, section Lane groups and slots)
+   * - ``hhb_ldpc`` without its groups
+     - about 46,700
+     - one 2P 256 x 32 and the four group blocks
+     - the rest of the decoder
+   * - ``hhb_rsmp``
+     - 52,890
+     - two 2P 256 x 32
+     - the unit
+   * - ``hhb_trk``
+     - 70,907
+     - none
+     - the unit
+   * - ``hhb_tim``
+     - 151,451
+     - one 2P 1024 x 32
+     - to be split, the unit is over 100,000 cells
+   * - ``hhb_acq``
+     - 230,090
+     - five
+     - to be split, the correlator ``hhb_acq_corr`` apart from the rest
+
+Port budgets
+~~~~~~~~~~~~
+
+Every block is timed on its own, so a path between two blocks is split into
+budgets that add up to the clock period. The driving block may take its share
+from its register to its output pin, a margin of 10 % of the period is left to
+the wire between the blocks, and the sum of both is the input delay that the
+receiving block's SDC assumes. The output delay of the driving block is the
+rest of the period. A block that meets its budgets therefore meets the paths to
+its neighbours. A ready output may depend on the data inputs of its stream
+(the deinterleaver's ready follows the kind of the beat offered), so readies
+have a later budget of their own. A ready input must then reach its registers
+within 30 % of the period.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Driving block, register to pin
+     - Wire
+     - Input delay, maximum
+     - Output delay, maximum
+   * - data and valid between blocks
+     - 35 % (4.375 ns)
+     - 10 % (1.25 ns)
+     - 5.625 ns
+     - 8.125 ns
+   * - ready between blocks (port names ending in ``ready``)
+     - 60 % (7.5 ns)
+     - 10 % (1.25 ns)
+     - 8.75 ns
+     - 5.0 ns
+   * - ``soft_rst``
+     - 10 % (1.25 ns), a flop of ``hhb_ctl``
+     - 20 % (2.5 ns), buffer tree across the die
+     - 3.75 ns
+     - 11.25 ns
+   * - chip boundary, and ``rst_n``
+     - 30 % (3.75 ns)
+     - included
+     - 3.75 ns
+     - 3.75 ns
+
+The chip-boundary ports (``s_apb_*``, ``s_axis_*``, ``sync`` and ``irq`` of
+``hhb_ctl``, ``m_axis_*`` of ``hhb_out``) keep the budgets of the chip's SDC,
+described under Constraints. Every minimum input delay between blocks is
+0.3 ns, and every output between blocks must arrive at least 0.3 ns after the
+clock edge, so hold also adds up. Input drive and output load are those of the
+chip's SDC. The port delays refer to the clock at the block's clock pin, so the
+top-level clock tree must reach the clock pins of all blocks with a skew inside
+the wire margin.
+
+The SDC has no false path. Both resets are buffered by the flow and timed as
+above, after placement.
+
+Flow settings
+~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Setting
+     - Value
+     - Reason
+   * - ``SYNTH_HDL_FRONTEND``
+     - ``slang``
+     - the same front end as ``make synth``
+   * - ``SYNTH_ARGS``
+     - ``-noabc``
+     - with the generic ABC pass, adders become slow ripple chains
+   * - ``CORNERS``
+     - ``slow fast``
+     - setup at 1.08 V and 125 °C, hold at 1.32 V and -40 °C
+   * - ``HOLD_SLACK_MARGIN``
+     - 0.2 ns
+     - hold is repaired with a margin for the changes of routing
+   * - ``DIE_AREA``, ``CORE_AREA``
+     - from ``blocks.txt``, the core 20 um inside the die
+     - the power ring needs the 20 um and a core of 100 um or more
+   * - ``ADDITIONAL_LEFS``, ``ADDITIONAL_GDS``, ``ADDITIONAL_SLOW_LIBS``, ``ADDITIONAL_TYP_LIBS``, ``ADDITIONAL_FAST_LIBS``
+     - the views of the block's SRAM macros
+     - the macros come from the PDK
+   * - ``MACRO_PLACE_HALO``
+     - 20 um on each side
+     - room for the macro pins and grid, half the platform's 40 um to keep the dies small
+   * - ``PDN_TCL``
+     - ``syn/pnr/pdn.tcl``
+     - the platform's grid and a macro grid, which joins ``VDD!`` and ``VDDARRAY!`` to VDD and ``VSS!`` to VSS with Metal5 stripes over the Metal4 pins of every macro, tied to TopMetal1
+   * - ``PLACE_DENSITY``
+     - 0.60
+     - below the platform's 0.65, to leave room for routing around the macros
+   * - ``TNS_END_PERCENT``
+     - 100
+     - repair works on every failing endpoint, not only the worst 5 %
+   * - ``FILL_CELLS``
+     - ``sg13g2_fill_1``, ``sg13g2_fill_2``
+     - the decap cells break rule M1.b of the KLayout deck
+   * - ``POST_FINAL_REPORT_TCL``
+     - ``syn/pnr/corners.tcl``
+     - the flow's own metrics give the worst slack over all corners only
+
+``drc.py`` runs the PDK's ``run_drc.py`` on the block's GDS with ``--mp`` set
+to ``PNR_CORES`` and ``--disable_extra_rules``, because the extra rules run on
+one core and take longer than the rest together. Some versions of the flow
+write pin shapes on datatype 16 only, where the deck reads them on datatype 20,
+so ``drc.py`` first copies every datatype-16 shape to datatype 20. The flow
+used here writes its pins on datatype 2 with their labels on 25, and there was
+nothing to copy.
+
+Netlist simulation
+~~~~~~~~~~~~~~~~~~
+
+``make gls BLOCK=<block>`` takes the block's synthesized netlist from its
+layout run (``1_2_yosys.v`` of the flow's synthesis step) and simulates it in
+Icarus Verilog in place of the unit's RTL, inside an existing testbench: the
+deinterleaver's unit bench for ``hhb_dil``, the decoder bench of the case
+``ldpc_short`` for ``hhb_ldpc`` and ``hhb_ldpc_group``, and the top-level case
+``short_qpsk`` of the hub build for every other block, with all other units in
+RTL. The IHP cells are read from the PDK's Verilog models with
+``-gno-specify``, and the macros from the behavioral models in ``dv/models``.
+Every flop and macro word starts unknown. The bench compares the outputs with
+the model bit for bit as in the RTL runs. A shell around the netlist also
+reports every X on an output of the block after the first clock edge with
+``rst_n`` low. The data outputs of a stream (``m_cw_tdata`` beside
+``m_cw_tvalid``) are checked while their valid is high, because data
+registers are not reset. A run that reports an X fails.
+
+Results
+~~~~~~~
+
+The runs below are the steps of ``make pnr`` (the flow command, ``drc.py`` and
+``figures.py``), started one by one on a copy of the source tree outside the
+repository, with ``PNR_CORES=4`` on a shared 8-core machine whose load stayed
+between 15 and 41, so run times are two to four times those of an idle
+machine. Setup is given at the slow corner and hold at the fast corner,
+both after extraction. The router's violations are counted after detailed
+routing, and KLayout's by ``drc.py``. The netlist simulation column comes from
+``make gls``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Block
+     - Cells
+     - Cell area (um²)
+     - Macro area (um²)
+     - Utilization
+     - Setup WNS, TNS (ns)
+     - Hold WNS (ns)
+     - Router DRC
+     - KLayout DRC
+     - Run time
+     - ``make gls``
+   * - ``hhb_out``
+     - 6,135
+     - 110,348
+     - 0
+     - 0.58
+     - +0.144, 0
+     - +0.118
+     - 0
+     - 5, all global density
+     - 99 min, 0.97 GB
+     - pass
+   * - ``hhb_dil``
+     - not finished
+     -
+     -
+     -
+     -
+     -
+     - 4,534 after the second of the router's passes
+     -
+     - over 110 min
+     - fails, X on control outputs
+   * - ``hhb_ctl``
+     - not finished, started after ``hhb_out``
+     -
+     -
+     -
+     -
+     -
+     -
+     -
+     -
+     - not run
+   * - ``hhb_ldpc_group``
+     - queued behind ``hhb_dil``, synthesis done
+     -
+     -
+     -
+     -
+     -
+     -
+     -
+     -
+     - fails, X on data outputs until 1.4 us
+
+The five KLayout violations of ``hhb_out`` are the minimum global densities of
+Activ and of Metal1 to Metal4 (35 %), which the block alone does not reach.
+They are checked again on the assembled chip after its fill. The run time is
+the wall time of the flow, with its peak memory, and the KLayout DRC took a
+further 10 minutes.
+
+At its floorplan, ``hhb_ctl`` misses its budgets by up to 5.46 ns (total
+-11.44 ns) on combinational paths from the ready input ``m_job_ready`` to the
+sample outputs (``m_smp_eob``), which the budgets do not allow for. The
+ready arrives at 70 % of the period and the sample outputs are due at 35 %.
+
+The router of ``hhb_dil`` starts with about 9,300 violations, most of them
+Metal2 spacing and shorts. The macro placer could align only 7 of the 264 pins
+of each macro to the routing tracks, which is the first suspect.
+
+``make gls BLOCK=hhb_out`` passes the case ``short_qpsk`` bit for bit, with no
+X on any output, in 2.4 minutes. ``make gls BLOCK=hhb_dil`` runs the one unit
+case that Icarus runs (``dil_stall``; the others are listed for Verilator
+only). It ends at the bench's time limit after the outputs turn X. The drain's
+``lane_reg[6]`` is never cleared in the netlist: its next value is
+``L & !L`` of its own output ``L`` while the drain is idle, which is 0 but
+evaluates to X from an unknown start, and the X reaches ``m_cw_tvalid``,
+``s_llr_tready``, ``m_job_valid`` and ``busy`` when the first codeword is
+drained. This is the pessimism of X in the simulation, not a fault of the
+logic. A reset of the drain's lane counter would remove it. ``make gls
+BLOCK=hhb_ldpc_group`` (synthesized netlist of the group's run) passes
+``ldpc_short`` bit for bit in 21 minutes, but the groups' ``hd_data``,
+``post_data``, ``upd_out``, ``min_shift``, ``upd_shift`` and ``slot_mode``
+carry X from reset until 1.4 us, while unwritten macro words and unreset
+pipeline registers pass through. These outputs have no valid beside them, so
+the shell counts every X and the run fails.
+
+Not laid out
+~~~~~~~~~~~~
+
+``hhb_rsmp``, ``hhb_tim``, ``hhb_acq`` and ``hhb_trk`` were not laid out,
+because their area is being reworked, and ``hhb_tim`` and ``hhb_acq`` are still
+to be split. The rest of the decoder (``hhb_ldpc`` with the four group blocks as
+macros) needs the abstract of the group block and was not run. The top-level
+assembly of the blocks (floorplan, block placement and the routes between the
+blocks) was not built, because the blocks it needs are not all laid out.
+Until then, not every cell of the hub build lies in a laid-out block.

@@ -1,0 +1,154 @@
+#!/usr/bin/env python3
+"""Netlist simulation of one laid-out block inside an existing testbench."""
+
+import argparse
+import os
+import pathlib
+import re
+import subprocess
+import sys
+
+ROOT = pathlib.Path(__file__).resolve().parents[2]
+sys.path.insert(0, str(ROOT / "dv" / "tests"))
+
+PLATFORM = "ihp-sg13g2"
+
+# testbench of each block: runner module and its arguments
+BENCHES = {
+    "hhb_dil": ("unit_dil", []),
+    "hhb_ldpc": ("run", ["--case", "ldpc_short", "--build", "hub"]),
+    "hhb_ldpc_group": ("run", ["--case", "ldpc_short", "--build", "hub"]),
+}
+TOP_BENCH = ("run", ["--case", "short_qpsk", "--build", "hub"])
+
+PORT_LINE = re.compile(r"^\s*(input|output|inout)\s+(?:wire\s+)?(\[[^\]]+\]\s*)?\\?([\w$]+)\s*;")
+
+
+def netlist_ports(text, top):
+    match = re.search(r"^module\s+%s\s*\(" % re.escape(top), text, re.M)
+    if not match:
+        raise SystemExit(f"gls: no module {top} in the netlist")
+    end = text.index("endmodule", match.end())
+    ports = []
+    for line in text[match.end():end].splitlines():
+        port = PORT_LINE.match(line)
+        if port:
+            ports.append((port.group(1), (port.group(2) or "").strip(), port.group(3)))
+    if not ports:
+        raise SystemExit(f"gls: no ports found in module {top}")
+    return ports
+
+
+def stream_valid(name, outputs):
+    # data registers are not reset, so a stream's data is checked while its valid is high
+    stem = name.rsplit("_", 1)[0] + "_"
+    for valid in (stem + "tvalid", stem + "valid"):
+        if valid in outputs and valid != name:
+            return valid
+    return None
+
+
+def rtl_parameters(rtl_path, top):
+    text = rtl_path.read_text()
+    match = re.search(r"^module\s+%s\s*#\s*\((.*?)\)\s*\(" % re.escape(top), text, re.M | re.S)
+    if not match:
+        return []
+    return re.findall(r"parameter\s+(?:integer\s+)?(\w+)\s*=\s*([^,\n]+)", match.group(1))
+
+
+def write_wrapper(path, top, ports, parameters):
+    # the netlist runs as <top>_gate under a shell that flags X on its outputs
+    # and a parameter that differs from the one the netlist was built with
+    outputs = [name for direction, _, name in ports if direction == "output"]
+    lines = [f"module {top}"]
+    if parameters:
+        lines[0] += " #("
+        lines.append(",\n".join(f"    parameter integer {name} = {value.strip()}"
+                                for name, value in parameters))
+        lines.append(")")
+    lines.append("(")
+    lines.append(",\n".join(f"    {direction} wire {width + ' ' if width else ''}{name}"
+                            for direction, width, name in ports))
+    lines.append(");")
+    lines.append("")
+    lines.append(f"  {top}_gate u_gate (")
+    lines.append(",\n".join(f"      .{name}({name})" for _, _, name in ports))
+    lines.append("  );")
+    lines.append("")
+    for name, value in parameters:
+        lines.append(f"  initial if ({name} != {value.strip()}) "
+                     f"$display(\"ERROR gls: {name} differs from the netlist's\");")
+    names = [name for _, _, name in ports]
+    if "rst_n" in names:
+        in_reset = "!rst_n"
+    elif "rst" in names:
+        in_reset = "rst"
+    else:
+        raise SystemExit(f"gls: {top} has neither rst_n nor rst")
+    lines.append("  reg reset_done = 1'b0;")
+    lines.append(f"  always @(posedge clk) if ({in_reset}) reset_done <= 1'b1;")
+    lines.append("  always @(negedge clk) begin")
+    lines.append(f"    if (reset_done && !({in_reset})) begin")
+    for name in outputs:
+        valid = stream_valid(name, outputs)
+        condition = f"^{name} === 1'bx" if valid is None else f"{valid} && ^{name} === 1'bx"
+        lines.append(f"      if ({condition}) $display(\"ERROR gls: X on {name} of %m at %0t\", $time);")
+    lines.append("    end")
+    lines.append("  end")
+    lines.append("")
+    lines.append("endmodule")
+    path.write_text("\n".join(lines) + "\n")
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("--block", required=True)
+    parser.add_argument("--run", required=True, help="layout run folder of the block")
+    parser.add_argument("--build-dir", required=True)
+    args = parser.parse_args()
+
+    run_dir = pathlib.Path(args.run).resolve()
+    result_dir = run_dir / "results" / PLATFORM / args.block / "base"
+    netlist = result_dir / "1_2_yosys.v"
+    if not netlist.is_file():
+        print(f"gls: missing {netlist}", file=sys.stderr)
+        return 1
+    text = netlist.read_text()
+    modules = re.findall(r"^module\s+(\w+)", text, re.M)
+    if len(modules) != 1:
+        print(f"gls: expected one flat module in {netlist}, found {modules}", file=sys.stderr)
+        return 1
+    top = modules[0]
+
+    out_dir = pathlib.Path(args.build_dir).resolve()
+    out_dir.mkdir(parents=True, exist_ok=True)
+    gate = out_dir / f"{top}_gate.v"
+    gate.write_text(re.sub(r"^module\s+%s\b" % top, f"module {top}_gate", text, count=1, flags=re.M))
+    wrapper = out_dir / f"{top}_wrapper.v"
+    rtl_path = ROOT / "rtl" / f"{top}.v"
+    write_wrapper(wrapper, top, netlist_ports(text, top), rtl_parameters(rtl_path, top))
+
+    cells = pathlib.Path(os.environ["PDK_ROOT"]) / "ihp-sg13g2/libs.ref/sg13g2_stdcell/verilog"
+    rtl_file = f"rtl/{top}.v"
+    runner_name, runner_args = BENCHES.get(args.block, TOP_BENCH)
+    runner = __import__(runner_name)
+    plain_run = subprocess.run
+
+    def gate_level_run(command, *positional, **keywords):
+        # Icarus builds only: the unit's RTL file gives way to the netlist
+        if isinstance(command, list) and command and command[0] == "iverilog":
+            if rtl_file not in command:
+                raise SystemExit(f"gls: {rtl_file} is not in the bench's sources")
+            command = [word for word in command if word != rtl_file]
+            command[1:1] = ["-gno-specify"]
+            command += [str(wrapper), str(gate), str(cells / "sg13g2_stdcell.v"),
+                        str(cells / "sg13g2_udp.v")]
+        return plain_run(command, *positional, **keywords)
+
+    runner.subprocess.run = gate_level_run
+    sys.argv = [runner_name, "--sim", "icarus", "--build-dir", str(out_dir)] + runner_args
+    return runner.main()
+
+
+if __name__ == "__main__":
+    sys.exit(main())
