@@ -23,6 +23,7 @@ elab:
 	@echo "elab: hub and soft builds clean"
 
 test:
+	$(PYTHON) dv/tests/check_tables.py
 	$(PYTHON) dv/tests/check_frontend_response.py
 	$(PYTHON) dv/tests/unit_front.py --build-dir $(BUILD_DIR)/front
 	$(PYTHON) dv/tests/unit_dil.py --build-dir $(BUILD_DIR)/dil
@@ -80,6 +81,7 @@ coverage:
 # every case in every build and simulator it lists, then coverage over those runs
 # the bench builds of make test are shared, and Verilator skips those whose sources are unchanged
 regress:
+	$(PYTHON) dv/tests/check_tables.py
 	$(PYTHON) dv/tests/check_frontend_response.py
 	$(PYTHON) dv/tests/unit_front.py --all --build-dir $(BUILD_DIR)/front
 	$(PYTHON) dv/tests/unit_dil.py --all --build-dir $(BUILD_DIR)/dil

@@ -138,8 +138,10 @@ module hhb_dil_drain (
     end
   end
 
+  // the walk registers are cleared in reset too, so a netlist started from
+  // unknown values leaves reset with a known lane count
   always @(posedge clk) begin
-    if (state_reg == ST_IDLE) begin
+    if (rst || (state_reg == ST_IDLE)) begin
       col_reg <= 6'd0;
       col_left_reg <= ev_rows + {{(IDX_W - 1) {1'b0}}, (ev_long != 6'd0)};
       ptr_reg[0] <= {IDX_W{1'b0}};

@@ -2,6 +2,7 @@
 
 import functools
 import os
+import re
 import sys
 
 from .job import empty_job
@@ -52,18 +53,28 @@ EVENT_BITS = {"PUSH_FULL": 0, "DESC_ILLEGAL": 1, "OVF": 2, "LATE": 3, "NO_UW": 4
 
 
 @functools.lru_cache(maxsize=None)
+def _committed_tables():
+    """Correction tables of the committed include, which the generator writes and
+    check_tables.py compares with a fresh run of the generator."""
+    with open(gen_gain_table.TABLE_FILE, encoding="ascii") as handle:
+        text = handle.read()
+    tables = {}
+    for name in ("TIM", "PLL", "AGC"):
+        body = re.search(r"%s_CORRECTION = \{(.*?)\};" % name, text, re.S).group(1)
+        tables[name] = tuple(reversed([int(value) for value in re.findall(r"16'd(\d+)", body)]))
+    return tables
+
+
 def timing_correction_table():
-    return tuple(gen_gain_table.timing_correction_table())
+    return _committed_tables()["TIM"]
 
 
-@functools.lru_cache(maxsize=None)
-def correction_table(delay):
-    return tuple(gen_gain_table.correction_table(delay))
+def correction_table():
+    return _committed_tables()["PLL"]
 
 
-@functools.lru_cache(maxsize=None)
 def agc_correction_table():
-    return tuple(gen_gain_table.agc_correction_table(gen_gain_table.AGC_LOOP_DELAY))
+    return _committed_tables()["AGC"]
 
 
 def _sat16(value):
@@ -96,14 +107,16 @@ def second_order_gains(loop, kd, table):
     return _sat16(_round(zt * c << 15, dk)), _sat16(_round(t2 * cc << 21, dk))
 
 
-def gains(regs):
+def gains(regs, tables=None):
+    """Gains of a register set, from the committed tables or from fresh ones."""
+    tables = tables or {"TIM": timing_correction_table(), "PLL": correction_table(),
+                        "AGC": agc_correction_table()}
     target = regs["AGC_LEVEL"] & 0xFFFF
     kd_tim = _sat16((target * TIM_KD_FACTOR) >> 16)
-    tim_k1, tim_k2 = second_order_gains(regs["TIM_LOOP"], kd_tim, timing_correction_table())
-    pll_k1, pll_k2 = second_order_gains(regs["PLL_LOOP"], PLL_KD,
-                                        correction_table(gen_gain_table.PLL_LOOP_DELAY))
+    tim_k1, tim_k2 = second_order_gains(regs["TIM_LOOP"], kd_tim, tables["TIM"])
+    pll_k1, pll_k2 = second_order_gains(regs["PLL_LOOP"], PLL_KD, tables["PLL"])
     b = regs["AGC_LOOP"] & 0xFFFF
-    c = agc_correction_table()[gen_gain_table.agc_index(b)]
+    c = tables["AGC"][gen_gain_table.agc_index(b)]
     agc_k = _sat16(_round(b * c << 16, ((1 << 16) + 2 * b) * target))
     return {"tim_k1": tim_k1, "tim_k2": tim_k2, "agc_k": agc_k,
             "pll_k1": pll_k1, "pll_k2": pll_k2}
