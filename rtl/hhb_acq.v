@@ -1,29 +1,29 @@
 `include "hhb_defs.vh"
 
 module hhb_acq (
-    input  wire                   clk,
-    input  wire                   rst_n,
-    input  wire                   soft_rst,
-    input  wire                   s_mf_tvalid,
-    output wire                   s_mf_tready,
-    input  wire [           31:0] s_mf_tdata,
-    input  wire [`HHB_KIND_W-1:0] s_mf_tkind,
-    input  wire                   s_job_valid,
-    output wire                   s_job_ready,
+    input  wire                      clk,
+    input  wire                      rst_n,
+    input  wire                      soft_rst,
+    input  wire                      s_mf_tvalid,
+    output wire                      s_mf_tready,
+    input  wire [              31:0] s_mf_tdata,
+    input  wire [   `HHB_KIND_W-1:0] s_mf_tkind,
+    input  wire                      s_job_valid,
+    output wire                      s_job_ready,
     input  wire [`HHB_TIM_JOB_W-1:0] s_job_data,
-    output wire                   m_job_valid,
-    input  wire                   m_job_ready,
+    output wire                      m_job_valid,
+    input  wire                      m_job_ready,
     output wire [`HHB_ACQ_JOB_W-1:0] m_job_data,
-    output wire                   m_uw_valid,
-    input  wire                   m_uw_ready,
-    output wire                   m_uw_found,
-    output wire [           15:0] m_uw_pos,
-    output wire [           15:0] m_uw_frac,
-    output wire                   m_sym_tvalid,
-    input  wire                   m_sym_tready,
-    output wire [           31:0] m_sym_tdata,
-    output wire [`HHB_KIND_W-1:0] m_sym_tkind,
-    output wire                   busy
+    output wire                      m_uw_valid,
+    input  wire                      m_uw_ready,
+    output wire                      m_uw_found,
+    output wire [              15:0] m_uw_pos,
+    output wire [              15:0] m_uw_frac,
+    output wire                      m_sym_tvalid,
+    input  wire                      m_sym_tready,
+    output wire [              31:0] m_sym_tdata,
+    output wire [   `HHB_KIND_W-1:0] m_sym_tkind,
+    output wire                      busy
 );
 
   localparam integer JOB_W = `HHB_ACQ_JOB_W;
@@ -260,15 +260,15 @@ module hhb_acq (
 
   always @(posedge clk) begin
     if (job_take) begin
-      job_reg         <= {JOB_W{1'b0}};
+      job_reg                        <= {JOB_W{1'b0}};
       job_reg[`HHB_ACQ_JOB_FROM_TIM] <= s_job_data[`HHB_TIM_JOB_ONWARD];
-      uw_reg          <= load_uw;
-      uw_last_reg     <= load_last;
-      uw_threshold_reg <= s_job_data[`HHB_TIM_JOB_UW_THR];
-      tap_sign_reg    <= tap_sign_next[TAPS-1:0];
-      tap_enable_reg  <= tap_enable_next;
-      pair_delay_reg  <= {load_last, 1'b0};
-      window_last_reg <= window_next;
+      uw_reg                         <= load_uw;
+      uw_last_reg                    <= load_last;
+      uw_threshold_reg               <= s_job_data[`HHB_TIM_JOB_UW_THR];
+      tap_sign_reg                   <= tap_sign_next[TAPS-1:0];
+      tap_enable_reg                 <= tap_enable_next;
+      pair_delay_reg                 <= {load_last, 1'b0};
+      window_last_reg                <= window_next;
     end else begin
       if (in_state_reg == IN_DRAIN && drained && answer_due_reg) begin
         job_reg[`HHB_ACQ_JOB_NO_UW]     <= 1'b1;

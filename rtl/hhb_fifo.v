@@ -16,7 +16,7 @@ module hhb_fifo #(
 
   localparam integer PTR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1;
   localparam integer LAST_PTR = DEPTH - 1;
-  
+
   reg [WIDTH-1:0] mem_reg[0:DEPTH-1];
   reg [PTR_W-1:0] wr_ptr_reg;
   reg [PTR_W-1:0] rd_ptr_reg;

@@ -1,26 +1,26 @@
 `include "hhb_defs.vh"
 
 module hhb_rsmp (
-    input  wire                  clk,
-    input  wire                  rst_n,
-    input  wire                  soft_rst,
-    input  wire                  s_smp_tvalid,
+    input  wire                       clk,
+    input  wire                       rst_n,
+    input  wire                       soft_rst,
+    input  wire                       s_smp_tvalid,
     // bits [15:12] and [31:28] only repeat the sign
     /* verilator lint_off UNUSEDSIGNAL */
-    input  wire [          31:0] s_smp_tdata,
+    input  wire [               31:0] s_smp_tdata,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  wire                  s_smp_sob,
-    input  wire                  s_smp_eob,
-    input  wire                  s_job_valid,
-    output wire                  s_job_ready,
-    input  wire [`HHB_CTL_JOB_W-1:0] s_job_data,
-    output wire                  m_job_valid,
-    input  wire                  m_job_ready,
+    input  wire                       s_smp_sob,
+    input  wire                       s_smp_eob,
+    input  wire                       s_job_valid,
+    output wire                       s_job_ready,
+    input  wire [ `HHB_CTL_JOB_W-1:0] s_job_data,
+    output wire                       m_job_valid,
+    input  wire                       m_job_ready,
     output wire [`HHB_RSMP_JOB_W-1:0] m_job_data,
-    output wire                  m_smp_tvalid,
-    output wire [          31:0] m_smp_tdata,
-    output wire [           2:0] m_smp_tkind,
-    output wire                  busy
+    output wire                       m_smp_tvalid,
+    output wire [               31:0] m_smp_tdata,
+    output wire [                2:0] m_smp_tkind,
+    output wire                       busy
 );
 
   localparam integer JOB_W = `HHB_RSMP_JOB_W;
