@@ -41,6 +41,7 @@ module hhb_trk_chk (
     input wire                       pll_b_loop,
     input wire                       pll_c_loop,
     input wire                       demap_compute,
+    input wire [                8:0] demap_phase,
     input wire                       front_turn
 );
 
@@ -256,6 +257,17 @@ module hhb_trk_chk (
   assert property (@(posedge clk) disable iff (rst) demap_compute |=> !demap_compute)
   else $error("two symbols in consecutive clocks at the demapper");
 
+  // each stage's first-half flag is the symbol that entered as many clocks before
+  reg [8:0] demap_history_reg;
+
+  always @(posedge clk) begin
+    if (rst) demap_history_reg <= 9'd0;
+    else demap_history_reg <= {demap_history_reg[7:0], demap_compute};
+  end
+
+  assert property (@(posedge clk) disable iff (rst) demap_phase == demap_history_reg)
+  else $error("demapper stage flags differ from the symbols taken");
+
   assert property (@(posedge clk) disable iff (rst) front_turn |=> !front_turn)
   else $error("two symbols in consecutive clocks at the cordic");
 
@@ -332,5 +344,6 @@ bind hhb_trk hhb_trk_chk u_trk_chk (
     .pll_b_loop    (u_pll.b_loop_reg),
     .pll_c_loop    (u_pll.c_loop_reg),
     .demap_compute (u_demap.compute),
+    .demap_phase   (u_demap.phase_reg),
     .front_turn    (u_front.turn_reg[0])
 );
