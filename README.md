@@ -32,51 +32,69 @@ for simulation are in `dv/models`.
 ## Running
 
 Requirements: Verilator 5.052, Icarus Verilog 13, Yosys with `read_slang`,
-slang, SymbiYosys, Python 3 with numpy, scipy and galois. `make synth` also
-needs OpenROAD and the IHP SG13G2 PDK in `$PDK_ROOT`.
+slang, SymbiYosys, ccache, Python 3 with numpy, scipy and galois, and the IHP
+SG13G2 PDK in `$PDK_ROOT` (`make elab` reads its SRAM libraries). `make synth`
+also needs OpenROAD, and `make pnr` the OpenROAD flow scripts in `$FLOW_HOME`.
 
 ```
 make lint elab test coverage formal
 make mutants
 ```
 
-`.ci/run` installs what is missing and runs these two lines.
+`.ci/run` installs what is missing and runs these two lines. Restricted to two
+cores (`taskset -c 0,1`) it took 57 min 43 s on a shared, loaded machine
+(3,030 CPU seconds) before this revision's last merges, against a limit of 60
+minutes. Job counts follow `nproc`.
 
 | Target | What it does |
 |---|---|
 | `lint` | Verilator `-Wall` and slang on both builds |
 | `elab` | Yosys elaboration of both builds, fails on a latch, combinational loop, undriven or multiply driven net |
-| `test` | model-generated vectors, unit benches (timing, acquisition, deinterleaver, decoder) and top-level cases in Icarus and Verilator, bit for bit, with the EVM and BnTs of the RTL and a short FER check |
+| `test` | generated tables against their generators, model-generated vectors, unit benches (timing, acquisition, deinterleaver), one case of every feature, corner case and cover point at the top level and on the decoder bench, bit for bit, the EVM and BnTs of the RTL, the decoder throughput cases and a short FER check |
+| `regress` | every case in every build and simulator it lists, then coverage over those runs |
+| `coverage` | line and branch coverage of the RTL over the cases of `test`, and the test plan's cover points |
 | `formal` | SymbiYosys proofs of the queue, the deinterleaver addressing and the decoder's completion bound |
 | `mutants` | the committed mutant table applied one row at a time to a copy of the RTL, each row against its own test |
+| `measure` | EVM and BnTs of the bit-accurate model, the acquisition tables, the timing-loop BnTs grid on the RTL and the PLL bandwidth |
 | `fer` | long FER run of the decoder testbench against the floating-point model |
-| `measure` | EVM and timing-loop BnTs of the bit-accurate model at three rates |
-| `coverage` | line and branch coverage of the RTL over the cases of `test`, and the test plan's cover points |
-| `synth` | Yosys synthesis of the hub build for SG13G2 with the SRAM macros, timed with OpenSTA at 80 MHz |
+| `synth` | Yosys synthesis of the hub build for SG13G2 with the SRAM macros, timed with OpenSTA at 80 MHz (`SYNTH_TOP=<unit>` for one unit) |
+| `pnr` | OpenROAD flow of one hardened block (`BLOCK=<name>`), with KLayout DRC and the figures of the run |
+| `gls` | the synthesized netlist of one block in place of its RTL in an existing bench, from unknown initial values |
 
 ## Features
 
 - APB4 register file with a 16-entry descriptor queue held in one 2P SRAM
   macro (staging writes wait while a push is stored), 48-bit sample counter
-  with sync, modular start and late detection, bursts that end by their own
-  length, loop gain calculator with a delay-correction table, events, counters
-  and interrupt, soft reset.
+  with sync, modular start and late detection, starts at least three samples
+  apart, bursts that end by their own length, a unique-word threshold per
+  descriptor (`UW_THR`, zero takes `UW_THRESHOLD`), one shared multiply-divide
+  unit for the loop gains with delay-correction tables from the specified
+  loops, events, counters and interrupt, soft reset.
 - Four-stage CIC (R 1 to 16, 28-bit registers), fine gain, droop FIR and two
-  halfbands, with the outgoing burst finished on shadow state at a burst switch.
-- 1,024-sample burst buffer with two-pass acquisition, cubic Farrow with fitted
-  8-tap branches, 25-tap RRC matched filter, AGC on the detector input, Gardner
-  detector behind a five-tap prefilter, PI loop with an integral-only clamp,
-  closing in 17 clocks so the replay keeps up with back-to-back bursts.
-- Differential unique-word correlator up to 128 symbols, fractional timing,
-  Luise-Reggiannini frequency, phase, amplitude and SNR estimates.
+  halfbands with only their non-zero taps, the second halfband shared between I
+  and Q, with the outgoing burst finished on shadow state at a burst switch.
+- 1,024-sample burst buffer with two-pass acquisition, cubic Farrow with 8-tap
+  branches fitted symmetric about the window centre and folded, 25-tap folded
+  RRC matched filter, AGC on the detector input, Gardner detector behind a
+  five-tap prefilter, AGC and detector arithmetic shared over two clocks per
+  symbol, PI loop with an integral-only clamp, closing in 17 clocks so the
+  replay keeps up with back-to-back bursts.
+- Differential unique-word correlator up to 128 symbols with sums that grow tap
+  by tap and a registered delay-line read, fractional timing,
+  Luise-Reggiannini frequency, phase, amplitude and SNR estimates on four
+  shared multipliers.
 - Derotator, pilot-aided decision-directed PLL, max-log demapper for QPSK, 8PSK
-  and 16APSK with programmable ring ratio, exact symbol count with TRUNC fill.
+  and 16APSK with programmable ring ratio, demapper and angle CORDIC shared
+  over two clocks per symbol, exact symbol count with TRUNC fill.
 - Row-column deinterleaver (1 to 8 columns per bit) into one double buffer of
   four 1P 256x48 macros, banked by column parity.
 - Layered offset-min-sum decoder on the project's own QC codes (rates 1/2, 2/3,
-  3/4, 5/6; Z = 32, 64, 128), four 32-lane groups with two slots each, message
-  signs and minima in separate deep macros, posteriors and q buffers in macros, exact early
-  stop, completion tracked only over started groups.
+  3/4, 5/6; Z = 32, 64, 128), four 32-lane groups (`hhb_ldpc_group`) with two
+  slots each, message signs and minima in separate deep macros, posteriors and
+  q buffers in macros, exact early stop, completion tracked only over started
+  groups.
+- Job records that carry on each link only the fields a later unit or the
+  status record reads (376 bits out of `hhb_ctl`, 129 into the decoder).
 - AXI4-Stream output with tag in TUSER, a six-word status record per burst,
   soft-reset closing of an open burst with ABORT.
 
