@@ -267,7 +267,7 @@ The move of the descriptor queue from flops into one 2P 256x32 macro, and the re
      - passes (bandwidth within 3 % in the generator's loop model, no make target measures it)
    * - Soft reset during a store, a refused PUSH, the issue state after a soft reset, the spacing of late pops and the gain calculation bound were stated differently or not at all.
      - low
-     - One rule each in the control and interface chapters: the store is abandoned in the first soft-reset cycle, a refused PUSH waits and starts no store, the issue state is cleared, late pops follow 2, 12 and then 10 cycles apart, and the new gains are seen at most 380 cycles after the last start.
+     - One rule each in the control and interface chapters: the store is abandoned in the first soft-reset cycle, a refused PUSH waits and starts no store, the issue state is cleared, late pops follow 3, 11 and then 10 cycles apart, and the new gains are seen at most 380 cycles after the last start.
      - checker assertions, ``ctl_resets``, ``ctl_registers``, ``ctl_late_chain``
      - passes
    * - The timing correction table is computed from a loop in which the whole correction moves the on-time interpolant of symbol k + D and the integral includes the current error, while the specified loop moves it by half and adds the error later. The bandwidth comes out 1 to 3 % high at BnTs 0.01 and damping 0.707, 5 to 9 % at 0.02, and 34 to 42 % at damping 0.5 and BnTs 0.02.
@@ -325,3 +325,13 @@ The move of the descriptor queue from flops into one 2P 256x32 macro, and the re
      - The 32-lane group is a module of its own (``hhb_ldpc_group``), instantiated four times by ``hhb_ldpc_core``, so the layout hardens it once. The logic is unchanged and instance paths gain ``u_group``.
      - ``ldpc_short`` and every decoder case, bit exact in both simulators; ``make pnr BLOCK=hhb_ldpc_group``
      - passes; the group's layout has not finished
+   * - The job store of the decoder still writes 16 words of 32 bits per job, although the job record into the decoder is 129 bits and its onward part 117, so a job takes 16 cycles of the store where 4 would do.
+     - low
+     - None in this revision. Four words per job would shorten the wait of the next start of codeword and could move the store into flops. Listed.
+     - ``ldpc_job_store``
+     - passes, not changed
+   * - A hub that leaves ``UW_THR`` at zero takes ``UW_THRESHOLD`` at each burst's start, and a register write cannot be timed between two starts of a full queue.
+     - low
+     - A descriptor's ``UW_THR`` sets the threshold per burst, and the acquisition chapter gives the value per word length. The register serves only hubs with one word length.
+     - ``uw_thr_desc``
+     - passes

@@ -127,9 +127,9 @@ not found. An EOP can also end a pass 1 whose answer arrives late, which
 depends on timing, so the model lists only the EOPs that every timing requires
 and the comparison skips any other. The job field ``UW_FRAC`` holds the
 answer's unsigned fraction as the 16-bit two's complement value that
-``job.py`` declares for it. The tracking job leaves ahead of its burst, so its
-``TRUNC`` and ``FREQ_TRACK`` fields carry 0 and ``FREQ_COARSE``, and
-``fx_trk.process()`` returns the real values as burst results.
+``job.py`` declares for it. The tracking job leaves ahead of its burst, so
+``TRUNC`` and the tracked frequency travel only in the result record of
+``hhb_trk``, which ``fx_trk.process()`` returns.
 
 Floating-point front end
 ------------------------

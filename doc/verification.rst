@@ -221,7 +221,7 @@ The master takes PRDATA, PSLVERR and PREADY 1 ns into the access phase, ahead
 of the edge that completes the transfer, because the PSLVERR of a push depends
 on the queue level that this edge changes.
 
-The command files read ``ID``, wait 200 cycles and expect ``STATUS.GAIN_BUSY``
+The command files read ``ID``, wait 420 cycles and expect ``STATUS.GAIN_BUSY``
 low, read the five gain registers, push every descriptor of the case, start the
 samples, and once the last burst has ended and ``STATUS.IDLE`` is set read the
 event counters and expect ``EVENTS.OVF`` clear. A descriptor pushed at a given
@@ -731,7 +731,7 @@ test`` that cover the same feature.
      - ``throughput``
    * - ``ctl_late_chain``
      - ``late_descriptor``, ``ctl_sync_late``
-   * - ``apb_wait_desc9``, ``apb_wait_full``, ``apb_wait_late``, ``apb_wait_close_starts`` (known issue)
+   * - ``apb_wait_desc9``, ``apb_wait_full``, ``apb_wait_late``
      - ``apb_wait_push``, ``ctl_registers``
    * - ``backpressure_hold``
      - ``backpressure``
