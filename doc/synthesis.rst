@@ -139,77 +139,91 @@ Results
 -------
 
 The figures below were measured by ``make synth`` on the hub build at the slow
-corner. The run took 24 minutes on one core. Cells and area are counted in the
-Yosys netlist, before the buffers of ``repair_design``, which adds 74,858. A
-unit's figures include its flop-built stores.
+corner, before and after the area rework of the front end, the gain calculator
+and the job records. Cells and area are counted in the Yosys netlist, before
+the buffers of ``repair_design``. A unit's figures include its flop-built
+stores. The macros are the same 94 in both runs (6.04 mm²).
 
 .. list-table::
    :header-rows: 1
 
    * - Unit
-     - Cells
-     - Flops
-     - Macros
-     - Cell area (um²)
-     - Macro area (um²)
+     - Cells before
+     - Cells after
+     - Flops before
+     - Flops after
+     - Cell area before (um²)
+     - Cell area after (um²)
    * - ``hhb_ctl``
      - 29,599
+     - 20,280
      - 4,232
-     - 1
+     - 3,199
      - 449,571
-     - 96,267
+     - 319,630
    * - ``hhb_rsmp``
      - 52,890
+     - 36,044
      - 6,282
-     - 2
+     - 4,777
      - 791,630
-     - 192,533
+     - 563,496
    * - ``hhb_tim``
      - 151,451
+     - 107,888
      - 13,342
-     - 1
+     - 10,725
      - 2,126,767
-     - 264,167
+     - 1,574,337
    * - ``hhb_acq``
      - 230,090
+     - 196,638
      - 24,481
-     - 5
+     - 22,054
      - 3,159,347
-     - 438,728
+     - 2,719,382
    * - ``hhb_trk``
      - 70,907
+     - 53,540
      - 6,972
-     - 0
+     - 5,060
      - 1,002,736
-     - 0
+     - 742,991
    * - ``hhb_dil``
      - 8,041
+     - 6,020
      - 2,420
-     - 4
+     - 1,600
      - 192,369
-     - 283,400
+     - 129,943
    * - ``hhb_ldpc``
      - 131,883
+     - 127,863
      - 24,613
-     - 81
+     - 23,462
      - 2,412,536
-     - 4,761,470
+     - 2,315,339
    * - ``hhb_out``
      - 3,945
+     - 3,945
      - 1,033
-     - 0
+     - 1,033
      - 85,969
-     - 0
+     - 85,969
    * - total
      - 678,806
+     - 552,218
      - 83,375
-     - 94
+     - 71,910
      - 10,220,925
-     - 6,036,565
+     - 8,451,087
 
-The top module holds no cells of its own, because the RAM wrappers and FIFOs
-are all inside the units. The total area is 16.26 mm², of which the macros
-take 6.04 mm².
+The hub takes 552,218 cells against the target of 480,000. The blocks that hold
+it up are the correlator of ``hhb_acq`` (its 127 transposed taps of 25 to 31
+bits in I and Q are about 15,500 flops), the six general multipliers of the
+Farrow power terms in ``hhb_tim``, which serve one interpolant per clock, and
+the decoder, which the rework did not touch. The total area is 14.49 mm², of
+which the standard cells take 8.45 mm².
 
 .. list-table::
    :header-rows: 1
@@ -242,54 +256,17 @@ take 6.04 mm².
      - 36
      - 1,894,352
 
-The worst setup slack is +1.00 ns, with no failing endpoint. The 10 worst
-endpoints are all in ``hhb_acq``, between +1.00 ns and +1.30 ns, and all start
-at the correlator's delay-line macro.
+The worst setup slack is +1.77 ns, with no failing endpoint, against +1.00 ns
+before the rework. The 10 worst endpoints are all in ``hhb_acq``, between
++1.77 ns and +2.70 ns, and all run from the unique-word length of the job
+record through the estimator's lag sum into its hold registers
+(``u_est.hold_b_re_reg``, ``u_est.hold_b_im_reg``). The correlator's delay-line
+read is now registered, so no path starts at a macro output among them.
 
-.. list-table::
-   :header-rows: 1
-
-   * - Startpoint
-     - Endpoint
-     - Unit
-     - Slack (ns)
-   * - ``u_acq.u_corr.u_delay`` macro, ``B_DOUT[1]``
-     - ``corr_energy[31]``, ``u_corr.even_sum_reg[31]``, ``u_corr.odd_sum_reg[31]``
-     - ``hhb_acq``
-     - +1.00
-   * - ``u_acq.u_corr.u_delay`` macro, ``B_DOUT[1]``
-     - ``u_corr.even_sum_reg[28]``, ``u_corr.odd_sum_reg[28]``
-     - ``hhb_acq``
-     - +1.30
-
-The worst path runs through an adder chain after a macro clock-to-output time
-of about 5.3 ns, so wires can take much of its slack. It is the first path to
-check after placement, and a register on the delay-line output would remove it.
-
-``hhb_rsmp`` was reworked for area after the full run above. The filters are
-folded with exact widths, the second halfband shares its multipliers between I
-and Q, and the variable products use radix-4 digits. The unit on its own
-(``make synth SYNTH_TOP=hhb_rsmp``) gives the figures below before and after
-the rework.
-
-.. list-table::
-   :header-rows: 1
-
-   * - ``hhb_rsmp``
-     - Cells
-     - Flops
-     - Cell area (um²)
-     - Worst setup slack (ns)
-   * - before
-     - 53,063
-     - 6,282
-     - 792,746
-     - +4.37
-   * - after
-     - 36,398
-     - 4,952
-     - 575,385
-     - +4.14
+The per-unit runs (``make synth SYNTH_TOP=<unit>``) time each unit with 3.75 ns
+at each port and gave these worst slacks after the rework: ``hhb_ctl`` +2.36
+ns, ``hhb_rsmp`` +4.14 ns, ``hhb_tim`` +3.87 ns, ``hhb_acq`` +1.59 ns,
+``hhb_trk`` +3.80 ns.
 
 The run does not cover placement, routing, wire parasitics, the clock tree,
 hold timing, the fast corner or the timing of the two resets.

@@ -1558,14 +1558,20 @@ Verilator). The decoder bench was bit exact at every point.
 The required Es/N0 at FER 1e-2 is 1.73 dB for the RTL and 1.71 dB for the
 floating-point decoder, a gap of 0.02 dB against the 0.3 dB allowed.
 
-``check_codes`` passes. In the last run of ``make test`` over every case
-(``JOBS=6``, the list that ``make regress`` now runs) the runner reported 116
-passing runs and three known issues (``apb_wait_close_starts`` in both builds
-and ``ver_pll_step_8psk`` in the hub build), with no failure. The timing and
-acquisition benches passed 17 runs, the deinterleaver bench 4, and
-``measure_timing.py`` 6. In the passing cases every internal stream, job port
-and result port matched the model bit for bit, every check held, and every case
-read ``CNT_OVF`` as zero.
+``check_codes`` passes. In the run of ``.ci/run`` on this revision (8 cores,
+empty HOME, a clean clone) ``check_tables.py`` found all 9 generated tables
+equal to their generators, the runner reported 61 passing top-level,
+decoder-bench and code-check runs with no failure, the timing and acquisition
+benches passed 12 runs and the deinterleaver bench 4, ``measure_timing.py``
+passed 8 figures with the one known issue at 0.3125 Msym/s, and the short FER
+check gave a gap of 0.07 dB. ``make coverage`` over those 70 runs gave 99.5 %
+of lines and 98.6 % of branches with 18 waivers, every test-plan cover point
+hit and six checker cover properties not hit (section Cover points).
+``make formal`` passed its four jobs. MUTANT_RUN REGRESS_RUN The coverage and
+mutant tables above come from the runs of the revision before, where they say
+so. In the passing cases every internal stream, job port and result port
+matched the model bit for bit, every check held, and every case read
+``CNT_OVF`` as zero.
 
 The decoder cases at the limit of 16 iterations gave the figures below
 (``make test``, cases ``ldpc_rate56_z32`` to ``ldpc_rate56_z128``, rate 5/6,
@@ -1594,7 +1600,7 @@ Verilator), against the interval at which 16APSK codewords arrive at
 
 ``throughput`` passes. Pass 2 of its fastest burst requests 699 interpolants
 in 791 clocks and the burst buffer peaks at 390 of 1,024 samples; with the
-widest search window (``throughput_search64``) the peak is 519 samples.
+widest search window (``throughput_search64``) the peak is 521 samples (``make regress``).
 ``ver_pll_step_8psk`` loses its codeword after the frequency step, as the
 tracking chapter states for 8PSK at rate 3/4.
 

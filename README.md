@@ -105,42 +105,57 @@ produced it. Targets are the requirements' figures.
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
-| Recovered-symbol EVM, no noise, 200 ppm, timing loop BnTs 0.01, RTL, worst of 3 bursts (20, 2.5, 0.3125 Msym/s) | at or below -35 dB | -38.6, -40.3, -38.9 dB | `make test` (`measure_timing.py`) |
-| Timing-loop BnTs, programmed 0.01, RTL (20, 2.5, 0.3125 Msym/s) | within 10 % | +5.2, +2.8, -2.3 % | `make test` (`measure_timing.py`) |
+| Recovered-symbol EVM, no noise, 200 ppm, timing loop BnTs 0.01, RTL, worst of 3 bursts (20, 2.5, 0.3125 Msym/s) | at or below -35 dB | -39.3, -40.7, -39.6 dB | `make test` (`measure_timing.py`) |
+| Timing-loop BnTs, programmed 0.01, damping 0.707, RTL (20, 2.5, 0.3125 Msym/s) | within 10 % | +4.9, +0.1, -3.9 % | `make test` (`measure_timing.py`) |
+| Timing-loop BnTs, programmed 0.02, damping 0.5, RTL (20, 2.5, 0.3125 Msym/s) | within 10 % | +7.1, +2.8, +65.8 % (the last a known issue) | `make test` (`measure_timing.py`) |
+| Timing-loop BnTs over BnTs 0.002, 0.01, 0.02 and damping 0.5, 0.707, 1.0, RTL | within 10 % | 20 Msym/s -5.8 to +9.5 %; 2.5 Msym/s -9.4 to +0.8 % except BnTs 0.002 at -10.6 to -15.0 %; 0.3125 Msym/s -4.8 to -9.0 % at BnTs 0.002 and +10.8 to +117 % at 0.01 and 0.02 (measured before the matched-filter taps were narrowed) | `make measure` (`measure_timing.py`) |
+| PLL noise bandwidth, bit-accurate model, reset setting (BnTs 0.01) and BnTs 0.05 | within 10 % | 0.00997 (-0.3 %) and 0.05021 (+0.4 %) | `make measure` (`measure_pll.py`) |
 | Recovered-symbol EVM at the top level, QPSK, no noise, +/-200 ppm, seven rates from 0.3125 to 20 Msym/s, 14 bursts | at or below -35 dB | every burst passes | `make test` (`ver_evm_rates`) |
-| Timing-loop BnTs at the top level, bursts paired over opposite clock steps (20, 2.5, 0.3125 Msym/s) | within 10 % | passes | `make test` (`ver_bnts_*`) |
-| Recovered-symbol EVM, same conditions, bit-accurate model, worst of 4 bursts, 32 and 600 LSB rms | at or below -35 dB | -37.9, -38.3, -36.1 dB and -39.0, -38.7, -36.2 dB | `make measure` |
-| Timing-loop BnTs, bit-accurate model | within 10 % | -4.5, -4.8, -4.0 % | `make measure` |
-| Required Es/N0 at FER 1e-2, QPSK 1/2, Z = 128, RTL against floating-point model, 2,000 bursts per point | within 0.3 dB | 1.73 dB against 1.71 dB, 0.02 dB (measured before this revision; the decoder's only change since, the macro shape of its q buffers, leaves every decoder case bit exact) | `make fer` |
-| The same at 200 bursts per point | within 0.3 dB | 1.75 dB against 1.68 dB | `make test` (`fer.py --bursts 200`) |
+| Recovered-symbol EVM, same conditions, bit-accurate model, worst of 4 bursts, 32 and 600 LSB rms | at or below -35 dB | -38.6, -39.6, -37.9 dB and -40.1, -39.9, -38.0 dB | `make measure` |
+| Timing-loop BnTs, bit-accurate model, 2,000 ppm rate step, 32 and 600 LSB rms | within 10 % | -8.1, -8.3, -7.2 % and -7.9, -8.1, -6.9 % | `make measure` |
+| Required Es/N0 at FER 1e-2, QPSK 1/2, Z = 128, RTL against floating-point model, 2,000 bursts per point | within 0.3 dB | 1.73 dB against 1.71 dB, 0.02 dB (measured in an earlier revision; the decoder changes since, the group module and the narrower job record, leave every decoder case bit exact) | `make fer` |
+| The same at 200 bursts per point | within 0.3 dB | 1.75 dB against 1.68 dB, 0.07 dB | `make test` (`fer.py --bursts 200`) |
 | Decoder cycles per codeword, 16APSK 5/6, every codeword at 16 iterations (Z = 32, 64, 128) | at most 768, 1,536, 3,072 | 538, 1,066, 2,075 | `make test` (`ldpc_rate56_*`) |
-| Back-to-back one-codeword 16APSK bursts at 20 Msym/s, 128-symbol unique word, 8-symbol guard | no overflow | pass 2 at 699 interpolants in 791 clocks, buffer peak 390 of 1,024 samples (519 with a 64-symbol search window) | `make test` (`throughput`, `throughput_search64`) |
+| Back-to-back one-codeword 16APSK bursts at 20 Msym/s, 128-symbol unique word, 8-symbol guard | no overflow | pass 2 at 699 interpolants in 791 clocks, buffer peak 390 of 1,024 samples | `make test` (`throughput`) |
+| The same with a 64-symbol search window | no overflow | 1,091 interpolants in 1,233 clocks, peak 521 | `make regress` (`throughput_search64`) |
+| `UW_THR` per word length 8, 16, 32, 64, 128, no false detection at 0 and 12 dB Es/N0 in 80 bursts | reported | 0.90, 0.70, 0.55, 0.35, 0.30 (misses in the acquisition chapter) | `make measure` |
 | Front-end chain ripple and alias rejection, every R and HB | contribution below -50 dB | worst -60.8 dB | `make test` (`check_frontend_response.py`) |
-| Bit-exact cases, unit benches, code checks | all pass | 116 top-level, decoder-bench and code-check runs pass and 3 are known issues (`apb_wait_close_starts` in both builds, `ver_pll_step_8psk`); 17 timing and acquisition and 4 deinterleaver unit-bench runs pass | `make test` |
-| Line and branch coverage of the RTL, both builds, each point once over instances and runs | 90 % | 99.5 % lines, 98.4 % branches, 16 waivers, every test-plan cover point hit | `make coverage` |
-| Proofs: queue order (k-induction), deinterleaver index walk (bounded, depth 52 at N = 24, 48, 96), decoder completion bound (k-induction) | pass | pass | `make formal` |
-| Mutants, 30 rows | killed or proved equivalent, at most two waived | 25 killed, 3 proved equivalent, 2 waived | `make mutants` |
-| Setup slack of the full hub build, slow corner, 12.5 ns, before placement | no negative slack | +1.00 ns, 0 failing endpoints; 678,806 cells, 83,375 flops, 94 macros; 16.26 mm2 (macros 6.04 mm2) | `make synth` |
-| Cells per unit (ctl, rsmp, tim, acq, trk, dil, ldpc, out) | reported | 29,599; 52,890; 151,451; 230,090; 70,907; 8,041; 131,883; 3,945 | `make synth` |
+| Bit-exact cases, unit benches, code and table checks | all pass | 9 generated tables match their generators; 61 top-level, decoder-bench and code-check runs pass; 12 timing and acquisition and 4 deinterleaver unit-bench runs pass; `measure_timing.py` 8 pass and 1 known issue | `make test` |
+| Full case list | all pass | REGRESS_FIGURE | `make regress` |
+| Line and branch coverage of the RTL, both builds, each point once over instances and runs | 90 % | 99.5 % lines, 98.6 % branches over the 70 runs of `make test`, 18 waivers, every test-plan cover point hit, 6 checker cover properties not hit (listed below) | `make coverage` |
+| Proofs: queue order (k-induction), deinterleaver index walk (bounded, depth 52 at N = 24, 48, 96), decoder completion bound (k-induction) | pass | pass (four jobs) | `make formal` |
+| Mutants, 30 rows | killed or proved equivalent, at most two waived | MUTANT_FIGURE | `make mutants` |
+| `.ci/run` restricted to two cores | within 60 min | 57 min 43 s on a loaded machine, before the last merges of this revision | `.ci/run` under `taskset -c 0,1` |
+| Hub build, slow corner, 12.5 ns, before placement | 480,000 cells or fewer, no negative slack | 552,218 cells (678,806 before the area rework), 71,910 flops, 94 macros; +1.77 ns, 0 failing endpoints; 14.49 mm2 (macros 6.04 mm2) | `make synth` |
+| Cells per unit (ctl, rsmp, tim, acq, trk, dil, ldpc, out) | reported | 20,280; 36,044; 107,888; 196,638; 53,540; 6,020; 127,863; 3,945 | `make synth` |
+| Layout of `hhb_out`, slow and fast corners | no negative slack, no DRC violation | 6,135 cells, utilization 0.58, setup WNS +0.144 ns, hold WNS +0.118 ns, 0 router DRC, 5 KLayout DRC (global density only, checked at chip level) | `make pnr BLOCK=hhb_out` |
+| Layout of `hhb_dil` | no negative slack, no DRC violation | DIL_FIGURE | `make pnr BLOCK=hhb_dil` |
+| Netlist simulation of `hhb_out` in `short_qpsk` from unknown values | bit exact, no X | passes | `make gls BLOCK=hhb_out` |
 
 ## Known issues
 
 | Item | Reason |
 |---|---|
+| Front-end area | The hub takes 552,218 cells against 480,000 (`make synth`) after one rework. The correlator taps of `hhb_acq` (about 15,500 flops of 25 to 31 bits), the six Farrow power-term multipliers of `hhb_tim` at one interpolant per clock and the untouched decoder hold it up. The correlator's differential products stay at 25 bits, because the range analysis of the acquisition chapter needs them for the weakest and strongest inputs. |
+| Layout | Only `hhb_out` and `hhb_dil` have finished `make pnr`. `hhb_ctl` and `hhb_ldpc_group` were still running when this revision closed, the rest of the decoder needs the group's abstract, the front-end units were not laid out because their RTL changed in this revision, and the top-level assembly is not built, so not every cell of the hub build lies in a laid-out block. |
+| `hhb_ctl` port budget | At its floorplan `hhb_ctl` misses its port budgets by up to 5.46 ns (total -11.44 ns) on a combinational path from `m_job_ready` to `m_smp_eob`. |
+| `hhb_dil` routing | The router starts with about 9,300 violations, because the macro placer aligns only 7 of the 264 pins of each macro to the routing tracks. |
+| Netlist simulation | `make gls BLOCK=hhb_dil` failed on X from the drain's lane counter, which the RTL cleared only in its idle state; the counter is now cleared in reset too, but the layout netlist predates that and the run was not repeated. `make gls BLOCK=hhb_ldpc_group` matches the model bit for bit but six group outputs carry X until 1.4 us after reset. Stream data outputs are checked for X only while their valid is high, because data registers are not reset. |
+| Timing-loop BnTs at 0.3125 Msym/s | One or two of four burst pairs ring or jump after the rate step, which the loop model does not predict. BnTs 0.01 and 0.02 read +10.8 to +117 % (`make measure`), and BnTs 0.02 at damping 0.5 reads +65.8 % (`make test`, known issue). The same gains are within 10 % at 20 Msym/s. Not explained after two attempts. |
+| Timing-loop BnTs 0.002 at 2.5 Msym/s | -10.6 to -15.0 % (`make measure`) against about -4 % in the loop model. Not explained after two attempts. |
 | Fractional timing of unique words shorter than 48 symbols | 0.013 symbol rms at 32 symbols, 0.023 at 16 and 0.068 at 8 with no noise, against 0.01 (`make measure`, acquisition timing table). The correlation maximum of the sent waveform is itself more than 0.01 symbol off at 24 symbols or fewer. A bias table per word is not built. |
-| Short unique words | At `UW_THRESHOLD` 0.5, bursts without a word are reported found in 45 % of cases at 16 symbols and 100 % at 8, because one threshold register serves every length. At 12 dB Es/N0, 16-symbol words leave 2.5 % of bursts above 0.004 cycles per symbol of coarse frequency error, and 5 % slip the PLL at BnTs 0.01 (`make measure`, acquisition tables). |
-| 8PSK frequency step (case `ver_pll_step_8psk`, known issue) | 8PSK rate 3/4 at 18 dB loses its codeword after a step of 0.002 cycles per symbol at the reset PLL BnTs of 0.01, because the peak phase error of the step response (about 19 degrees) comes close to the decision boundary. QPSK at Es/N0 1.5 dB slips cycles at 0.01 and fewer at 0.005. |
-| Timing correction table | The table that corrects the timing-loop gains for the loop delay is computed from a simpler loop than the specified one. At the reset setting (BnTs 0.01, damping 0.707) the measured BnTs is within target; at BnTs 0.02 the bandwidth is 5 to 9 % high, and at damping 0.5 and BnTs 0.02 34 to 42 % (loop-model figures, no make target). |
+| Short unique words | No threshold keeps random symbols out of 8-symbol words and still finds most of them: at `UW_THR` 0.90, 57.5 % are missed at 12 dB and all at 0 dB. At 16 symbols, 0.70 misses 95 % at 0 dB (`make measure`, acquisition threshold table). At 12 dB Es/N0, 16-symbol words leave 2.5 % of bursts above 0.004 cycles per symbol of coarse frequency error. |
+| 8PSK frequency step (case `ver_pll_step_8psk`, known issue) | 8PSK rate 3/4 at 18 dB loses its codeword after a step of 0.002 cycles per symbol at the reset PLL BnTs of 0.01, because the peak phase error of the step response (about 19 degrees) comes close to the decision boundary. |
+| Gain calculation restarts | A loop write during the PLL or AGC steps of a calculation restarts it; only a restart during the timing steps is in a committed test (`ctl_registers`). |
 | Timing chapter wording | Four statements of the timing chapter are not exact enough to predict from: the order of the integral update in the PI stage, the end-of-burst rule's last detector output, an approximate end-of-burst delay, and the symbol at which a correction's move is centred. The bit-accurate model defines them. |
-| Starts two samples apart (case `apb_wait_close_starts`, known issue) | The model takes every offered job, while `hhb_rsmp` refuses a start two cycles after another, so the design reports LATE where the model starts the burst. |
 | Queue load latency | Entries behind the head are read from a 32-bit macro one word per cycle, so chained late pops delay each later descriptor by 10 cycles per load, and one pushed ahead of the counter can still be popped late (`Control`, section Storage). |
-| Gains after `rst_n` at top level | `ctl_gains_after_reset` pushes right after a soft reset only, because the top-level harness cannot push right after `rst_n`. The reset gains are checked after `rst_n` by an assertion in every Verilator case. |
+| Decoder job store | The store still writes 16 words per job although the record into the decoder is 129 bits, so the next start of codeword waits 16 cycles where 4 would do. |
 | AGC bandwidth | The AGC delay correction holds the bandwidth within 3 % up to AGC BnTs 0.03 in the generator's loop model. No make target measures it, and the supported AGC range ends at 0.03. |
-| `make synth` before placement | Timed with an ideal clock and no wires, without hold, fast corner or reset timing. The worst path (+1.00 ns) runs from the correlator's delay-line macro through an adder chain to its sum registers and is the first to check after layout. The macro list is in the synthesis chapter. |
-| Macro depth | The deinterleaver holds 49,152 bits for a 36,864-bit double buffer, and the output queue of `hhb_rsmp` and the unique-word buffer of `hhb_acq` use 256-word macros half empty, set by the macro shapes. The correlator holds about 16,000 flops. |
-| Coverage points not reached | 10 lines and 21 branches, mostly saturation arms (event counters at 2^32, loop integrators, estimator limits) and rare handshakes, and 13 checker cover properties with no hit (`make coverage`). |
+| `make synth` before placement | Timed with an ideal clock and no wires, without hold, fast corner or reset timing. The worst path (+1.77 ns) runs from the job record's word length through the estimator's lag sum in `hhb_acq`. |
+| Macro depth | The deinterleaver holds 49,152 bits for a 36,864-bit double buffer, and the output queue of `hhb_rsmp` and the unique-word buffer of `hhb_acq` use 256-word macros half empty, set by the macro shapes. |
+| Coverage points not reached | Saturation arms (event counters at 2^32, loop integrators, estimator limits) and rare handshakes, and six checker cover properties: two cannot be reached and four are not reached, with reasons in the verification chapter. |
+| Tracking unit's held job and end of burst | Not reached. Holding `m_axis` for 25,000 cycles with 17 empty bursts fills the output unit's record queues first, and 20 empty bursts before a data burst overflowed the timing unit's burst buffer, which the model does not predict. |
 | Mutants waived | M09 (busy flag after reset, ignored by both callers; its induction proof did not conclude) and M29 (OVF of a dropped sample, which no bit-exact case can hold). |
 | Soft build coverage of the sweeps | The modcod sweeps run in the hub build; the soft build runs the `ver_*` cases, `carrier_offsets`, `trunc_burst` and the older top-level cases. |
-| Icarus speed | Icarus runs the whole top level at a few hundred cycles per second, so `make test` runs `short_qpsk`, `apb_wait_push`, `ldpc_short`, `ldpc_soft_reset`, the decoder reset cases while loading and at the output, and the unit benches in Icarus, and the other cases in Verilator only. |
-| CI time | `.ci/run` takes about 45 minutes on 8 cores against the half-hour aim; `make test` alone took 22 minutes at `JOBS=6`, most of it the Verilator top-level cases. |
-| Layout | `make pnr` is not built. |
+| Icarus speed | Icarus runs the whole top level at a few hundred cycles per second, so `make test` runs `short_qpsk`, `ldpc_short`, `front_short` and `dil_stall` in Icarus, and `make regress` the other Icarus runs. |
+| CI time | `.ci/run` took 57 min 43 s on two cores of a loaded machine (3,030 CPU seconds) against the 45-minute aim and the 60-minute limit, and was not timed on two cores again after the last merges. |
