@@ -691,16 +691,16 @@ routing, and KLayout's by ``drc.py``. The netlist simulation column comes from
      - 99 min, 0.97 GB
      - pass
    * - ``hhb_dil``
+     - 17,105
+     - 282,985
+     - 283,400
+     - 0.69
+     - -0.390, -0.756
+     - -0.012
+     - 0
      - not finished
-     -
-     -
-     -
-     -
-     -
-     - 4,534 after the second of the router's passes
-     -
-     - over 110 min
-     - fails, X on control outputs
+     - 142 min
+     - fails, X on control outputs (netlist before the lane counter reset)
    * - ``hhb_ctl``
      - not finished, started after ``hhb_out``
      -
@@ -713,7 +713,7 @@ routing, and KLayout's by ``drc.py``. The netlist simulation column comes from
      -
      - not run
    * - ``hhb_ldpc_group``
-     - queued behind ``hhb_dil``, synthesis done
+     - not finished, clock tree when this revision closed
      -
      -
      -
@@ -735,9 +735,13 @@ At its floorplan, ``hhb_ctl`` misses its budgets by up to 5.46 ns (total
 sample outputs (``m_smp_eob``), which the budgets do not allow for. The
 ready arrives at 70 % of the period and the sample outputs are due at 35 %.
 
-The router of ``hhb_dil`` starts with about 9,300 violations, most of them
-Metal2 spacing and shorts. The macro placer could align only 7 of the 264 pins
-of each macro to the routing tracks, which is the first suspect.
+The router of ``hhb_dil`` starts with about 11,000 violations, most of them
+Metal2 spacing and shorts, and clears them all in five passes. The macro placer
+could align only 7 of the 264 pins of each macro to the routing tracks. The
+block misses setup by 0.39 ns at the slow corner and hold by 0.012 ns at the
+fast corner on its first attempt. Its figures were read from the flow's reports
+while its KLayout DRC was still running, so ``figures.py`` has not printed
+them.
 
 ``make gls BLOCK=hhb_out`` passes the case ``short_qpsk`` bit for bit, with no
 X on any output, in 2.4 minutes. ``make gls BLOCK=hhb_dil`` runs the one unit

@@ -1567,7 +1567,7 @@ passed 8 figures with the one known issue at 0.3125 Msym/s, and the short FER
 check gave a gap of 0.07 dB. ``make coverage`` over those 70 runs gave 99.5 %
 of lines and 98.6 % of branches with 18 waivers, every test-plan cover point
 hit and six checker cover properties not hit (section Cover points).
-``make formal`` passed its four jobs. MUTANT_RUN REGRESS_RUN The coverage and
+``make formal`` passed its four jobs. ``make mutants`` killed 25 rows and proved M16 and M32 equivalent, with M09 and M29 waived. The proof of M02 failed because the flattened net ``pi_op_divide`` of the shared gain calculator was not in its list of unmatched nets; with it added, a run of that row alone proved it equivalent. ``make regress`` (``JOBS=3``) ran 124 passing runs with ``ver_pll_step_8psk`` the one known issue, 18 timing and acquisition and 4 deinterleaver unit-bench runs, and coverage over its 127 runs of 99.6 % of lines and 98.7 % of branches. The coverage and
 mutant tables above come from the runs of the revision before, where they say
 so. In the passing cases every internal stream, job port and result port
 matched the model bit for bit, every check held, and every case read

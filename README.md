@@ -121,15 +121,15 @@ produced it. Targets are the requirements' figures.
 | `UW_THR` per word length 8, 16, 32, 64, 128, no false detection at 0 and 12 dB Es/N0 in 80 bursts | reported | 0.90, 0.70, 0.55, 0.35, 0.30 (misses in the acquisition chapter) | `make measure` |
 | Front-end chain ripple and alias rejection, every R and HB | contribution below -50 dB | worst -60.8 dB | `make test` (`check_frontend_response.py`) |
 | Bit-exact cases, unit benches, code and table checks | all pass | 9 generated tables match their generators; 61 top-level, decoder-bench and code-check runs pass; 12 timing and acquisition and 4 deinterleaver unit-bench runs pass; `measure_timing.py` 8 pass and 1 known issue | `make test` |
-| Full case list | all pass | REGRESS_FIGURE | `make regress` |
+| Full case list | all pass | 124 top-level, decoder-bench and code-check runs pass and `ver_pll_step_8psk` is the one known issue; 18 timing and acquisition and 4 deinterleaver unit-bench runs and the 9 table checks pass; coverage over 127 runs 99.6 % lines, 98.7 % branches | `make regress` |
 | Line and branch coverage of the RTL, both builds, each point once over instances and runs | 90 % | 99.5 % lines, 98.6 % branches over the 70 runs of `make test`, 18 waivers, every test-plan cover point hit, 6 checker cover properties not hit (listed below) | `make coverage` |
 | Proofs: queue order (k-induction), deinterleaver index walk (bounded, depth 52 at N = 24, 48, 96), decoder completion bound (k-induction) | pass | pass (four jobs) | `make formal` |
-| Mutants, 30 rows | killed or proved equivalent, at most two waived | MUTANT_FIGURE | `make mutants` |
+| Mutants, 30 rows | killed or proved equivalent, at most two waived | 25 killed, 3 proved equivalent (M02, M16, M32), 2 waived (M09, M29); M02's proof passed after its net list was corrected, in a run of that row alone | `make mutants` |
 | `.ci/run` restricted to two cores | within 60 min | 57 min 43 s on a loaded machine, before the last merges of this revision | `.ci/run` under `taskset -c 0,1` |
 | Hub build, slow corner, 12.5 ns, before placement | 480,000 cells or fewer, no negative slack | 552,218 cells (678,806 before the area rework), 71,910 flops, 94 macros; +1.77 ns, 0 failing endpoints; 14.49 mm2 (macros 6.04 mm2) | `make synth` |
 | Cells per unit (ctl, rsmp, tim, acq, trk, dil, ldpc, out) | reported | 20,280; 36,044; 107,888; 196,638; 53,540; 6,020; 127,863; 3,945 | `make synth` |
 | Layout of `hhb_out`, slow and fast corners | no negative slack, no DRC violation | 6,135 cells, utilization 0.58, setup WNS +0.144 ns, hold WNS +0.118 ns, 0 router DRC, 5 KLayout DRC (global density only, checked at chip level) | `make pnr BLOCK=hhb_out` |
-| Layout of `hhb_dil` | no negative slack, no DRC violation | DIL_FIGURE | `make pnr BLOCK=hhb_dil` |
+| Layout of `hhb_dil` | no negative slack, no DRC violation | 17,105 cells and 4 macros, utilization 0.69, setup WNS -0.390 ns (TNS -0.756 ns) at the slow corner, hold WNS -0.012 ns at the fast corner, 0 router DRC after routing, 2 h 22 min; first attempt, misses; read from the flow's reports while KLayout DRC was still running | `make pnr BLOCK=hhb_dil` |
 | Netlist simulation of `hhb_out` in `short_qpsk` from unknown values | bit exact, no X | passes | `make gls BLOCK=hhb_out` |
 
 ## Known issues
@@ -137,7 +137,7 @@ produced it. Targets are the requirements' figures.
 | Item | Reason |
 |---|---|
 | Front-end area | The hub takes 552,218 cells against 480,000 (`make synth`) after one rework. The correlator taps of `hhb_acq` (about 15,500 flops of 25 to 31 bits), the six Farrow power-term multipliers of `hhb_tim` at one interpolant per clock and the untouched decoder hold it up. The correlator's differential products stay at 25 bits, because the range analysis of the acquisition chapter needs them for the weakest and strongest inputs. |
-| Layout | Only `hhb_out` and `hhb_dil` have finished `make pnr`. `hhb_ctl` and `hhb_ldpc_group` were still running when this revision closed, the rest of the decoder needs the group's abstract, the front-end units were not laid out because their RTL changed in this revision, and the top-level assembly is not built, so not every cell of the hub build lies in a laid-out block. |
+| Layout | Only `hhb_out` and `hhb_dil` have finished the flow of `make pnr`, and `hhb_dil` misses setup by 0.39 ns and hold by 0.012 ns on its first attempt. `hhb_ctl` and `hhb_ldpc_group` were still running when this revision closed, the rest of the decoder needs the group's abstract, the front-end units were not laid out because their RTL changed in this revision, and the top-level assembly is not built, so not every cell of the hub build lies in a laid-out block. |
 | `hhb_ctl` port budget | At its floorplan `hhb_ctl` misses its port budgets by up to 5.46 ns (total -11.44 ns) on a combinational path from `m_job_ready` to `m_smp_eob`. |
 | `hhb_dil` routing | The router starts with about 9,300 violations, because the macro placer aligns only 7 of the 264 pins of each macro to the routing tracks. |
 | Netlist simulation | `make gls BLOCK=hhb_dil` failed on X from the drain's lane counter, which the RTL cleared only in its idle state; the counter is now cleared in reset too, but the layout netlist predates that and the run was not repeated. `make gls BLOCK=hhb_ldpc_group` matches the model bit for bit but six group outputs carry X until 1.4 us after reset. Stream data outputs are checked for X only while their valid is high, because data registers are not reset. |
