@@ -320,7 +320,7 @@ The move of the descriptor queue from flops into one 2P 256x32 macro, and the re
      - The branches are fitted in powers of mu - 1/2 with even branches symmetric and odd ones antisymmetric, folded with pre-adders and held in 15 bits (worst interpolation error -47.6 dB as before). The matched-filter taps have 14 bits (ISI -65.2 dB). The AGC squarers, the AGC loop multiplier, the detector products and the loop gains each serve two products of a symbol. The unit takes 111,195 cells.
      - timing unit bench, ``measure_timing.py``, ``throughput``, ``throughput_search64``, ``ver_evm_rates``, ``ver_bnts_*``
      - passes
-   * - The decoder (131,883 cells) is larger than one layout run of the OpenROAD flow can finish in a session, while its four 32-lane groups are identical.
+   * - The decoder (131,883 cells) is larger than one layout run of the OpenROAD flow can finish in five hours, while its four 32-lane groups are identical.
      - low
      - The 32-lane group is a module of its own (``hhb_ldpc_group``), instantiated four times by ``hhb_ldpc_core``, so the layout hardens it once. The logic is unchanged and instance paths gain ``u_group``.
      - ``ldpc_short`` and every decoder case, bit exact in both simulators; ``make pnr BLOCK=hhb_ldpc_group``

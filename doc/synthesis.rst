@@ -443,7 +443,7 @@ Layout
 
 The hub build is laid out with the OpenROAD flow scripts on the ``ihp-sg13g2``
 platform at 80 MHz, as hardened blocks. A flat run of the whole build (about
-680,000 cells, 750,000 after buffering) cannot finish in a 300-minute session,
+680,000 cells, 750,000 after buffering) cannot finish within a five-hour run,
 because the flow routes about 30,000 cells an hour on 8 cores. Every unit is
 therefore a block of its own, and a unit over about 100,000 cells is split at a
 natural boundary, so that every run finishes in about four hours on 8 cores.
