@@ -45,8 +45,6 @@ module hhb_ctl #(
   localparam integer DESC_WORDS = 10;
   localparam integer WORD_ADDR_W = 4;
   localparam integer RECORD_W = 32 * DESC_WORDS;
-  localparam integer UW_THR_W = 16;
-  localparam integer UW_THR_LSB = 32 * 4 + 16;
 
   wire [47:0] counter;
   wire [LEVEL_W-1:0] queue_level;
@@ -75,10 +73,6 @@ module hhb_ctl #(
   wire next_ready;
   wire [RECORD_W-1:0] head_words;
   wire [START_W-1:0] next_start;
-
-  // a zero UW_THR in the head's descriptor takes the register
-  wire [UW_THR_W-1:0] head_uw_thr = head_words[UW_THR_LSB+:UW_THR_W];
-  wire [UW_THR_W-1:0] burst_uw_thr = (head_uw_thr != {UW_THR_W{1'b0}}) ? head_uw_thr : uw_threshold;
 
   hhb_ctl_regs #(
       .BUILD  (BUILD),
@@ -177,7 +171,7 @@ module hhb_ctl #(
       .agc_level    (agc_level),
       .pll_k1       (pll_k1),
       .pll_k2       (pll_k2),
-      .uw_threshold (burst_uw_thr),
+      .uw_threshold (uw_threshold),
       .apsk_ring    (apsk_ring),
       .decoder      (decoder),
       .m_smp_tvalid (m_smp_tvalid),

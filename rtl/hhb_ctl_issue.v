@@ -81,12 +81,12 @@ module hhb_ctl_issue #(
   reg prev_in_burst_reg;
 
   // descriptor words of the head
-  // DESC1 [31:16] is the tag, DESC2 [7] and [31:30] are zero, hhb_ctl reads DESC4 [31:16]
+  // DESC1 [31:16] is the tag, DESC2 [7] and [31:30] are zero
   /* verilator lint_off UNUSEDSIGNAL */
   wire [31:0] desc1 = head_words[63:32];
   wire [31:0] desc2 = head_words[95:64];
-  wire [31:0] desc4 = head_words[159:128];
   /* verilator lint_on UNUSEDSIGNAL */
+  wire [31:0] desc4 = head_words[159:128];
   wire [31:0] desc3 = head_words[127:96];
   wire [LEN_W-1:0] burst_len = head_words[191:160];
   wire [127:0] head_uw = head_words[319:192];
@@ -145,7 +145,8 @@ module hhb_ctl_issue #(
     job_next[`HHB_CTL_JOB_AGC_FLOOR] = agc_level[31:16];
     job_next[`HHB_CTL_JOB_PLL_K1] = pll_k1;
     job_next[`HHB_CTL_JOB_PLL_K2] = pll_k2;
-    job_next[`HHB_CTL_JOB_UW_THR] = uw_threshold;
+    // a zero UW_THR in the descriptor takes the register
+    job_next[`HHB_CTL_JOB_UW_THR] = (desc4[31:16] != 16'd0) ? desc4[31:16] : uw_threshold;
     job_next[`HHB_CTL_JOB_RING] = apsk_ring;
     job_next[`HHB_CTL_JOB_MAX_ITER] = decoder[5:0];
     job_next[`HHB_CTL_JOB_OFFSET] = decoder[11:8];
