@@ -23,7 +23,7 @@ sys.path.insert(0, os.path.join(ROOT, "rtl", "gen"))
 import gen_gain_table  # noqa: E402
 import measure_timing  # noqa: E402
 import unit_front  # noqa: E402
-from hhb_model import fl_tim, fx_tim, measure  # noqa: E402
+from hhb_model import channel, fl_tim, fx_tim, measure  # noqa: E402
 
 FIT_DELAY = fx_tim.LOOP_DELAY + fx_tim.STEP_LAG - 1
 # symbols ahead of the step that give the settled error of a trace
@@ -58,8 +58,30 @@ def smooth(values):
     return np.convolve(values, np.ones(SMOOTH) / SMOOTH, mode="valid")
 
 
-def figures(case, replays, sent, gains):
-    """BnTs over every pair, and per pair its own BnTs, peak and departure from the model."""
+def position_error(burst, positions, decimation):
+    """Signed timing error of the on-time interpolants against the channel's symbol centres.
+
+    The front-end delay is unknown, so the error is taken relative to its
+    mean over the symbols ahead of the step.
+    """
+    first = burst["lead"] - fx_tim.REPLAY_LEAD
+    sent = np.arange(len(positions)) + first
+    period = channel.SAMPLE_RATE / (burst["rate"] * (1.0 + 1e-6 * burst["ppm"]))
+    after = channel.SAMPLE_RATE / (burst["rate"] * (1.0 + 1e-6 * burst["step_ppm"]))
+    step = burst["step_symbol"]
+    centres = np.where(sent < step, (sent + burst["timing"]) * period,
+                       (step + burst["timing"]) * period + (sent - step) * after)
+    error = (positions * decimation - centres) / period
+    error -= np.mean(error[step - first - SETTLED_SPAN:step - first])
+    return error if burst["step_ppm"] > 0 else -error
+
+
+def figures(case, replays, sent, gains, positions=None):
+    """BnTs over every pair, and per pair its own BnTs, peak and departure from the model.
+
+    With the interpolant positions given, each pair also gets the largest
+    difference between its data-aided trace and the trace of the positions.
+    """
     step_rate = measure_timing.STEP_PPM * 1e-6
     errors = []
     pairs = []
@@ -70,9 +92,13 @@ def figures(case, replays, sent, gains):
         numerator = num_a[:length] + num_b[:length]
         denominator = den_a[:length] + den_b[:length]
         errors += [(num_a[step:], den_a[step:]), (num_b[step:], den_b[step:])]
-        trace = numerator / np.maximum(denominator, 1e-30)
-        trace = trace - np.mean(trace[step - SETTLED_SPAN:step])
-        after = smooth(trace[step:])
+        settled = slice(step - SETTLED_SPAN, step)
+        after = smooth(numerator[step:]) / smooth(denominator[step:]) \
+            - np.sum(numerator[settled]) / np.sum(denominator[settled])
+        check = None
+        if positions is not None:
+            true = (positions[first][:length] + positions[first + 1][:length]) / 2.0
+            check = np.max(np.abs(smooth(true[step:]) - after))
         expected = smooth(model_error(gains["k1"] * gains["kd"], gains["k2"] * gains["kd"],
                                       step_rate, length - step))
         peak = np.max(np.abs(expected))
@@ -80,7 +106,8 @@ def figures(case, replays, sent, gains):
                                                    (num_b[step:], den_b[step:])],
                                                   step_rate, delays=[FIT_DELAY])
         pairs.append({"bnts": pair_bnts, "peak": np.max(after) / peak,
-                      "departure": np.max(np.abs(after - expected)) / peak})
+                      "departure": np.max(np.abs(after - expected)) / peak,
+                      "check": None if check is None else check / peak})
     bnts, _, _, _ = measure.measure_bnts(errors, step_rate, delays=[FIT_DELAY])
     return bnts, pairs
 
@@ -110,7 +137,11 @@ def point(rate, bnts, damping, pairs, seed, interpolator, matched):
             raise ValueError("burst %s not found" % job["tag"])
         runs.append((burst, run))
     gains = fl_tim.job_gains(result["rsmp_jobs"][0])
-    floating = figures(case, [run["symbols"] for _, run in runs], result["sent"], gains)
+    job = result["rsmp_jobs"][0]
+    positions = [position_error(burst, run["position"], job["cic_r"] << job["hb"])
+                 for burst, run in runs]
+    floating = figures(case, [run["symbols"] for _, run in runs], result["sent"], gains,
+                       positions)
     fixed = figures(case, measure.burst_segments(result["mf"], after_sor=True),
                     result["sent"], gains)
     return floating, fixed, ratio_figures(runs)
@@ -150,6 +181,8 @@ def main():
                                   args.bnts_pairs))
     print("pair columns: BnTs error, smoothed peak over the model's, largest departure from the "
           "model over its peak; a pair rings beyond a departure of %.1f" % RING_LIMIT)
+    print("position check: largest difference between the floating-point data-aided trace and "
+          "the trace of the interpolant positions against the channel, over the model's peak")
     failed = 0
     for (rate, bnts, damping), result in zip(points, results):
         label = "%g Msym/s, BnTs %g, damping %g" % (rate / 1e6, bnts, damping)
@@ -164,11 +197,12 @@ def main():
               % (label, 100.0 * (float_bnts / programmed - 1.0),
                  100.0 * (fixed_bnts / programmed - 1.0), ratio, jumps))
         for index, (flt, fxd) in enumerate(zip(float_pairs, fixed_pairs)):
-            print("  pair %d  floating %+7.1f %% %5.2f %5.2f%s  bit-accurate %+7.1f %% %5.2f %5.2f%s"
+            print("  pair %d  floating %+7.1f %% %5.2f %5.2f%-6s  bit-accurate %+7.1f %% %5.2f "
+                  "%5.2f%-6s  position check %.2f"
                   % (index, 100.0 * (flt["bnts"] / programmed - 1.0), flt["peak"],
                      flt["departure"], " rings" if flt["departure"] > RING_LIMIT else "",
                      100.0 * (fxd["bnts"] / programmed - 1.0), fxd["peak"], fxd["departure"],
-                     " rings" if fxd["departure"] > RING_LIMIT else ""))
+                     " rings" if fxd["departure"] > RING_LIMIT else "", flt["check"]))
     print("measure_fl_timing: %d points, %d failed, %.0f s"
           % (len(points), failed, time.time() - started))
     return 1 if failed else 0
