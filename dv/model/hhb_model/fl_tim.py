@@ -6,6 +6,7 @@ bit-accurate model is due to the arithmetic and not to the algorithm.
 """
 
 import os
+import re
 import sys
 
 import numpy as np
@@ -13,8 +14,6 @@ import numpy as np
 GEN_DIR = os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "..", "..", "rtl", "gen")
 if GEN_DIR not in sys.path:
     sys.path.insert(0, GEN_DIR)
-
-import re  # noqa: E402
 
 import gen_gain_table  # noqa: E402
 import gen_tim_tables  # noqa: E402
@@ -170,7 +169,7 @@ def pass2(x, step, start, gains, interpolator="farrow", matched="table"):
     k1, k2 = gains["k1"], gains["k2"]
     agc_k, target, floor = gains["agc_k"], gains["target"], gains["floor"]
 
-    # interpolant j is held at index j + 14, symbol values at index s
+    # z and q hold interpolant j at index j + 14, y, u and f at j + 2, the rest symbol s at s
     z = []
     q = []
     y = []
@@ -235,8 +234,7 @@ def pass2(x, step, start, gains, interpolator="farrow", matched="table"):
         # prefilter, u_j = 0 before j = -2
         m = n - PREFILTER_HALF
         if m >= -PREFILTER_HALF:
-            first = m - PREFILTER_HALF + PREFILTER_HALF
-            taps = u[max(first, 0):m + PREFILTER_HALF + PREFILTER_HALF + 1]
+            taps = u[max(m, 0):m + 2 * PREFILTER_HALF + 1]
             f.append(pre[len(pre) - len(taps):] @ np.array(taps))
 
         # Gardner detector and PI loop
@@ -251,7 +249,6 @@ def pass2(x, step, start, gains, interpolator="farrow", matched="table"):
         j += 1
 
     count = last + 1
-    # y, u and f start at j = -2
     symbols = np.array(y[PREFILTER_HALF:PREFILTER_HALF + 2 * count:2])
     positions = np.array(q[-FIRST_INTERPOLANT:-FIRST_INTERPOLANT + 2 * count:2])
     bases = np.floor(positions).astype(np.int64)
