@@ -661,6 +661,9 @@ back, and the other top-level cases leave one idle cycle between transfers
    * - ``ver_evm_rates``
      - hub, soft
      - recovered-symbol EVM against -35 dB at 20, 10, 7, 5, 2.5, 1.25 and 0.3125 Msym/s, no noise, +200 and -200 ppm, timing phases across the symbol, carrier offsets up to 1 % of the symbol rate
+   * - ``farrow_above_two``, ``farrow_below_one``, ``farrow_above_two_200``, ``farrow_below_one_200``
+     - hub, soft
+     - Farrow ratio just above 2 at 0.3125 Msym/s and just below 1 at 20 Msym/s for whole bursts, clock offsets of 900 and 200 ppm, no noise, EVM against -35 dB (see `Farrow ratio cases`_), the first two known issues
    * - ``ver_bnts_20``, ``ver_bnts_2_5``, ``ver_bnts_0_3125``
      - hub, soft
      - timing-loop BnTs at 20, 2.5 and 0.3125 Msym/s from four pairs of QPSK bursts of four codewords per rate, each pair one burst sent twice with clock steps of +2,000 and -2,000 ppm, timing phases across the symbol, no noise
@@ -723,6 +726,8 @@ test`` that cover the same feature.
      - ``measure_timing.py`` at the same three rates
    * - ``apsk_evm_phases``
      - ``ver_evm_rates``, ``measure_timing.py``
+   * - ``farrow_above_two``, ``farrow_below_one`` (known issues), ``farrow_above_two_200``, ``farrow_below_one_200``
+     - ``ver_evm_rates``, ``modcods``
    * - ``apsk_ring_low``
      - ``apsk_ring_high``
    * - ``cw_8psk_r34``, ``sweep_qpsk``, ``sweep_8psk``, ``sweep_8psk_r34``, ``sweep_8psk_r34_z128``
@@ -962,6 +967,216 @@ other bursts in ``make test`` gives -3.3 % at 0.3125 Msym/s.
 
 Every burst meets the EVM target. At an input of 600 LSB rms the model gives
 -39.0, -38.7 and -36.2 dB on its worst bursts (``make measure``).
+
+Floating-point timing reference
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``fl_tim.py`` is pass 2 of `Timing recovery` in double precision, written from
+the specification. It keeps the interpolant positions from the replay preset
+on, the cubic Farrow interpolator, the 25-tap matched filter, the AGC with its
+start gain and hold, the five-tap prefilter, the Gardner detector held up to
+symbol s0 + 1 and the PI loop whose output moves the on-time interpolant 15
+symbols later. It has no rounding and no word widths, and only the integral and
+PI bounds limit a value. The Farrow branches and the matched-filter taps are
+read as constants from the committed includes in ``rtl/gen``. A Kaiser-windowed
+sinc of 32 taps (beta 9) evaluated at the exact position and the halved RRC
+taps can replace them. The loop gains follow the formulas of `Control` (section
+Fixed-point steps) in double precision with the committed correction tables.
+Pass 2 starts from the unique-word answer of the acquisition model, so both
+implementations replay from the same timing.
+
+``dv/tests/measure_fl_timing.py`` builds the rate-step bursts of
+``measure_timing.py`` with its generator, seeds and fit, and runs ``fl_tim`` on
+the resampler output of the bit-accurate model. The model's own pass-2 stream,
+which the timing bench matches bit for bit, is measured beside it. Each pair is
+also fitted alone, and the 32-symbol average of its timing error is compared
+with the step response of the linearized loop of `Control` (section Loop
+models). A pair is reported as ringing when the largest difference exceeds half
+of the peak of that response. To check the data-aided estimate, the timing
+error of the floating-point loop is also computed from its interpolant
+positions and the symbol times of the channel, relative to its mean over the
+128 symbols ahead of the step.
+
+.. list-table::
+   :header-rows: 1
+
+   * - BnTs, damping
+     - 0.3125 Msym/s, floating point
+     - 0.3125 Msym/s, RTL
+     - 20 Msym/s, floating point
+     - 20 Msym/s, RTL
+   * - 0.002, 0.5
+     - -4.7 %
+     - -4.8 %
+     - -2.8 %
+     - -2.8 %
+   * - 0.002, 0.707
+     - -7.0 %
+     - -7.0 %
+     - -3.4 %
+     - -3.4 %
+   * - 0.002, 1
+     - -9.0 %
+     - -9.0 %
+     - -4.4 %
+     - -4.3 %
+   * - 0.01, 0.5
+     - +10.9 %
+     - +10.8 %
+     - +9.2 %
+     - +9.2 %
+   * - 0.01, 0.707
+     - +38.3 %
+     - +37.5 %
+     - +6.5 %
+     - +6.9 %
+   * - 0.01, 1
+     - +50.6 %
+     - +49.3 %
+     - +8.1 %
+     - +7.8 %
+   * - 0.02, 0.5
+     - +62.7 %
+     - +65.8 %
+     - +7.3 %
+     - +7.1 %
+   * - 0.02, 0.707
+     - +92.4 %
+     - +95.6 %
+     - -0.5 %
+     - -1.2 %
+   * - 0.02, 1
+     - +115.9 %
+     - +112.0 %
+     - -5.6 %
+     - -7.3 %
+
+The floating-point columns come from ``measure_fl_timing.py`` with its
+defaults, and the RTL columns from the grid of ``make measure``
+(``measure_timing.py``), run one rate at a time with the same seeds. The
+bit-accurate model gives the RTL figures exactly.
+
+The floating-point and RTL figures differ by at most 3.9 % of the programmed
+value. At 0.3125 Msym/s and BnTs 0.01 and 0.02 the same pair departs from the
+loop model in both, and fitted alone it reads +181 to +819 %. The timing error
+taken from the interpolant positions follows the data-aided estimate within
+0.32 of the model's peak, while that pair departs by 0.96 to 1.70, so the
+estimate is right and the loop does move that way. The fixed-point arithmetic
+and the Farrow ratio above 2 are therefore not the cause, and the misreading
+follows the symbols of the bursts. ``measure_timing.py`` seeds each rate
+differently (71 plus the rate's index), and with the seeds exchanged the
+figures follow the symbols (``--seed 73`` at 20 Msym/s and ``--seed 69`` at
+0.3125 Msym/s).
+
+.. list-table::
+   :header-rows: 1
+
+   * - BnTs, damping
+     - 20 Msym/s, symbols of 0.3125 Msym/s, floating point
+     - 20 Msym/s, same, bit-accurate
+     - 0.3125 Msym/s, symbols of 20 Msym/s, floating point
+     - 0.3125 Msym/s, same, bit-accurate
+   * - 0.01, 0.5
+     - +11.8 %
+     - +11.7 %
+     - +11.4 %
+     - +11.5 %
+   * - 0.01, 0.707
+     - +40.3 %
+     - +38.9 %
+     - +7.9 %
+     - +7.9 %
+   * - 0.01, 1
+     - +53.0 %
+     - +51.7 %
+     - +8.8 %
+     - +9.2 %
+   * - 0.02, 0.5
+     - +67.9 %
+     - +64.1 %
+     - +4.7 %
+     - +4.5 %
+   * - 0.02, 0.707
+     - +100.9 %
+     - +101.6 %
+     - -1.3 %
+     - -0.4 %
+   * - 0.02, 1
+     - +114.6 %
+     - +119.7 %
+     - -6.1 %
+     - -5.3 %
+
+With 16 pairs per point (``--bnts-pairs 16``, damping 0.707) the floating-point
+loop reads -1.1 and +8.9 % at 0.3125 Msym/s and -4.7 and -9.7 % at 20 Msym/s
+for BnTs 0.01 and 0.02, and the bit-accurate model -1.2, +9.6, -4.8 and
+-10.1 %. Pairs fitted alone read from -33 to +316 % at both rates, and 6 to 8
+of the 16 pairs of each point depart from the model by more than half its
+peak. The pair difference removes the pattern jitter but not the dependence of
+the loop's response on the symbols, so four pairs of one seed do not hold the
+figure within 10 %.
+
+With the windowed sinc and the halved RRC taps in place of the committed
+coefficients (``--interpolator sinc --matched rrc``), the floating-point loop
+reads +12.3, +41.0 and +54.6 % at BnTs 0.01 and +66.5, +95.3 and +115.6 % at
+BnTs 0.02 (damping 0.5, 0.707 and 1) at 0.3125 Msym/s, as with the committed
+ones, so neither the Farrow fit nor the matched-filter taps cause the
+misreading.
+
+Farrow ratio cases
+~~~~~~~~~~~~~~~~~~
+
+``STEP`` ranges from 2^22 to 2^23 (rf from 1.0 to 2.0). The loop sets the
+ratio to rf (1 + v), and the integral bound holds the mean of v within 0.5 %,
+so the interpolator must take ratios from 0.995 to 2.01 and, with the noise of
+the proportional term, somewhat beyond (2.028 in the grid above). The other
+cases reach rf = 2 and rf = 1 only with clock offsets that keep the ratio
+between 1 and 2. The four cases below hold it just outside that range for a
+whole burst of noiseless QPSK at 500 LSB rms, so the interpolator phase wraps
+with an advance of 3 samples above 2 and of 0 below 1. A positive offset in the
+channel model makes the symbols faster, so a ratio above 2 needs a negative
+offset. Every case checks the -35 dB EVM target over the data symbols, the
+decoded bits, OVF and the status record.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Rate, ``STEP``, clock offset
+     - Bursts
+     - Phase wraps per burst
+     - EVM
+   * - ``farrow_above_two`` (known issue)
+     - 0.3125 Msym/s, 2^23, -900 ppm (ratio 2.0018)
+     - one of four Z = 32 codewords
+     - 6
+     - -33.9 dB
+   * - ``farrow_below_one`` (known issue)
+     - 20 Msym/s, 2^22, +900 ppm (ratio 0.9991)
+     - two of three Z = 64 codewords
+     - 4
+     - -39.5 and -32.6 dB
+   * - ``farrow_above_two_200``
+     - 0.3125 Msym/s, 2^23, -200 ppm (ratio 2.0004)
+     - one of two Z = 128 codewords
+     - 3
+     - -45.2 dB
+   * - ``farrow_below_one_200``
+     - 20 Msym/s, 2^22, +200 ppm (ratio 0.9998)
+     - one of four Z = 128 codewords
+     - 2
+     - -46.5 dB
+
+Every stream of the four cases matches the model bit for bit in both builds.
+At 900 ppm the loop starts pass 2 with a zero integral and pulls in over the
+first 250 to 350 symbols, where the error of 64-symbol blocks is -23 to
+-28 dB. After the pull-in every block is below -40 dB across every wrap of the
+phase. ``fl_tim`` gives -34.0 and -32.5 dB on the same samples, so the miss
+comes from the pull-in and not from the interpolator. The EVM target is stated
+at 200 ppm, and the specification sets no limit on the clock offset other than
+the integral bound. The top-level checks cover EVM but not the timing-error trace,
+which ``measure_fl_timing.py`` follows at ratios above 2 at every 0.3125 Msym/s
+point of the grid (10 to 54 on-time advances of 5 samples per point).
 
 Cover points
 ------------
