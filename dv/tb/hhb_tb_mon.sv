@@ -23,6 +23,9 @@ module hhb_tb_mon #(
   localparam [2:0] KIND_GROUP = 3'd7;
   localparam integer STATUS_WORDS = 6;
   localparam integer BEAT_W = 50;
+  localparam integer FREE_MAX = (ABORT != 0) ? 8192 : 1;
+  localparam integer STATUS_LATE = 16;
+  localparam integer STATUS_OVF = 19;
 
   integer         error_count;
   integer         beat_count;
@@ -32,7 +35,7 @@ module hhb_tb_mon #(
   integer         count;
   reg     [  2:0] exp_kind;
   reg     [W-1:0] exp_data;
-  reg     [  1:0] exp_flags;
+  reg     [  2:0] exp_flags;
   reg             exp_optional;
   reg             exp_cut;
   reg             exp_first;
@@ -47,13 +50,24 @@ module hhb_tb_mon #(
   integer         abort_left;
   reg     [ 15:0] abort_tag;
   integer         abort_codewords;
+  reg             exp_free;
+  reg             free_open;
+  reg     [ 15:0] free_tag;
+  reg     [W-1:0] free_exp           [0:FREE_MAX-1];
+  reg     [W-1:0] free_obs           [0:FREE_MAX-1];
+  integer         free_exp_count;
+  integer         free_obs_count;
+  integer         free_ovf;
+  integer         ovf_min;
+  integer         out_only;
 
   // with OPTIONAL set, a third column holds flags: bit 0 for a beat the design may leave out,
-  // bit 1 for a beat of a burst cut by a reset, of which any prefix is accepted; a line of
-  // kind 7 opens the next cut burst and carries its tag and its words per codeword
+  // bit 1 for a beat of a burst cut by a reset, of which any prefix is accepted, bit 2 for a
+  // word on m_axis of a burst that may have lost input samples; a line of kind 7 opens the
+  // next cut or free burst and carries its tag and its words per codeword
   task automatic fetch;
     begin
-      exp_flags = 2'd0;
+      exp_flags = 3'd0;
       exp_first = 1'b0;
       if (OPTIONAL != 0) begin
         count = $fscanf(fd, "%h %h %h\n", exp_kind, exp_data, exp_flags);
@@ -71,7 +85,8 @@ module hhb_tb_mon #(
       end
       exp_optional = exp_flags[0];
       exp_cut = exp_flags[1];
-      done = !have_exp;
+      exp_free = have_exp && exp_flags[2];
+      done = !have_exp && !free_open;
     end
   endtask
 
@@ -143,6 +158,71 @@ module hhb_tb_mon #(
     end
   endtask
 
+  // the words of a free burst are collected up to its last status word and judged on its
+  // flags: a clean record must match the model, a late one carries no words and no OVF, and
+  // one with OVF may carry any words
+  task automatic open_free;
+    begin
+      free_exp_count = 0;
+      free_obs_count = 0;
+      free_open = 1'b1;
+      free_tag = group_tag;
+      while (have_exp && exp_free && (free_exp_count == 0 || !exp_first)) begin
+        if (free_exp_count < FREE_MAX) free_exp[free_exp_count] = exp_data;
+        free_exp_count = free_exp_count + 1;
+        fetch();
+      end
+    end
+  endtask
+
+  task automatic close_free;
+    reg     [BEAT_W-1:0] word0;
+    reg                  same;
+    integer              index;
+    begin
+      word0 = free_obs[free_obs_count-STATUS_WORDS];
+      if (word0[STATUS_OVF]) begin
+        free_ovf = free_ovf + 1;
+        $display("%s: tag %h carries OVF after %0d words", NAME, free_tag, free_obs_count);
+      end else if (word0[STATUS_LATE]) begin
+        $display("%s: tag %h is late", NAME, free_tag);
+        if (free_obs_count != STATUS_WORDS) begin
+          $display("ERROR %s: late tag %h sends %0d words", NAME, free_tag, free_obs_count);
+          error_count = error_count + 1;
+        end
+      end else begin
+        same = (free_obs_count == free_exp_count);
+        for (index = 0; same && index < free_obs_count; index = index + 1) begin
+          same = (free_obs[index] === free_exp[index]);
+        end
+        if (!same) begin
+          $display("ERROR %s: tag %h without OVF or LATE differs from the model", NAME, free_tag);
+          error_count = error_count + 1;
+        end
+      end
+      free_open = 1'b0;
+      done = !have_exp;
+    end
+  endtask
+
+  task automatic collect_free;
+    reg [BEAT_W-1:0] beat;
+    begin
+      beat = data;
+      if (!free_open) open_free();
+      if (ABORT == 0 || beat[BEAT_W-2:BEAT_W-17] !== free_tag || free_obs_count >= FREE_MAX) begin
+        report("word outside the record of a free burst");
+      end else begin
+        free_obs[free_obs_count] = data;
+        free_obs_count = free_obs_count + 1;
+        if (beat_is_status(beat) && beat[32]) begin
+          if (free_obs_count < STATUS_WORDS) report("short record of a free burst");
+          else close_free();
+        end
+      end
+    end
+  endtask
+
   initial begin
     error_count        = 0;
     beat_count         = 0;
@@ -154,12 +234,22 @@ module hhb_tb_mon #(
     group_words_per_cw = 16'd0;
     abort_left         = 0;
     abort_tag          = 16'd0;
+    free_open          = 1'b0;
+    exp_free           = 1'b0;
+    free_ovf           = 0;
+    if (!$value$plusargs("ovf_min=%d", ovf_min)) ovf_min = 0;
+    if (!$value$plusargs("out_only=%d", out_only)) out_only = 0;
     if (!$value$plusargs("vec=%s", dir)) dir = ".";
     path = {dir, "/", NAME, ".txt"};
     fd   = $fopen(path, "r");
     if (!$value$plusargs("dump=%d", dump)) dump = 0;
     dump_fd = (dump != 0) ? $fopen({dir, "/", NAME, ".observed.txt"}, "w") : 0;
-    if (fd == 0) begin
+    if (out_only != 0 && ABORT == 0) begin
+      // a case whose input overflows compares m_axis only
+      if (fd != 0) $fclose(fd);
+      fd   = 0;
+      done = 1'b1;
+    end else if (fd == 0) begin
       $display("ERROR %s: cannot open %s", NAME, path);
       error_count = 1;
       done = 1'b1;
@@ -180,7 +270,10 @@ module hhb_tb_mon #(
         matched = 1'b1;
       end
       while (!matched) begin
-        if (!have_exp) begin
+        if (free_open || (have_exp && exp_free)) begin
+          collect_free();
+          matched = 1'b1;
+        end else if (!have_exp) begin
           if (!reported) begin
             $display("ERROR %s: extra beat %0d at %0t, observed kind %0d data %h", NAME,
                      beat_count, $time, kind, data);
@@ -225,6 +318,14 @@ module hhb_tb_mon #(
     end
     if (abort_left > 0) begin
       $display("ERROR %s: ABORT record of tag %h ends early", NAME, abort_tag);
+      error_count = error_count + 1;
+    end
+    if (free_open) begin
+      $display("ERROR %s: record of free tag %h ends early", NAME, free_tag);
+      error_count = error_count + 1;
+    end
+    if (ABORT != 0 && fd != 0 && free_ovf < ovf_min) begin
+      $display("ERROR %s: %0d bursts carry OVF, at least %0d expected", NAME, free_ovf, ovf_min);
       error_count = error_count + 1;
     end
   end

@@ -226,7 +226,7 @@ def reset_windows(cycles, soft_resets):
     return sorted(windows)
 
 
-def run(cycles, pushes, regs, soft_resets=()):
+def run(cycles, pushes, regs, soft_resets=(), regs_at=None):
     """Issue bursts over the input cycles.
 
     cycles is a list of (valid, sync, data, control) per clock from the first
@@ -261,6 +261,9 @@ def run(cycles, pushes, regs, soft_resets=()):
     older_offered = False
     prev_in_burst = False
     sample = 0
+
+    def job_regs(cycle):
+        return regs if regs_at is None else regs_at(cycle + ISSUE_DELAY)
 
     def pop_head(cycle, free):
         """Pop the head and load the entry that moves up behind the new head.
@@ -335,7 +338,7 @@ def run(cycles, pushes, regs, soft_resets=()):
                 if active:
                     beat["eob"] = 1
                     eob_bursts[out] = len(jobs) - 1
-                jobs.append(make_job(head, regs, False))
+                jobs.append(make_job(head, job_regs(cycle), False))
                 epochs.append(epoch)
                 offer_cycles.append(cycle)
                 samples.append([])
@@ -345,7 +348,7 @@ def run(cycles, pushes, regs, soft_resets=()):
                 left = head["len"]
             elif 0 < delta < HALF_RANGE and not active and not prev_in_burst:
                 load_free = pop_head(cycle, load_free)
-                jobs.append(make_job(head, regs, True))
+                jobs.append(make_job(head, job_regs(cycle), True))
                 epochs.append(epoch)
                 offer_cycles.append(cycle)
                 samples.append([])

@@ -180,6 +180,9 @@ def build(case, build_id):
             timed.append((sample, 0, len(timed), ("line", (burst, line, sample))))
     for mark in marks:
         timed.append((mark["sample"], 1, len(timed), ("event", mark)))
+    schedule = GainSchedule(case, regs, line_of_sample)
+    for step in case.get("gain_steps", []):
+        timed.append((step["at"], 0, len(timed), ("gain", step)))
     timed.sort(key=lambda item: item[:3])
     if not case.get("push_after_reset"):
         apb.go()
@@ -195,10 +198,13 @@ def build(case, build_id):
             apb.at_line(line - 1)
             apb.write("PUSH", 0)
             pushes.append((int(samples_before[line + 1]), descriptor(burst)))
+        elif what == "gain":
+            schedule.commands(apb, item)
         else:
             event_commands(apb, item, regs, case, bursts, pushes, samples_before, counts)
 
-    ctl = fx_ctl.run(cycles, pushes, regs, soft_resets)
+    ctl = fx_ctl.run(cycles, pushes, regs, soft_resets,
+                     regs_at=schedule.regs_at if schedule.starts else None)
     if ctl["left"]:
         raise ValueError("descriptors left in the queue: %s" % [d["tag"] for d in ctl["left"]])
     reset_lines = [mark["line"] for mark in marks if mark["type"] in ("soft_reset", "rst_n")]
@@ -220,7 +226,8 @@ def build(case, build_id):
         jobs = [ctl["jobs"][i] for i in members]
         tags = {job["tag"] for job in jobs}
         stream = epoch_stream(ctl["stream"], tags)
-        final = downstream(jobs, stream, build_id, streams, cut_tags)
+        final = downstream(jobs, stream, build_id, streams, cut_tags,
+                           set(case.get(OVF_WINDOW_KEY, [])))
         finals.append(final)
     # rst_n and the commands after a soft reset clear the counters, so they count the last epoch
     final = finals[-1] if ctl["epochs"] and ctl["epochs"][-1] == ctl["resets"] else []
@@ -232,6 +239,10 @@ def build(case, build_id):
     apb.at_sample(max(b["start"] + b["len"] for b in bursts))
     apb.poll("STATUS", fx_ctl.STATUS_IDLE, fx_ctl.STATUS_IDLE)
     apb.read("CNT_BURSTS", len(final))
+    if case.get(OVF_WINDOW_KEY):
+        # the flags of the bursts in the window are judged on m_axis, and the sticky OVF is set
+        apb.read("EVENTS", event_mask("OVF"), event_mask("OVF"))
+        return streams, apb, cycles
     apb.read("CNT_LATE", sum(j["late"] for j in final))
     apb.read("CNT_NO_UW", sum(j["no_uw"] for j in final))
     apb.read("CNT_CW_FAIL", sum(j["cw_fail"] for j in final))
@@ -246,6 +257,10 @@ STREAM_NAMES = ("in", "ctl_job", "rsmp", "rsmp_job", "mf", "tim_job", "uw", "tim
                 "acq_job", "llr", "trk_job", "trk_res", "cw", "dil_job", "dec", "dec_job", "out")
 KIND_GROUP = 7
 FLAG_CUT = 2
+FLAG_FREE = 4
+# tags of the bursts around a long m_axis hold, whose words on m_axis may differ from the model
+# because samples were dropped at the burst buffer
+OVF_WINDOW_KEY = "ovf_window"
 CUT_HORIZON = 20000
 GUARD = 4
 SOFT_RESET_DELAY = 2
@@ -253,6 +268,78 @@ STAGE_AHEAD = 100
 SOFT_RESET_DROPPED = 56
 RESET_CYCLES = 40
 RESET_DROPPED = 28
+
+
+class GainSchedule:
+    """Loop writes at given samples, and the registers each cycle's job takes.
+
+    A write accessed in line a starts a calculation in line a + 1, which shows
+    its gains at most GAIN_WINDOW cycles later. A write in that time abandons
+    it, so it never shows. A cycle in which a calculation that completes may or
+    may not have shown its gains is refused, because the specification gives
+    only the upper bound. The other registers of a job follow the write at
+    once, but the steps write only the loop registers.
+    """
+
+    WINDOW = 380
+    MARGIN = 10
+    READ_SPAN = 24
+    LOOP_NAMES = ("TIM_LOOP", "PLL_LOOP", "AGC_LOOP", "AGC_LEVEL")
+
+    def __init__(self, case, regs, line_of_sample):
+        self.initial = dict(regs)
+        self.line_of_sample = line_of_sample
+        self.starts = []
+        current = dict(regs)
+        for step in sorted(case.get("gain_steps", []), key=lambda item: item["at"]):
+            for name, value in step.get("write", {}).items():
+                if name not in self.LOOP_NAMES:
+                    raise ValueError("gain step writes %s, not a loop register" % name)
+                current = dict(current, **{name: int(value)})
+                self.starts.append((self.access_line(step) + 1, dict(current)))
+        for (start, _regs), (later, _later) in zip(self.starts, self.starts[1:]):
+            if start + self.WINDOW - self.MARGIN <= later <= start + self.WINDOW + self.MARGIN:
+                raise ValueError("loop write at line %d meets the end of the calculation of "
+                                 "line %d" % (later - 1, start))
+
+    def access_line(self, step):
+        return self.line_of_sample[step["at"]]
+
+    def completes(self, index):
+        start = self.starts[index][0]
+        return index + 1 == len(self.starts) or self.starts[index + 1][0] > start + self.WINDOW
+
+    def state(self, cycle):
+        """Registers behind the gain registers in a cycle, and whether a calculation runs."""
+        shown = self.initial
+        busy = False
+        for index, (start, regs) in enumerate(self.starts):
+            if cycle < start:
+                break
+            end = start + self.WINDOW if self.completes(index) else self.starts[index + 1][0]
+            if self.completes(index) and end - self.MARGIN <= cycle <= end + self.MARGIN:
+                raise ValueError("cycle %d lies where the calculation of line %d may end"
+                                 % (cycle, start))
+            busy = cycle < end
+            if self.completes(index) and cycle > end:
+                shown = regs
+        return shown, busy
+
+    def regs_at(self, cycle):
+        return self.state(cycle)[0]
+
+    def commands(self, apb, step):
+        """The write of a step, or a read of STATUS and the five gains."""
+        line = self.access_line(step)
+        apb.at_line(line - 1)
+        for name, value in step.get("write", {}).items():
+            apb.write(name, int(value))
+        if step.get("read"):
+            shown, busy = self.state(line)
+            if self.state(line + self.READ_SPAN) != (shown, busy):
+                raise ValueError("gain read at line %d spans a change of the gains" % line)
+            apb.read("STATUS", fx_ctl.STATUS_GAIN_BUSY if busy else 0, fx_ctl.STATUS_GAIN_BUSY)
+            read_gains(apb, shown)
 
 
 def event_mask(*names):
@@ -660,8 +747,8 @@ def tagged_lines(beats, tags, cut_tags):
     return lines
 
 
-def out_lines(beats, cut_tags):
-    """m_axis lines, each cut burst opened by its tag and its words per codeword."""
+def out_lines(beats, cut_tags, free_tags=frozenset()):
+    """m_axis lines, each cut or free burst opened by its tag and its words per codeword."""
     lines = []
     index = 0
     while index < len(beats):
@@ -670,19 +757,19 @@ def out_lines(beats, cut_tags):
         while not beats[last][1]:
             last += 1
         burst = beats[index:last + 1]
-        if tag in cut_tags:
+        if tag in cut_tags or tag in free_tags:
             data_words = sum(1 for _d, _l, user in burst if not user & fx_out.STATUS_USER)
             sent = burst[-6][0] >> 24
             per_codeword = data_words // sent if sent else 0
             lines.append((KIND_GROUP, per_codeword << 16 | tag, 0))
+        flags = FLAG_CUT if tag in cut_tags else FLAG_FREE if tag in free_tags else 0
         for data, last_flag, user in burst:
-            lines.append((KIND_DATA, user << 33 | last_flag << 32 | data,
-                          FLAG_CUT if tag in cut_tags else 0))
+            lines.append((KIND_DATA, user << 33 | last_flag << 32 | data, flags))
         index = last + 1
     return lines
 
 
-def downstream(jobs, stream, build_id, streams, cut_tags):
+def downstream(jobs, stream, build_id, streams, cut_tags, free_tags=frozenset()):
     """Model every unit after hhb_ctl for the bursts of one epoch, adding to the streams."""
     from . import fx_front, fx_tim
 
@@ -713,7 +800,7 @@ def downstream(jobs, stream, build_id, streams, cut_tags):
     else:
         final = dil_jobs
         out = fx_out.run(dil_jobs, cw, build_id, tim_records, trk_records)
-    streams["out"] += out_lines(out, cut_tags)
+    streams["out"] += out_lines(out, cut_tags, free_tags)
     return final
 
 
