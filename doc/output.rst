@@ -194,6 +194,102 @@ packer needs, one DATA beat for every Z / 32 words in the hub build. Markers
 and CWE beats take one cycle each. No value depends on the timing of
 ``m_axis_tready`` or of the inputs.
 
+Holding ``m_axis``
+~~~~~~~~~~~~~~~~~~
+
+The input has no backpressure, so a receiver that holds ``m_axis_tready`` low
+for long enough makes the burst buffer of ``hhb_tim`` drop samples. While
+``m_axis_tready`` is low, ``hhb_out`` stops taking beats once its skid buffer
+is full. Each unit upstream then stops when its own storage is full, which is
+the output queue and the slots of ``hhb_ldpc``, the double buffer of
+``hhb_dil``, the output queue of ``hhb_trk``, the symbol FIFO of ``hhb_acq``
+and the output FIFO of ``hhb_tim``. Empty bursts stop the chain sooner, because
+the result FIFOs of ``hhb_out`` take the records of 16 bursts only. Once the
+read engine of ``hhb_tim`` has stopped, the buffer takes the data samples of
+the bursts in progress at one sample per CIC_R x 2^HB clocks until it holds
+1,024 samples.
+
+A hold of H clocks drops no sample when
+
+.. code-block:: text
+
+   H <= (1024 - P) x CIC_R x 2^HB
+
+where P is the number of samples the buffer holds when ``m_axis_tready``
+falls. P is at most the samples of a burst from its first sample to its search
+outcome, with the samples that the previous burst's pass 2 has not yet read.
+`Timing recovery` (section Throughput) puts this at about 390 samples for the
+fastest burst, and the table uses P = 512. The bound gives no credit for the
+storage downstream, so a longer hold can still pass.
+
+A hold is certain to drop a sample once the whole chain is full, provided the
+bursts follow back to back and each one holds more than 1,024 buffered
+samples. For bursts of one QPSK rate 1/2 codeword at Z = 64, the storage above
+takes 5,344 symbols in the hub build (four codewords in the decoder, two in the
+deinterleaver, 512 in the symbol FIFO, 128 in the unique-word buffer, 64 and 32
+in the output FIFOs of ``hhb_tim`` and ``hhb_trk``) and 2,272 in the soft
+build. With 2 rf buffered samples per symbol, the hold is then
+(1024 + 2 rf S) x CIC_R x 2^HB clocks for S symbols.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Rs (Msym/s)
+     - CIC_R x 2^HB
+     - rf
+     - Hold without a drop, P = 512 (clocks)
+     - Hold with a certain drop, hub (clocks)
+     - Hold with a certain drop, soft (clocks)
+   * - 20
+     - 2
+     - 1
+     - 1,024
+     - 23,424
+     - 11,136
+   * - 10
+     - 4
+     - 1
+     - 2,048
+     - 46,848
+     - 22,272
+   * - 2.5
+     - 16
+     - 1
+     - 8,192
+     - 187,392
+     - 89,088
+   * - 0.3125
+     - 64
+     - 2
+     - 32,768
+     - 1,433,600
+     - 647,168
+
+Between the two columns the outcome depends on the cycle timing of every unit
+from ``hhb_tim`` to ``hhb_out``, which this specification does not state, and
+the bit-accurate model, which has no timing, does not predict it. The figures
+are derived from the storage sizes of the unit chapters and have not been
+confirmed against the design.
+
+When samples are dropped, the records follow these rules:
+
+- ``ovf_sample`` pulses once per dropped sample, so ``EVENTS.OVF`` is set and
+  ``CNT_OVF`` counts the samples.
+- A burst that loses a data sample carries ``OVF`` in word 0 of its status
+  record. The flag comes from the job when the sample was dropped before
+  ``hhb_tim`` passed the job on and from the ``hhb_tim`` record otherwise.
+  Its data words and the other fields are those of the samples that were kept,
+  and it sends the words of the codewords it counts as sent. A burst that
+  loses the samples of its unique word also carries ``NO_UW`` and sends its
+  status only.
+- While the job queue of ``hhb_tim`` is full, ``hhb_rsmp`` takes no job and
+  starts are refused (`Front end`, section Jobs). A burst whose start is
+  refused is popped later as an empty burst with ``LATE``, without ``OVF``,
+  and so is every queued burst behind it whose start has passed by the time it
+  reaches the head.
+- Every burst keeps its status record, statuses leave in start order, and the
+  bursts that start after the chain has drained are clean.
+
 Resets
 ------
 

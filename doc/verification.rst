@@ -378,6 +378,35 @@ lists the bursts, by push order, that the late-detection rule of `Control`
 and needs a ``checks`` section, because the result is written with the other
 checks.
 
+``gain_steps`` lists loop-register writes and gain reads at given samples. A
+step with ``write`` accesses its register in the line of its sample, so the
+calculation starts in the next line, and a step with ``read`` reads
+``STATUS.GAIN_BUSY`` and the five gain registers from that line on. The model
+follows the calculations of `Control` (section Loop gain calculator). A
+calculation shows its gains 380 cycles after its start unless a later write
+abandons it first, and each job takes the gains shown in its offer cycle. The
+specification bounds the calculation time only from above, so the model
+refuses a case in which a job, a read or a write falls within 10 cycles of the
+end of a calculation that completes.
+
+``ovf_window`` lists the tags of bursts whose input may be dropped while
+``m_axis`` is held (`Output`, section Holding m_axis). Their lines on
+``m_axis`` are flagged, and the monitor takes each such burst's words up to its
+last status word. A record without ``OVF`` or ``LATE`` must then match the
+model word for word, a ``LATE`` record must come without data words, and a
+record with ``OVF`` may carry any values but must not carry ``LATE`` or
+``ABORT``, and its data words must be those of the codewords it counts as
+sent. The plusarg ``ovf_min`` sets the
+number of records with ``OVF`` that must be seen. Every word must carry the
+burst's tag, so the statuses stay in start order. The command file reads
+``CNT_BURSTS`` and expects ``EVENTS.OVF`` set, unless ``ovf_event`` is false
+for a case in which the specification leaves open whether a sample is dropped.
+It does not read the other counters, whose values depend on which bursts lost
+samples. The plusarg
+``out_only`` leaves every monitor but that of ``m_axis`` out, because the
+internal streams of such a case do not follow the model. The bound checkers
+stay in.
+
 Checks
 ~~~~~~
 
@@ -544,6 +573,12 @@ back, and the other top-level cases leave one idle cycle between transfers
    * - ``ctl_registers``
      - hub, soft
      - unmapped addresses, PSTRB on read-write registers and on ``EVENTS``, writes to read-only registers, the gain calculator after loop writes (restarted while it runs, quotients by zero, done within 380 cycles, not started by a write without strobes), every illegal descriptor field, 16 pushes with the level read after each and a refused 17th, events, masks and ``irq``, counters cleared by a write, 16 late bursts and one normal burst
+   * - ``ctl_gain_restart_pll``
+     - hub, soft
+     - a ``TIM_LOOP`` write, then a ``PLL_LOOP`` write 250 cycles after the calculation started, in its PLL steps, with ``GAIN_BUSY`` and the old gains read before the restart and 400 cycles after the first start, a burst offered after the abandoned calculation would have ended taking the old gains, the gains of both writes read back and taken by the next burst
+   * - ``ctl_gain_restart_agc``
+     - hub, soft
+     - the same with an ``AGC_LOOP`` write 355 cycles after the start, in the AGC steps
    * - ``ctl_sync_late``
      - hub, soft
      - a descriptor behind a later one (late after it), ``sync`` moving the counter past two queued descriptors (both late, in order) while the next one waits for its start on the new count, two descriptors with one start time, ``COUNT_LO`` and ``COUNT_HI`` before and after the sync
@@ -571,6 +606,15 @@ back, and the other top-level cases leave one idle cycle between transfers
    * - ``backpressure_hold``
      - hub, soft
      - ``m_axis`` held low for 9,000 cycles, longer than a burst's output, while the output of one burst waits and two more bursts arrive, then 40 % ready, four bursts with QPSK and 8PSK
+   * - ``bp_hold_inside_20``, ``bp_hold_inside_2_5``, ``bp_hold_inside_0_3125``
+     - hub, soft
+     - back-to-back bursts of one QPSK rate 1/2 codeword at Z = 64 and 16 dB, with ``m_axis`` held inside the bound without a drop of `Output` (section Holding m_axis) at P = 512, for 1,000, 8,000 and 32,000 cycles at 20, 2.5 and 0.3125 Msym/s, every burst bit for bit, decoded, without ``OVF`` or ``TRUNC``
+   * - ``bp_hold_past_20``
+     - hub, soft
+     - 14 back-to-back bursts of the same format at 20 Msym/s with ``m_axis`` held for 40,000 cycles from the second burst on, past the hold with a certain drop, then two bursts 20,000 samples after the hold. At least one record carries ``OVF``, every record without ``OVF`` or ``LATE`` matches the model, the statuses leave in order, ``EVENTS.OVF`` is set and the two later bursts match the model
+   * - ``bp_hold_past_2_5``
+     - hub, soft
+     - the same at 2.5 Msym/s with 16APSK rate 1/2 at Z = 128 and 20 dB, nine bursts with ``m_axis`` held for 160,000 cycles from the second, against 138,240 and 89,088 cycles for a certain drop in the hub and soft builds (two decoder codewords at Z = 128), then two bursts about 90,000 samples after the hold
    * - ``random_init``
      - hub
      - ``short_qpsk`` with every flop random before ``rst_n`` (``+verilator+rand+reset+2``, seed 11, given in the case's ``sim_args``)
@@ -1139,6 +1183,9 @@ Seven cases exist for coverage. They are short and run in Verilator only.
    * - ``cov_result_queues``
      - top level, hub
      - 17 empty bursts while ``m_axis`` is held for 25,000 cycles, so both result-record FIFOs of ``hhb_out`` fill and ``hhb_trk`` holds its record, then a normal burst
+   * - ``cov_trk_held``
+     - top level, hub, soft
+     - 20 empty bursts and a data burst while ``m_axis`` is held for 25,000 cycles, with the input running 15,000 samples past the hold so that refused starts are popped late. The last four empty bursts and the data burst may lose samples or start late (``ovf_window``)
    * - ``cov_rsmp_flush``
      - top level, hub
      - two pairs of bursts at R = 16, each pair a burst that ends by its length and a burst of 30 or 12 samples that starts 8 or 2 samples later and ends while the shadow copy still finishes the first, then a normal burst

@@ -26,6 +26,7 @@ module hhb_tb_mon #(
   localparam integer FREE_MAX = (ABORT != 0) ? 8192 : 1;
   localparam integer STATUS_LATE = 16;
   localparam integer STATUS_OVF = 19;
+  localparam integer STATUS_ABORT = 20;
 
   integer         error_count;
   integer         beat_count;
@@ -53,6 +54,7 @@ module hhb_tb_mon #(
   reg             exp_free;
   reg             free_open;
   reg     [ 15:0] free_tag;
+  reg     [ 15:0] free_words_per_cw;
   reg     [W-1:0] free_exp           [0:FREE_MAX-1];
   reg     [W-1:0] free_obs           [0:FREE_MAX-1];
   integer         free_exp_count;
@@ -167,6 +169,7 @@ module hhb_tb_mon #(
       free_obs_count = 0;
       free_open = 1'b1;
       free_tag = group_tag;
+      free_words_per_cw = group_words_per_cw;
       while (have_exp && exp_free && (free_exp_count == 0 || !exp_first)) begin
         if (free_exp_count < FREE_MAX) free_exp[free_exp_count] = exp_data;
         free_exp_count = free_exp_count + 1;
@@ -183,7 +186,14 @@ module hhb_tb_mon #(
       word0 = free_obs[free_obs_count-STATUS_WORDS];
       if (word0[STATUS_OVF]) begin
         free_ovf = free_ovf + 1;
-        $display("%s: tag %h carries OVF after %0d words", NAME, free_tag, free_obs_count);
+        $display("%s: tag %h carries OVF after %0d words, status word 0 %h", NAME, free_tag,
+                 free_obs_count, word0[31:0]);
+        if (word0[STATUS_ABORT] || word0[STATUS_LATE] ||
+            free_obs_count - STATUS_WORDS != word0[31:24] * free_words_per_cw) begin
+          $display("ERROR %s: OVF record of tag %h, word 0 %h, after %0d data words", NAME,
+                   free_tag, word0[31:0], free_obs_count - STATUS_WORDS);
+          error_count = error_count + 1;
+        end
       end else if (word0[STATUS_LATE]) begin
         $display("%s: tag %h is late", NAME, free_tag);
         if (free_obs_count != STATUS_WORDS) begin

@@ -241,7 +241,9 @@ def build(case, build_id):
     apb.read("CNT_BURSTS", len(final))
     if case.get(OVF_WINDOW_KEY):
         # the flags of the bursts in the window are judged on m_axis, and the sticky OVF is set
-        apb.read("EVENTS", event_mask("OVF"), event_mask("OVF"))
+        # unless the case leaves open whether a sample is dropped
+        if case.get("ovf_event", True):
+            apb.read("EVENTS", event_mask("OVF"), event_mask("OVF"))
         return streams, apb, cycles
     apb.read("CNT_LATE", sum(j["late"] for j in final))
     apb.read("CNT_NO_UW", sum(j["no_uw"] for j in final))
