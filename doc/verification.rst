@@ -779,6 +779,8 @@ test`` that cover the same feature.
      - ``apb_wait_push``, ``ctl_registers``
    * - ``backpressure_hold``
      - ``backpressure``
+   * - ``bp_hold_inside_0_3125``, ``bp_hold_past_2_5``
+     - ``bp_hold_inside_20``, ``bp_hold_inside_2_5``, ``bp_hold_past_20``
    * - ``random_init_seed7``
      - ``random_init``
    * - ``ldpc_job_store``, ``ldpc_retire_queue``, ``ldpc_out_queue``, ``ldpc_two_slots``
@@ -1185,7 +1187,7 @@ Seven cases exist for coverage. They are short and run in Verilator only.
      - 17 empty bursts while ``m_axis`` is held for 25,000 cycles, so both result-record FIFOs of ``hhb_out`` fill and ``hhb_trk`` holds its record, then a normal burst
    * - ``cov_trk_held``
      - top level, hub, soft
-     - 20 empty bursts and a data burst while ``m_axis`` is held for 25,000 cycles, with the input running 15,000 samples past the hold so that refused starts are popped late. The last four empty bursts and the data burst may lose samples or start late (``ovf_window``)
+     - 20 empty bursts and a data burst while ``m_axis`` is held for 25,000 cycles, with the input running 15,000 samples past the hold so that refused starts are popped late. Every burst after the first may lose samples or start late (``ovf_window``)
    * - ``cov_rsmp_flush``
      - top level, hub
      - two pairs of bursts at R = 16, each pair a burst that ends by its length and a burst of 30 or 12 samples that starts 8 or 2 samples later and ends while the shadow copy still finishes the first, then a normal burst
@@ -1285,6 +1287,9 @@ them.
    * - ``hhb_trk_chk``
      - result output held
      - ``cov_result_queues``
+   * - ``hhb_trk_chk``
+     - job output held
+     - ``cov_trk_held``, soft build only (22,774 cycles in the coverage data of its run)
    * - ``hhb_rsmp_chk``
      - ``c_flush_in_place``
      - ``cov_rsmp_flush``
@@ -1301,8 +1306,8 @@ them.
      - ``c_sob_waits``
      - Not reached. The front-end chapter does not describe the sequencer state it watches, so no case could be derived from the specification.
    * - ``hhb_trk_chk``
-     - job output held, end of burst held
-     - Not reached. Both need ``hhb_dil`` to refuse a job or a later burst's EOB to reach the head of the output queue of ``hhb_trk`` while its record is held. In ``cov_result_queues`` the result FIFOs of ``hhb_out`` fill first. With 20 empty bursts and a data burst behind them, the held output filled the burst buffer of ``hhb_tim``, which dropped samples and set ``OVF``, and the model, which has no timing, does not predict that.
+     - end of burst held
+     - Not reached. It needs a later burst's EOB to reach the head of the output queue of ``hhb_trk`` while its record is held. In ``cov_result_queues`` the result FIFOs of ``hhb_out`` fill first, and in ``cov_trk_held`` the held output fills the burst buffer of ``hhb_tim`` or the job queues first, which `Output` (section Holding m_axis) predicts.
 
 Coverage costs little in ``make test``. The hub top-level bench built and
 ran ``short_qpsk``, ``cut_burst`` and ``ctl_registers`` in 649 s and 487 CPU
