@@ -785,7 +785,7 @@ Errors
    * - Symbol stream ends before the last data symbol
      - zero LLRs complete the burst, TRUNC
    * - Input sample dropped at the burst buffer
-     - ``OVF`` event, OVF in the burst status
+     - ``OVF`` event, OVF in the burst status (`Output`, section Holding m_axis, gives how long ``m_axis`` may be held)
    * - Iteration limit reached with a failing syndrome
      - hard decisions sent, counted as failed
 
