@@ -575,10 +575,10 @@ back, and the other top-level cases leave one idle cycle between transfers
      - unmapped addresses, PSTRB on read-write registers and on ``EVENTS``, writes to read-only registers, the gain calculator after loop writes (restarted while it runs, quotients by zero, done within 380 cycles, not started by a write without strobes), every illegal descriptor field, 16 pushes with the level read after each and a refused 17th, events, masks and ``irq``, counters cleared by a write, 16 late bursts and one normal burst
    * - ``ctl_gain_restart_pll``
      - hub, soft
-     - a ``TIM_LOOP`` write, then a ``PLL_LOOP`` write 250 cycles after the calculation started, in its PLL steps, with ``GAIN_BUSY`` and the old gains read before the restart and 400 cycles after the first start, a burst offered after the abandoned calculation would have ended taking the old gains, the gains of both writes read back and taken by the next burst
+     - a ``TIM_LOOP`` write, then a ``PLL_LOOP`` write 250 cycles after the calculation started, in its PLL steps (cycles 173 to 334 after the start by the clock counts of `Control`, section Loop gain calculator, for settings whose quotients fit), with ``GAIN_BUSY`` and the old gains read before the restart and 400 cycles after the first start, a burst offered after the abandoned calculation would have ended taking the old gains, the gains of both writes read back and taken by the next burst
    * - ``ctl_gain_restart_agc``
      - hub, soft
-     - the same with an ``AGC_LOOP`` write 355 cycles after the start, in the AGC steps
+     - the same with an ``AGC_LOOP`` write 355 cycles after the start, in the AGC steps (cycles 335 to 377)
    * - ``ctl_sync_late``
      - hub, soft
      - a descriptor behind a later one (late after it), ``sync`` moving the counter past two queued descriptors (both late, in order) while the next one waits for its start on the new count, two descriptors with one start time, ``COUNT_LO`` and ``COUNT_HI`` before and after the sync
