@@ -279,7 +279,8 @@ When samples are dropped, the records follow these rules:
   record. The flag comes from the job when the sample was dropped before
   ``hhb_tim`` passed the job on and from the ``hhb_tim`` record otherwise.
   Its data words and the other fields are those of the samples that were kept,
-  and it sends the words of the codewords it counts as sent. A burst that
+  and it sends the words of the codewords it counts as sent. It also carries
+  ``TRUNC`` when the samples kept end before its last data symbol. A burst that
   loses the samples of its unique word also carries ``NO_UW`` and sends its
   status only.
 - While the job queue of ``hhb_tim`` is full, ``hhb_rsmp`` takes no job and
