@@ -287,7 +287,8 @@ When samples are dropped, the records follow these rules:
   starts are refused (`Front end`, section Jobs). A burst whose start is
   refused is popped later as an empty burst with ``LATE``, without ``OVF``,
   and so is every queued burst behind it whose start has passed by the time it
-  reaches the head.
+  reaches the head. The pops are made at valid input samples (`Control`,
+  section Burst issue), so these records follow only while input arrives.
 - Every burst keeps its status record, statuses leave in start order, and the
   bursts that start after the chain has drained are clean.
 
