@@ -578,7 +578,7 @@ back, and the other top-level cases leave one idle cycle between transfers
      - a ``TIM_LOOP`` write, then a ``PLL_LOOP`` write 250 cycles after the calculation started, in its PLL steps (cycles 173 to 334 after the start by the clock counts of `Control`, section Loop gain calculator, for settings whose quotients fit), with ``GAIN_BUSY`` and the old gains read before the restart and 400 cycles after the first start, a burst offered after the abandoned calculation would have ended taking the old gains, the gains of both writes read back and taken by the next burst
    * - ``ctl_gain_restart_agc``
      - hub, soft
-     - the same with an ``AGC_LOOP`` write 355 cycles after the start, in the AGC steps (cycles 335 to 377)
+     - the same with an ``AGC_LOOP`` write 355 cycles after the start, in the AGC steps (cycles 335 to 377). Both cases run in Verilator in ``make test`` and in Icarus as well in ``make regress``
    * - ``ctl_sync_late``
      - hub, soft
      - a descriptor behind a later one (late after it), ``sync`` moving the counter past two queued descriptors (both late, in order) while the next one waits for its start on the new count, two descriptors with one start time, ``COUNT_LO`` and ``COUNT_HI`` before and after the sync
