@@ -13,11 +13,13 @@ module hhb_ldpc_rot #(
 );
 
   localparam integer LANES = GROUPS * GROUP_LANES;
-  localparam integer STAGES = SHIFT_W;
+  localparam integer LANE_STAGES = 5;
   localparam integer FIRST_STAGES = 4;
+  localparam integer GROUP_SEL_W = SHIFT_W - LANE_STAGES;
   localparam integer MODE_W = 2;
 
-  wire [LANES*WIDTH-1:0] stage_in[0:STAGES];
+  wire [LANES*WIDTH-1:0] stage_in[0:LANE_STAGES];
+  wire [LANES*WIDTH-1:0] merged;
   reg [LANES*WIDTH-1:0] first_reg;
   reg [LANES*WIDTH-1:0] second_reg;
   reg [GROUPS*SHIFT_W-1:0] shift_reg;
@@ -25,52 +27,66 @@ module hhb_ldpc_rot #(
 
   assign stage_in[0] = s_data;
 
+  // rotation within every group by the low shift bits
   genvar stage;
   genvar lane;
   generate
-    for (stage = 0; stage < STAGES; stage = stage + 1) begin : g_stage
+    for (stage = 0; stage < LANE_STAGES; stage = stage + 1) begin : g_stage
       wire [LANES*WIDTH-1:0] source = (stage == FIRST_STAGES) ? first_reg : stage_in[stage];
       wire [GROUPS*SHIFT_W-1:0] shift = (stage < FIRST_STAGES) ? s_shift : shift_reg;
-      wire [GROUPS*MODE_W-1:0] mode = (stage < FIRST_STAGES) ? s_mode : mode_reg;
 
       for (lane = 0; lane < LANES; lane = lane + 1) begin : g_lane
         localparam integer GROUP = lane / GROUP_LANES;
-        localparam integer STEP = (1 << stage);
-        // source lane for segments of 32, 64 and 128 lanes
-        localparam integer SIZE0 = GROUP_LANES;
-        localparam integer SIZE1 = 2 * GROUP_LANES;
-        localparam integer SIZE2 = 4 * GROUP_LANES;
-        localparam integer BASE0 = (lane / SIZE0) * SIZE0;
-        localparam integer BASE1 = (lane / SIZE1) * SIZE1;
-        localparam integer BASE2 = (lane / SIZE2) * SIZE2;
-        localparam integer MOVE0 = (INVERSE != 0) ? (SIZE0 - (STEP % SIZE0)) : STEP;
-        localparam integer MOVE1 = (INVERSE != 0) ? (SIZE1 - (STEP % SIZE1)) : STEP;
-        localparam integer MOVE2 = (INVERSE != 0) ? (SIZE2 - (STEP % SIZE2)) : STEP;
-        localparam integer FROM0 = BASE0 + ((lane - BASE0 + MOVE0) % SIZE0);
-        localparam integer FROM1 = BASE1 + ((lane - BASE1 + MOVE1) % SIZE1);
-        localparam integer FROM2 = BASE2 + ((lane - BASE2 + MOVE2) % SIZE2);
+        localparam integer INDEX = lane % GROUP_LANES;
+        localparam integer STEP = 1 << stage;
+        localparam integer FROM_INDEX = (INVERSE != 0) ?
+            ((INDEX + GROUP_LANES - STEP) % GROUP_LANES) : ((INDEX + STEP) % GROUP_LANES);
+        localparam integer FROM = GROUP * GROUP_LANES + FROM_INDEX;
 
-        wire [MODE_W-1:0] lane_mode = mode[GROUP*MODE_W+:MODE_W];
-        wire lane_bit = shift[GROUP*SHIFT_W+stage];
-        reg [WIDTH-1:0] moved;
-
-        always @(*) begin
-          case (lane_mode)
-            2'd0: moved = source[FROM0*WIDTH+:WIDTH];
-            2'd1: moved = source[FROM1*WIDTH+:WIDTH];
-            default: moved = source[FROM2*WIDTH+:WIDTH];
-          endcase
-        end
-
-        assign stage_in[stage+1][lane*WIDTH+:WIDTH] = lane_bit ? moved : source[lane*WIDTH+:WIDTH];
+        assign stage_in[stage+1][lane*WIDTH+:WIDTH] = shift[GROUP*SHIFT_W+stage] ?
+            source[FROM*WIDTH+:WIDTH] : source[lane*WIDTH+:WIDTH];
       end
+    end
+
+    // group select within the segment of 32, 64 or 128 lanes
+    for (lane = 0; lane < LANES; lane = lane + 1) begin : g_merge
+      localparam integer GROUP = lane / GROUP_LANES;
+      localparam integer INDEX = lane % GROUP_LANES;
+      localparam integer LIMIT = (INVERSE != 0) ? INDEX : (GROUP_LANES - 1 - INDEX);
+      localparam [GROUP_SEL_W-1:0] OWN = GROUP[GROUP_SEL_W-1:0];
+      localparam [LANE_STAGES-1:0] WRAP_ABOVE = LIMIT[LANE_STAGES-1:0];
+
+      wire [GROUP_SEL_W-1:0] high = shift_reg[GROUP*SHIFT_W+LANE_STAGES+:GROUP_SEL_W];
+      wire [MODE_W-1:0] mode = mode_reg[GROUP*MODE_W+:MODE_W];
+      wire wrap;
+      wire [GROUP_SEL_W-1:0] move = high + {{(GROUP_SEL_W - 1) {1'b0}}, wrap};
+      wire [GROUP_SEL_W-1:0] offset = (INVERSE != 0) ? (~move + 1'b1) : move;
+      reg [GROUP_SEL_W-1:0] from_group;
+
+      // a lane whose rotation within its group wrapped around takes one group further
+      if (LIMIT == GROUP_LANES - 1) begin : g_no_wrap
+        assign wrap = 1'b0;
+      end else begin : g_wrap
+        assign wrap = (shift_reg[GROUP*SHIFT_W+:LANE_STAGES] > WRAP_ABOVE);
+      end
+
+      always @(*) begin
+        case (mode)
+          2'd0: from_group = OWN;
+          2'd1: from_group = {OWN[GROUP_SEL_W-1], OWN[0] ^ offset[0]};
+          default: from_group = OWN + offset;
+        endcase
+      end
+
+      assign merged[lane*WIDTH+:WIDTH] =
+          stage_in[LANE_STAGES][(from_group*GROUP_LANES+INDEX)*WIDTH+:WIDTH];
     end
   endgenerate
 
   // pipeline registers after the short and the long shifts
   always @(posedge clk) begin
     first_reg  <= stage_in[FIRST_STAGES];
-    second_reg <= stage_in[STAGES];
+    second_reg <= merged;
     shift_reg  <= s_shift;
     mode_reg   <= s_mode;
   end
