@@ -338,9 +338,10 @@ Queues
 Jobs from ``hhb_dil`` enter a two-entry queue. An accepted SOB moves the head
 job into a job store of 16 entries. The store keeps the 117 bits that are
 passed on, ``HHB_DIL_JOB_ONWARD``, because the decoder fields are read at the
-SOB and the results are added on the way out. A job is written as 16 words of 32 bits in 16 cycles, during which
-the next SOB waits. The oldest job is read back in the same way into the job
-register once all its words are written and the register is empty. The burst's
+SOB and the results are added on the way out. A job is written as four words
+of 32 bits in four cycles, during which the next SOB waits. The oldest job is
+read back in the same way into the job register once all its words are written
+and the register is empty. The burst's
 SOB leaves only when its job is in the register, and the job is passed on from
 the register after the burst's EOB has left. Retirement takes no further entry
 until the job has been passed on. An entry counts as used from the SOB that
@@ -350,7 +351,9 @@ entry is written again only after the job has left, and a read and a write of
 one entry never overlap.
 
 A retirement queue of 32 entries records every SOB, codeword and EOB in input
-order. Every push waits for room. The SOB also waits for a free job entry, and
+order. An entry of 18 bits holds its kind and either the tag of the SOB or EOB
+or the rate, ``ZSEL``, base group and slot of the codeword. The SOB beat takes
+``ZSEL`` from the job register. Every push waits for room. The SOB also waits for a free job entry, and
 the EOB and the first DATA beat of a codeword wait for a free queue entry
 alone. Only retirement drains the queue, and it never waits for the input, so
 a full queue holds back the input and loses nothing. With eight slots, 16 jobs
@@ -397,9 +400,9 @@ whether one or both slots decode, at a cost of 8 cycles per window.
      - inverse rotator, shifts 1 to 8, message sign write
    * - 3
      - rotator, shifts 1 to 8, message sign read
-     - inverse rotator, shifts 16 to 64
+     - inverse rotator, shift 16 and group select
    * - 4
-     - rotator, shifts 16 to 64, old magnitude selected
+     - rotator, shift 16 and group select, old magnitude selected
      - posterior write
    * - 5
      - q = sat(p - r)
@@ -410,9 +413,14 @@ whether one or both slots decode, at a cost of 8 cycles per window.
 
 The segmented rotator moves lane v_e to check lane l within each codeword's
 lanes, so a Z = 64 codeword rotates over 64 lanes of two groups while the other
-groups rotate within their own 32 lanes. The inverse rotator returns the
-updated values to their columns. Stage 2 registers the posterior macro's output
-before the rotator, because the macro's clock-to-output delay leaves too little
+groups rotate within their own 32 lanes. It first rotates the 32 lanes of every
+group by s mod 32. Lane i of a group then takes lane i of the group that lies
+floor(s / 32) groups further on within the codeword's lanes, or one group more
+when the first rotation wrapped lane i around (i + (s mod 32) >= 32), counted
+modulo the codeword's number of groups. The inverse rotator mirrors both steps
+and returns the updated values to their columns. Stage 2 registers the
+posterior macro's output before the rotator, because the macro's
+clock-to-output delay leaves too little
 of the cycle for the first rotator stages.
 
 Memories
@@ -509,11 +517,11 @@ slot's half while the update reads the other's.
      - one read and one write of 288 bits per cycle, whole words only, so the wrapper's full-word option admits the unmasked shape
    * - job store
      - ``u_job_held.u_ram``
-     - 256 x 32
+     - 64 x 32
      - 1
-     - 8,192
-     - 2P 256x32
-     - one job of 16 words in and one out at a time
+     - 2,048
+     - 2P 64x32
+     - one job of four words in and one out at a time, whole words only, and one unmasked macro is smaller than 2,048 flops
    * - job input queue
      - ``u_job_in``
      - 2 x 129
@@ -523,9 +531,9 @@ slot's half while the update reads the other's.
      - under 4,096 bits
    * - retirement queue
      - ``u_retire_queue``
-     - 32 x 25
+     - 32 x 18
      - 1
-     - 800
+     - 576
      - flops
      - under 4,096 bits
    * - output queue
@@ -536,7 +544,7 @@ slot's half while the update reads the other's.
      - flops
      - under 4,096 bits
 
-The decoder thus uses 32 macros 1P 64x64, 36 macros 2P 64x32 and 13 macros
+The decoder thus uses 32 macros 1P 64x64, 37 macros 2P 64x32 and 12 macros
 2P 256x32. The record registers of a group (prefetch 640, search 608,
 accumulator 672 and update 640 bits) are pipeline registers, not arrays.
 

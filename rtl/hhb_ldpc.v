@@ -40,10 +40,11 @@ module hhb_ldpc (
   localparam [1:0] RQ_SOB = 2'd0;
   localparam [1:0] RQ_CW = 2'd1;
   localparam [1:0] RQ_EOB = 2'd2;
-  localparam integer RQ_W = 25;
+  localparam integer RQ_W = 2 + `HHB_TAG_W;
   localparam integer RQ_DEPTH = 32;
   localparam integer RQ_LEVEL_W = 6;
   localparam integer JOBQ_ADDR_W = 4;
+  localparam integer JOBQ_WORD_ADDR_W = 2;
   localparam integer OUT_W = `HHB_KIND_W + `HHB_DEC_BEAT_W;
   localparam integer OUT_DEPTH = 2;
   localparam integer OUT_LEVEL_W = 2;
@@ -199,18 +200,15 @@ module hhb_ldpc (
   assign job_in_ready = accept_sob;
   assign rq_push = accept_sob || accept_eob || accept_first;
 
+  // a codeword entry carries its allocation in the place of the tag, and the SOB takes
+  // its ZSEL from the job register
   always @(*) begin
-    rq_push_data = {RQ_W{1'b0}};
     if (accept_first) begin
-      rq_push_data = {cur_rate_reg, cur_zsel_reg, alloc_base, alloc_slot, {TAG_W{1'b0}}, RQ_CW};
-    end else begin
       rq_push_data = {
-        2'b00,
-        in_sob ? job_in_data[`HHB_DIL_JOB_ZSEL] : 2'b00,
-        3'b000,
-        s_cw_tdata[TAG_W-1:0],
-        in_sob ? RQ_SOB : RQ_EOB
+        {(TAG_W - 7) {1'b0}}, cur_rate_reg, cur_zsel_reg, alloc_base, alloc_slot, RQ_CW
       };
+    end else begin
+      rq_push_data = {s_cw_tdata[TAG_W-1:0], in_sob ? RQ_SOB : RQ_EOB};
     end
   end
 
@@ -269,9 +267,7 @@ module hhb_ldpc (
       for (lane = 0; lane < GROUP_LANES; lane = lane + 1) begin : g_lane
         wire [LLR_W-1:0] llr = s_cw_tdata[(segment*GROUP_LANES+lane)*LLR_W+:LLR_W];
         always @(posedge clk) begin
-          if (accept_beat) begin
-            wr_data_reg[(group*GROUP_LANES+lane)*P_W+:P_W] <= {{(P_W - LLR_W) {llr[LLR_W-1]}}, llr};
-          end
+          wr_data_reg[(group*GROUP_LANES+lane)*P_W+:P_W] <= {{(P_W - LLR_W) {llr[LLR_W-1]}}, llr};
         end
       end
     end
@@ -287,12 +283,11 @@ module hhb_ldpc (
     end
   end
 
+  // the write fields are taken in every cycle, as the groups use them only with wr_valid_reg
   always @(posedge clk) begin
-    if (accept_beat) begin
-      wr_slot_reg <= loading_reg ? load_slot_reg : alloc_slot;
-      wr_mask_reg <= loading_reg ? load_mask_reg : alloc_mask;
-      wr_col_reg  <= loading_reg ? load_col_reg : {COL_W{1'b0}};
-    end
+    wr_slot_reg <= loading_reg ? load_slot_reg : alloc_slot;
+    wr_mask_reg <= loading_reg ? load_mask_reg : alloc_mask;
+    wr_col_reg  <= loading_reg ? load_col_reg : {COL_W{1'b0}};
   end
 
   // decoding core
@@ -311,10 +306,10 @@ module hhb_ldpc (
 
   wire [1:0] rq_kind = rq_data[1:0];
   wire [TAG_W-1:0] rq_tag = rq_data[TAG_W+1:2];
-  wire rq_slot = rq_data[TAG_W+2];
-  wire [1:0] rq_base = rq_data[TAG_W+4:TAG_W+3];
-  wire [1:0] rq_zsel = rq_data[TAG_W+6:TAG_W+5];
-  wire [1:0] rq_rate = rq_data[TAG_W+8:TAG_W+7];
+  wire rq_slot = rq_data[2];
+  wire [1:0] rq_base = rq_data[4:3];
+  wire [1:0] rq_zsel = rq_data[6:5];
+  wire [1:0] rq_rate = rq_data[8:7];
 
   hhb_ldpc_core #(
       .GROUPS     (GROUPS),
@@ -369,8 +364,9 @@ module hhb_ldpc (
   );
 
   hhb_ldpc_jobq #(
-      .WIDTH (JOB_KEEP_W),
-      .ADDR_W(JOBQ_ADDR_W)
+      .WIDTH      (JOB_KEEP_W),
+      .WORD_ADDR_W(JOBQ_WORD_ADDR_W),
+      .ADDR_W     (JOBQ_ADDR_W)
   ) u_job_held (
       .clk      (clk),
       .rst      (rst),
@@ -433,6 +429,7 @@ module hhb_ldpc (
     end
   endgenerate
 
+  wire [1:0] sob_zsel = job_held_data[`HHB_DEC_JOB_ZSEL];
   wire ret_sob = (ret_state_reg == RS_HEAD) && rq_valid && (rq_kind == RQ_SOB) && out_room &&
       job_held_valid;
   wire ret_eob = (ret_state_reg == RS_HEAD) && rq_valid && (rq_kind == RQ_EOB) && out_room;
@@ -464,24 +461,15 @@ module hhb_ldpc (
       ret_state_reg  <= RS_HEAD;
       ret_col_reg    <= {COL_W{1'b0}};
       beat_valid_reg <= 1'b0;
-      beat_data_reg  <= {DEC_W{1'b0}};
       beat_kind_reg  <= `HHB_KIND_DATA;
-      fail_reg       <= 8'd0;
-      iter_max_reg   <= {ITER_W{1'b0}};
-      iter_total_reg <= 16'd0;
     end else begin
       beat_valid_reg <= ret_sob || ret_eob || ret_data || ret_cwe;
       case (ret_state_reg)
         RS_HEAD: begin
           if (ret_sob) begin
-            beat_kind_reg  <= `HHB_KIND_SOB;
-            beat_data_reg  <= {{(DEC_W - TAG_W - 2) {1'b0}}, rq_zsel, rq_tag};
-            fail_reg       <= 8'd0;
-            iter_max_reg   <= {ITER_W{1'b0}};
-            iter_total_reg <= 16'd0;
+            beat_kind_reg <= `HHB_KIND_SOB;
           end else if (ret_eob) begin
             beat_kind_reg <= `HHB_KIND_EOB;
-            beat_data_reg <= {{(DEC_W - TAG_W) {1'b0}}, rq_tag};
             ret_state_reg <= RS_JOB;
           end else if (ret_start) begin
             ret_col_reg   <= {COL_W{1'b0}};
@@ -500,15 +488,6 @@ module hhb_ldpc (
         RS_CWE: begin
           if (ret_cwe) begin
             beat_kind_reg <= `HHB_KIND_CWE;
-            beat_data_reg <= {{(DEC_W - 9) {1'b0}}, head_pass, 2'b00, head_iter};
-            if (!head_pass && (fail_reg != 8'hff)) begin
-              fail_reg <= fail_reg + 1'b1;
-            end
-            if (head_iter > iter_max_reg) begin
-              iter_max_reg <= head_iter;
-            end
-            iter_total_reg <= ({10'd0, head_iter} > (16'hffff - iter_total_reg)) ? 16'hffff :
-                iter_total_reg + {10'd0, head_iter};
             ret_state_reg <= RS_HEAD;
           end
         end
@@ -518,6 +497,30 @@ module hhb_ldpc (
           end
         end
       endcase
+    end
+  end
+
+  // beat contents and burst results, every burst's SOB clears the results before use
+  always @(posedge clk) begin
+    if (ret_sob) begin
+      beat_data_reg  <= {{(DEC_W - TAG_W - 2) {1'b0}}, sob_zsel, rq_tag};
+      fail_reg       <= 8'd0;
+      iter_max_reg   <= {ITER_W{1'b0}};
+      iter_total_reg <= 16'd0;
+    end
+    if (ret_eob) begin
+      beat_data_reg <= {{(DEC_W - TAG_W) {1'b0}}, rq_tag};
+    end
+    if (ret_cwe) begin
+      beat_data_reg <= {{(DEC_W - 9) {1'b0}}, head_pass, 2'b00, head_iter};
+      if (!head_pass && (fail_reg != 8'hff)) begin
+        fail_reg <= fail_reg + 1'b1;
+      end
+      if (head_iter > iter_max_reg) begin
+        iter_max_reg <= head_iter;
+      end
+      iter_total_reg <= ({10'd0, head_iter} > (16'hffff - iter_total_reg)) ? 16'hffff :
+          iter_total_reg + {10'd0, head_iter};
     end
   end
 

@@ -1,7 +1,7 @@
 module hhb_ldpc_jobq #(
-    parameter integer WIDTH = 506,
+    parameter integer WIDTH = 117,
     parameter integer WORD_W = 32,
-    parameter integer WORD_ADDR_W = 4,
+    parameter integer WORD_ADDR_W = 2,
     parameter integer ADDR_W = 4
 ) (
     input  wire             clk,
@@ -18,11 +18,12 @@ module hhb_ldpc_jobq #(
   // a job moves in and out one word per cycle, so the store is one deep narrow macro
   localparam integer DEPTH = 1 << ADDR_W;
   localparam integer COUNT_W = ADDR_W + 1;
-  localparam integer WORDS = 1 << WORD_ADDR_W;
+  localparam integer WORDS = (WIDTH + WORD_W - 1) / WORD_W;
   localparam integer SERIAL_W = WORDS * WORD_W;
   localparam integer RAM_ADDR_W = ADDR_W + WORD_ADDR_W;
   localparam integer RAM_DEPTH = 1 << RAM_ADDR_W;
-  localparam [WORD_ADDR_W-1:0] LAST_WORD = {WORD_ADDR_W{1'b1}};
+  localparam integer LAST_INDEX = WORDS - 1;
+  localparam [WORD_ADDR_W-1:0] LAST_WORD = LAST_INDEX[WORD_ADDR_W-1:0];
 
   reg [ADDR_W-1:0] wr_ptr_reg;
   reg [ADDR_W-1:0] rd_ptr_reg;
@@ -38,6 +39,9 @@ module hhb_ldpc_jobq #(
   reg [SERIAL_W-1:0] wr_shift_reg;
   reg [SERIAL_W-1:0] rd_shift_reg;
   wire [WORD_W-1:0] rd_word;
+  // verilator lint_off UNUSEDSIGNAL
+  wire [WORD_W-1:0] unused_word;
+  // verilator lint_on UNUSEDSIGNAL
 
   wire push = s_valid && s_ready;
   wire pop = head_valid_reg && m_ready;
@@ -67,7 +71,9 @@ module hhb_ldpc_jobq #(
         writing_reg <= 1'b0;
         wr_ptr_reg  <= wr_ptr_reg + 1'b1;
       end
-      if (writing_reg) begin
+      if (wr_done) begin
+        wr_word_reg <= {WORD_ADDR_W{1'b0}};
+      end else if (writing_reg) begin
         wr_word_reg <= wr_word_reg + 1'b1;
       end
 
@@ -77,7 +83,9 @@ module hhb_ldpc_jobq #(
         reading_reg <= 1'b0;
         rd_ptr_reg  <= rd_ptr_reg + 1'b1;
       end
-      if (reading_reg) begin
+      if (rd_done) begin
+        rd_word_reg <= {WORD_ADDR_W{1'b0}};
+      end else if (reading_reg) begin
         rd_word_reg <= rd_word_reg + 1'b1;
       end
       rd_valid_reg <= reading_reg;
@@ -115,19 +123,26 @@ module hhb_ldpc_jobq #(
     end
   end
 
-  hhb_ram_2p #(
+  // 2,048 bits would be flops behind the RAM wrapper, which take more area than the
+  // one unmasked macro, so the macro is used directly and every write is a whole word
+  hhb_sram_2p #(
       .DEPTH (RAM_DEPTH),
       .WIDTH (WORD_W),
       .ADDR_W(RAM_ADDR_W)
   ) u_ram (
       .clk    (clk),
-      .wr_en  (writing_reg),
-      .wr_addr({wr_ptr_reg, wr_word_reg}),
-      .wr_data(wr_shift_reg[WORD_W-1:0]),
-      .wr_mask({WORD_W{1'b1}}),
-      .rd_en  (reading_reg),
-      .rd_addr({rd_ptr_reg, rd_word_reg}),
-      .rd_data(rd_word)
+      .a_en   (writing_reg),
+      .a_we   (1'b1),
+      .a_addr ({wr_ptr_reg, wr_word_reg}),
+      .a_wdata(wr_shift_reg[WORD_W-1:0]),
+      .a_wmask({WORD_W{1'b1}}),
+      .a_rdata(unused_word),
+      .b_en   (reading_reg),
+      .b_we   (1'b0),
+      .b_addr ({rd_ptr_reg, rd_word_reg}),
+      .b_wdata({WORD_W{1'b0}}),
+      .b_wmask({WORD_W{1'b0}}),
+      .b_rdata(rd_word)
   );
 
   assign s_ready   = !writing_reg && (total_reg != DEPTH[COUNT_W-1:0]);

@@ -241,8 +241,8 @@ module hhb_ldpc_chk #(
 
   a_job_store_conflict :
   assert property (@(posedge clk) disable iff (rst)
-      u_job_held.u_ram.wr_en && u_job_held.u_ram.rd_en |->
-      u_job_held.u_ram.wr_addr != u_job_held.u_ram.rd_addr);
+      u_job_held.u_ram.a_en && u_job_held.u_ram.b_en |->
+      u_job_held.u_ram.a_addr != u_job_held.u_ram.b_addr);
 
   // retirement in load order, none lost and none duplicated
   logic [2:0] load_order[QUEUE];
