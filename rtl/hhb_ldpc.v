@@ -263,7 +263,9 @@ module hhb_ldpc (
   genvar lane;
   generate
     for (group = 0; group < GROUPS; group = group + 1) begin : g_load
-      wire [1:0] segment = group[1:0] - beat_base;
+      // the base group of every codeword that reaches this group has no bit outside the
+      // group's index, so the difference of the two is a mask and group 0 takes segment 0
+      wire [1:0] segment = group[1:0] & ~beat_base;
       for (lane = 0; lane < GROUP_LANES; lane = lane + 1) begin : g_lane
         wire [LLR_W-1:0] llr = s_cw_tdata[(segment*GROUP_LANES+lane)*LLR_W+:LLR_W];
         always @(posedge clk) begin
@@ -422,7 +424,10 @@ module hhb_ldpc (
 
   generate
     for (group = 0; group < GROUPS; group = group + 1) begin : g_head
-      wire [1:0] source_group = ret_base_reg + group[1:0];
+      // only a codeword of base group 0 reaches lane groups 2 and 3, and only base group
+      // 0 or 2 lane group 1
+      localparam [1:0] BASE_MASK = (group == 0) ? 2'b11 : (group == 1) ? 2'b10 : 2'b00;
+      wire [1:0] source_group = (ret_base_reg & BASE_MASK) | group[1:0];
       wire [2:0] source_entry = {source_group, ret_slot_reg};
       assign head_bits[group*GROUP_LANES+:GROUP_LANES] = (group < head_groups) ?
           hd_data[source_entry*GROUP_LANES+:GROUP_LANES] : {GROUP_LANES{1'b0}};
