@@ -616,7 +616,12 @@ the job queues, the retirement queue, the beat register and the output queue
 are emptied. ``s_cw_tready``, ``s_job_ready``, ``m_dec_tvalid`` and
 ``m_job_valid`` are low in every cycle in which ``rst_n`` is low or
 ``soft_rst`` is high, so no transfer takes place at any port while the unit is
-in reset. The bound checker asserts this. The contents of the memories are not cleared, because a slot is
-always loaded in full before it is read, the first iteration replaces the check
-messages it reads by zero, and a job is read only after all its words are
-written.
+in reset. The bound checker asserts this. The contents of the memories are not
+cleared, because a slot is always loaded in full before it is read, the first
+iteration replaces the check messages it reads by zero, and a job is read only
+after all its words are written.
+
+Datapath registers are not reset either. The lane registers of the groups, the
+rotators, the load register, the contents of the beat register and the burst
+results are written before they are read, the burst results by the burst's
+SOB. The state machines, valid flags and queue pointers are reset.
