@@ -110,7 +110,9 @@ unless a 2P wrapper sets ``FULL_WORD``.
 The 2P shapes 64 x 32 and 64 x 22 and the 1P shape 8192 x 32 have no bit mask.
 The 2P wrappers admit the two 2P shapes only with the ``FULL_WORD`` parameter,
 for stores that are always written whole (the decoder's q buffers), and the 1P
-shape is not used. Two 1P 4096 x 16 macros also hold 8192 x 32 in less area.
+shape is not used. The decoder's job store is the one store that instantiates
+``hhb_sram_2p`` itself, for one 2P 64 x 32 macro. Two 1P 4096 x 16 macros also
+hold 8192 x 32 in less area.
 
 The wrapper chooses the macro depth that gives the least total macro area. At
 that depth the word is split into columns, each the widest shape, and the last
@@ -337,16 +339,16 @@ stores and are not listed.
      - 73,728 in all
      - 2P 64 x 32, nine each
      - over 4,096 bits, always written whole, so the wrapper's ``FULL_WORD`` option admits the unmasked shape
-   * - ``u_ldpc.u_job_held.u_ram``
-     - 256 x 32
-     - 8,192
-     - 2P 256 x 32
-     - over 4,096 bits, job store of 16 words per job
    * - ``u_ctl.u_queue.u_ram``
      - 256 x 32 (160 used)
      - 8,192
      - 2P 256 x 32
      - over 4,096 bits, one descriptor word stored and one loaded per cycle; three unmasked 64 x 32 would be larger
+   * - ``u_ldpc.u_job_held.u_ram``
+     - 64 x 32
+     - 2,048
+     - 2P 64 x 32
+     - 4,096 bits or less, job store of four whole words per job, placed through ``hhb_sram_2p`` because one unmasked macro is smaller than 2,048 flops
    * - ``u_dil.u_drain.u_out_fifo``
      - 4 x 770
      - 3,080
@@ -378,8 +380,8 @@ stores and are not listed.
      - flops
      - 4,096 bits or less
    * - ``u_ldpc.u_retire_queue``
-     - 32 x 25
-     - 800
+     - 32 x 18
+     - 576
      - flops
      - 4,096 bits or less
    * - ``u_ctl.u_regs`` (``desc_reg``)
@@ -506,9 +508,9 @@ The cells below are those of ``make synth`` for the unit.
      - eight 1P 64 x 64, three 2P 256 x 32, nine 2P 64 x 32
      - one lane group of the decoder (`Decoder`, section Lane groups and slots)
    * - ``hhb_ldpc`` without its groups
-     - about 46,700
-     - one 2P 256 x 32 and the four group blocks
-     - the rest of the decoder
+     - about 26,500
+     - one 2P 64 x 32 and the four group blocks
+     - the rest of the decoder, 111,735 cells of ``make synth SYNTH_TOP=hhb_ldpc`` less the four groups
    * - ``hhb_rsmp``
      - 52,890
      - two 2P 256 x 32
