@@ -218,6 +218,13 @@ module hhb_ldpc_chk #(
         u_core.g_group[g].u_group.u_cnu.u_qbuf.wr_addr != u_core.g_group[g].u_group.u_cnu.u_qbuf.rd_addr);
   end
 
+  // the load and hard-decision selects rely on the base group's bits lying within every group
+  for (genvar g = 0; g < GROUPS; g++) begin : g_base
+    a_base_in_group :
+    assert property (@(posedge clk) disable iff (rst)
+        accept_first && alloc_mask[g] |-> (alloc_base & ~2'(g)) == 2'b00);
+  end
+
   // a job entry is rewritten only after its job has left, and read only after it is written
   a_job_entry_apart :
   assert property (@(posedge clk) disable iff (rst)
