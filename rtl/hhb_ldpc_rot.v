@@ -83,7 +83,7 @@ module hhb_ldpc_rot #(
     end
   endgenerate
 
-  // pipeline registers after the short and the long shifts
+  // pipeline registers after shifts 1 to 8 and after the group select
   always @(posedge clk) begin
     first_reg  <= stage_in[FIRST_STAGES];
     second_reg <= merged;
