@@ -50,6 +50,10 @@ Ports
      - out, in, out
      - 1, 1, 376
      - job of the burst that starts or is popped late
+   * - ``tim_job_ready``
+     - in
+     - 1
+     - ``s_job_ready`` of ``hhb_tim``, read together with ``m_job_ready``
    * - ``soft_rst``
      - out
      - 1
@@ -339,8 +343,8 @@ These are the steps for sample n, as the reference model must run them:
 
 A head with d in [2^47, 2^48) waits. A start that is not taken leaves the head
 in the queue, and it is late from the next sample on. The reference model
-takes every offered job, which holds as long as ``hhb_rsmp`` keeps
-``s_job_ready`` high.
+takes every offered job, which holds as long as both readies of
+`Markers and job port`_ are high in the cycle before every offer.
 
 Step 1 sets the minimum spacing of start times to three samples, the same
 number whether the samples arrive in every cycle or with gaps. ``hhb_rsmp``
@@ -370,18 +374,23 @@ Markers and job port
    * - ``m_job_data``
      - the offered job, valid while ``m_job_valid`` is high
 
+The ready of this port is announced one cycle ahead. A job offered in cycle t
+is transferred when ``m_job_ready`` and ``tim_job_ready`` were both high in
+cycle t - 1. Both readies are registered here, and ``hhb_rsmp`` registers the
+same two, so both units decide the transfer alike from registers. Every output
+of the sample stream and of the job port therefore comes from registers, and
+the readies only reach registers. ``m_job_valid`` is not held when the job is
+not taken, which differs from the other job ports.
+
 A burst that ends by its length has its EOB in the cycle after its last sample
 leaves, whether or not that cycle carries a sample. A burst that is cut by the
 next start has its EOB in the cycle of the next burst's SOB. EOB and SOB can
 therefore be high together, in which case the EOB comes first. A late job is
 never offered in the cycle of an EOB, so ``hhb_rsmp`` always sees the end of
-the active burst before the job of a late burst. ``m_smp_sob`` is
-``m_job_ready`` gated, so ``s_job_ready`` of ``hhb_rsmp`` must not depend on
-``s_smp_sob`` or ``s_job_valid`` in the same cycle. ``m_job_valid`` is not held
-when the job is not taken, which differs from the other job ports. The soft
-reset ends the active burst without an EOB, and every unit downstream is reset
-with it. Each burst started gets exactly one SOB and, unless a soft reset
-comes first, exactly one EOB.
+the active burst before the job of a late burst. The soft reset ends the active
+burst without an EOB, and every unit downstream is reset with it. Each burst
+started gets exactly one SOB and, unless a soft reset comes first, exactly one
+EOB.
 
 Job fields
 ~~~~~~~~~~
@@ -659,8 +668,9 @@ Checks
 ------
 
 The bound checker ``dv/checkers/hhb_ctl_chk.sv`` holds the APB protocol, the
-wait states, the marker and job rules above, the soft reset length and a
-shadow model of the queue. The head record and the start time of the entry
+wait states, the marker and job rules above with the transfer decided from the
+readies of the cycle before, the spacing of two cycles without an offer after
+each offer, the soft reset length and a shadow model of the queue. The head record and the start time of the entry
 behind it are compared with the shadow whenever they are loaded. Every staging
 word must stay unchanged until it has been stored, outside the soft reset. The
 queue may hold entries with the head record not loaded for at most 25 cycles in

@@ -43,7 +43,7 @@ Ports
    * - ``s_job_valid``, ``s_job_ready``, ``s_job_data``
      - in, out, in
      - 1, 1, 376
-     - jobs from ``hhb_ctl``
+     - jobs from ``hhb_ctl``, ready announced one cycle ahead
    * - ``m_job_valid``, ``m_job_ready``, ``m_job_data``
      - out, in, out
      - 1, 1, 369
@@ -363,29 +363,38 @@ the first cycle it is offered, before its SOB reaches the output. When the
 job queue of ``hhb_tim`` is full, starts are refused and become late in
 ``hhb_ctl``. Samples are never lost for this.
 
-``s_job_ready`` is a register. It is high in a cycle when all of these held in
-the previous cycle:
+``s_job_ready`` is a register that announces the ready one cycle ahead. A job
+offered in cycle t is taken when ``s_job_ready`` and ``m_job_ready`` were both
+high in cycle t - 1, and ``hhb_ctl`` decides the transfer from the same two
+readies (`Control`, section Markers and job port). ``s_job_ready`` is high in
+cycle t - 1 when the state that cycle t - 2 leaves for cycle t - 1 meets all of
+these:
 
-- the settings of fewer than four bursts were held,
-- no job was taken,
-- no job was held for ``hhb_tim``, and ``m_job_ready`` was high,
-- the live CIC copy was not running a flush, which lasts at most 4R + 1 cycles
+- the settings of fewer than four bursts are held,
+- no job is held for ``hhb_tim`` (a job taken in cycle t - 2 is held, and a
+  held job transferred in cycle t - 2 is not),
+- the live CIC copy is not running a flush, which lasts at most 4R + 1 cycles
   after the EOB of a burst that ended by its length while the shadow copy was
   busy,
-- the sample queue held at most 40 entries,
-- if a burst was active and did not end, or started, the shadow copy was idle
-  and not being loaded, and its output queue held at most four entries.
+- the sample queue holds at most 40 entries,
+- if a burst is active, the shadow copy is idle and its output queue holds at
+  most four entries.
 
-After a start ``s_job_ready`` is therefore low for at least two cycles.
-``hhb_ctl`` makes no offer in the two samples after an offer (`Control`,
-section Burst issue), so a start is never refused for this. The
-shadow copy is busy for 4R - 1 cycles after each burst end (R of the ending
-burst). The worst case for the queue follows a burst at R = 16 and HB = 2
-with a burst at R = 1, where the outgoing burst needs about 150 cycles in the
-shared stages and the queue grows by about 75 entries, so 40 plus the growth
-stays below 128. Bursts of at least 300 input samples never see
+An EOB in cycle t - 1 is not seen by the rule, so an active burst needs an idle
+shadow copy whether it ends there or not. A start in the sample after the end
+of a burst at R = 1 is therefore refused while the shadow copy still finishes
+the burst before it. After a job is taken in cycle t, ``s_job_ready`` is low in
+cycle t + 1, so no job is taken in cycle t + 2. The ready for cycle t + 1 is
+set before the take, so the unit relies on ``hhb_ctl`` to make no offer in the
+two samples after an offer (`Control`, section Burst issue), and a start is
+never refused for this. The bound checker flags an offer in either of the two
+cycles after one. The shadow copy is busy for 4R - 1 cycles after each burst
+end (R of the ending burst). The worst case for the queue follows a burst at
+R = 16 and HB = 2 with a burst at R = 1, where the outgoing burst needs about
+150 cycles in the shared stages and the queue grows by about 75 entries, so 40
+plus the growth stays below 128. Bursts of at least 300 input samples never see
 ``s_job_ready`` low at their end, unless the job queue of ``hhb_tim`` is full.
-A start that meets ``s_job_ready`` low is refused and reported late by
+A start that meets either ready low is refused and reported late by
 ``hhb_ctl``.
 
 A neighbour that lowers ``m_job_ready`` without a transfer delays the SOB by
@@ -398,8 +407,9 @@ Resets
 
 ``rst_n`` and ``soft_rst`` have the same effect. The unit drops every job,
 every queued sample and every marker, clears all filter state, and leaves
-``m_smp_tvalid`` and ``m_job_valid`` low. ``s_job_ready`` is low during the
-reset and in the first cycle after it.
+``m_smp_tvalid`` and ``m_job_valid`` low. No job is taken during the reset.
+``s_job_ready`` is low from the second cycle of the reset to the first cycle
+after it.
 
 Response
 --------

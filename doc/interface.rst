@@ -525,9 +525,12 @@ are complete only then, and ``hhb_out`` does not wait for the job at the SOB.
 
 The job port from ``hhb_ctl`` to ``hhb_rsmp`` offers a job only in the cycle
 of the sample that starts the burst, or pops it late, so ``m_job_valid`` can
-fall without a transfer, and ``s_job_ready`` of ``hhb_rsmp`` does not depend
-on ``s_smp_sob`` or ``s_job_valid`` in the same cycle. ``hhb_out`` holds one
-job and takes it whenever it is offered.
+fall without a transfer. Its ready is announced one cycle ahead. A job offered
+in cycle t is transferred when ``s_job_ready`` of ``hhb_rsmp`` and
+``s_job_ready`` of ``hhb_tim`` were both high in cycle t - 1, and both units
+register these two readies. The SOB that goes with the transfer thus comes
+from a register of ``hhb_ctl``. ``hhb_out`` holds one job and takes it whenever
+it is offered.
 
 Results that a unit knows only at the end of a burst travel on a result port of
 their own instead. ``hhb_tim`` and ``hhb_trk`` each push one record per burst,

@@ -28,6 +28,7 @@ module hhb_ctl #(
     output wire                      m_job_valid,
     input  wire                      m_job_ready,
     output wire [`HHB_CTL_JOB_W-1:0] m_job_data,
+    input  wire                      tim_job_ready,
     output wire                      soft_rst,
     input  wire [               6:0] unit_busy,
     input  wire                      ovf_sample,
@@ -181,6 +182,7 @@ module hhb_ctl #(
       .m_job_valid  (m_job_valid),
       .m_job_ready  (m_job_ready),
       .m_job_data   (m_job_data),
+      .tim_job_ready(tim_job_ready),
       .burst_active (burst_active)
   );
 

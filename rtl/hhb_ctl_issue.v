@@ -37,6 +37,7 @@ module hhb_ctl_issue #(
     output wire                      m_job_valid,
     input  wire                      m_job_ready,
     output wire [`HHB_CTL_JOB_W-1:0] m_job_data,
+    input  wire                      tim_job_ready,
     output wire                      burst_active
 );
 
@@ -69,6 +70,7 @@ module hhb_ctl_issue #(
   reg [IQ_W-1:0] c_data_reg;
   reg c_start_reg;
   reg c_late_reg;
+  reg c_ready_reg;
   reg [LEN_W-1:0] c_len_reg;
   reg [JOB_W-1:0] job_reg;
 
@@ -98,9 +100,10 @@ module hhb_ctl_issue #(
   wire next_zero = (counter_reg == next_start);
 
   // offer and handshake
+  // the readies come a cycle ahead and are registered, so no output depends on them
   wire c_offer = c_start_reg || c_late_reg;
   wire job_valid = c_offer && !flush;
-  wire taken = job_valid && m_job_ready;
+  wire taken = job_valid && c_ready_reg;
   wire sob = c_start_reg && taken;
   wire c_take = c_valid_reg && !flush;
 
@@ -215,12 +218,14 @@ module hhb_ctl_issue #(
       c_data_reg  <= {IQ_W{1'b0}};
       c_start_reg <= 1'b0;
       c_late_reg  <= 1'b0;
+      c_ready_reg <= 1'b0;
       c_len_reg   <= {LEN_W{1'b0}};
     end else begin
       c_valid_reg <= b_valid_reg && !flush;
       c_data_reg  <= b_data_reg;
       c_start_reg <= start_next && !flush;
       c_late_reg  <= late_next && !flush;
+      c_ready_reg <= m_job_ready && tim_job_ready && !flush;
       c_len_reg   <= burst_len;
     end
   end

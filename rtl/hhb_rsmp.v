@@ -72,10 +72,11 @@ module hhb_rsmp (
 
   // input events
   reg job_ready_reg;
+  reg take_ready_reg;
   reg active_reg;
   reg [4:0] ratio_reg;
 
-  wire job_take = s_job_valid && s_job_ready;
+  wire job_take = s_job_valid && take_ready_reg && !rst;
   wire start = s_smp_sob && s_smp_tvalid;
   wire late = job_take && !s_smp_sob;
   wire switch_burst = start && active_reg;
@@ -360,23 +361,32 @@ module hhb_rsmp (
   assign m_job_valid = job_valid_reg && !rst;
   assign m_job_data  = job_data_reg;
 
-  // a start that cuts a burst needs the shadow, any other start does not
+  // ready a cycle ahead, from the state this cycle leaves for the next
+  // An end of burst in the next cycle is not known yet, so an active burst
+  // needs the shadow whether it ends there or not.
   wire burst_next = start || (active_reg && !s_smp_eob);
-  wire shadow_free_next = shadow_free && !shadow_load;
+  wire job_free_next = !job_take && (!job_valid_reg || m_job_ready);
+  wire cfg_room_next = (cfg_level < BURSTS_FULL) || (cfg_valid && cfg_pop);
+  wire [DATA_LEVEL_W-1:0] data_level_next = data_level + {{(DATA_LEVEL_W - 1) {1'b0}}, data_push} -
+      {{(DATA_LEVEL_W - 1) {1'b0}}, data_pop};
+  wire [SHADOW_LEVEL_W-1:0] shadow_level_next = shadow_level +
+      {{(SHADOW_LEVEL_W - 1) {1'b0}}, shadow_valid} - {{(SHADOW_LEVEL_W - 1) {1'b0}}, shadow_pop};
+  wire shadow_idle_next = !shadow_load && (shadow_left_reg <= {{(LEFT_W - 1) {1'b0}}, 1'b1});
+  wire shadow_free_next = shadow_idle_next && (shadow_level_next <= SHADOW_ROOM);
 
-  // m_job_ready is the room of the job queue in hhb_tim, which falls only at a
-  // transfer, so a ready seen while no job is offered holds for the next job
+  // a take needs both readies of the cycle before, as in hhb_ctl
   always @(posedge clk) begin
     if (rst) begin
-      job_ready_reg <= 1'b0;
+      job_ready_reg  <= 1'b0;
+      take_ready_reg <= 1'b0;
     end else begin
-      job_ready_reg <= (cfg_level < BURSTS_FULL) && !job_take && !job_valid_reg && m_job_ready &&
-          !end_in_place && !flush_step && !end_pending_reg && (data_level <= DATA_ROOM) &&
-          (!burst_next || shadow_free_next);
+      job_ready_reg <= cfg_room_next && job_free_next && !end_in_place && !flush_step &&
+          (data_level_next <= DATA_ROOM) && (!burst_next || shadow_free_next);
+      take_ready_reg <= job_ready_reg && m_job_ready;
     end
   end
 
-  assign s_job_ready = job_ready_reg && !rst;
+  assign s_job_ready = job_ready_reg;
 
   // output sequencer
   reg [2:0] seq_reg;

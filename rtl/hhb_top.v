@@ -164,6 +164,7 @@ module hhb_top #(
       .m_job_valid   (ctl_job_valid),
       .m_job_ready   (ctl_job_ready),
       .m_job_data    (ctl_job_data),
+      .tim_job_ready (rsmp_job_ready),
       .soft_rst      (soft_rst),
       .unit_busy     (unit_busy),
       .ovf_sample    (ovf_sample),

@@ -18,6 +18,7 @@ module hhb_ctl_chk #(
     input logic m_smp_eob,
     input logic m_job_valid,
     input logic m_job_ready,
+    input logic tim_job_ready,
     input logic m_job_late,
     input logic soft_rst,
     input logic push,
@@ -113,18 +114,27 @@ module hhb_ctl_chk #(
   a_flush_empties :
   assert property (@(posedge clk) disable iff (!rst_n) soft_rst |=> queue_level == 5'd0);
 
-  // markers and job offers
+  // markers and job offers, a job offered in cycle t is taken when both readies
+  // were high in cycle t - 1
+  logic ready_last;
+  logic transfer;
+  always_ff @(posedge clk) begin
+    ready_last <= m_job_ready && tim_job_ready;
+  end
+  assign transfer = m_job_valid && ready_last;
+
   a_sob_with_job :
   assert property (@(posedge clk) disable iff (!rst_n)
-      m_smp_sob |-> m_smp_tvalid && m_job_valid && m_job_ready && !m_job_late);
+      m_smp_sob |-> m_smp_tvalid && transfer && !m_job_late);
   a_start_job_with_sob :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      m_job_valid && m_job_ready && !m_job_late |-> m_smp_sob);
+  assert property (@(posedge clk) disable iff (!rst_n) transfer && !m_job_late |-> m_smp_sob);
   a_late_alone :
   assert property (@(posedge clk) disable iff (!rst_n)
       m_job_valid && m_job_late |-> !m_smp_eob && !burst_active);
   a_pop_is_transfer :
-  assert property (@(posedge clk) disable iff (!rst_n) pop == (m_job_valid && m_job_ready));
+  assert property (@(posedge clk) disable iff (!rst_n) pop == transfer);
+  a_offer_spacing :
+  assert property (@(posedge clk) disable iff (!rst_n) m_job_valid |=> !m_job_valid [* 2]);
   a_offer_with_sample :
   assert property (@(posedge clk) disable iff (!rst_n) m_job_valid |-> m_smp_tvalid);
   a_quiet_in_soft_reset :
@@ -170,9 +180,9 @@ module hhb_ctl_chk #(
   c_cut_burst :
   cover property (@(posedge clk) disable iff (!rst_n) m_smp_sob && m_smp_eob);
   c_late_pop :
-  cover property (@(posedge clk) disable iff (!rst_n) m_job_valid && m_job_ready && m_job_late);
+  cover property (@(posedge clk) disable iff (!rst_n) transfer && m_job_late);
   c_start_refused :
-  cover property (@(posedge clk) disable iff (!rst_n) m_job_valid && !m_job_ready);
+  cover property (@(posedge clk) disable iff (!rst_n) m_job_valid && !ready_last);
   c_queue_full :
   cover property (@(posedge clk) disable iff (!rst_n) queue_level == 5'd16);
   c_push_and_pop :
@@ -337,6 +347,7 @@ bind hhb_ctl hhb_ctl_chk u_hhb_ctl_chk (
     .m_smp_eob    (m_smp_eob),
     .m_job_valid  (m_job_valid),
     .m_job_ready  (m_job_ready),
+    .tim_job_ready(tim_job_ready),
     .m_job_late   (m_job_data[`HHB_CTL_JOB_LATE]),
     .soft_rst     (soft_rst),
     .push         (push),

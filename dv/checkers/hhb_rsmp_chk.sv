@@ -9,6 +9,7 @@ module hhb_rsmp_chk (
     input logic s_smp_eob,
     input logic s_job_valid,
     input logic s_job_ready,
+    input logic job_take,
     // only a few job fields are checked
     /* verilator lint_off UNUSEDSIGNAL */
     input logic [`HHB_CTL_JOB_W-1:0] s_job_data,
@@ -50,9 +51,18 @@ module hhb_rsmp_chk (
   logic rst;
   assign rst = !rst_n || soft_rst;
 
-  // no transfer while either reset is asserted
+  // no transfer while either reset is asserted, and the ready that is
+  // announced a cycle ahead is low from the second reset cycle on
   a_quiet_in_reset :
-  assert property (@(posedge clk) rst |-> !s_job_ready && !m_job_valid && !m_smp_tvalid);
+  assert property (@(posedge clk) rst |-> !job_take && !m_job_valid && !m_smp_tvalid);
+  a_ready_low_after_reset :
+  assert property (@(posedge clk) rst |=> !s_job_ready);
+  a_take_needs_ready :
+  assert property (@(posedge clk) disable iff (rst) job_take |-> s_job_valid && $past(
+      s_job_ready && m_job_ready
+  ));
+  a_offer_spacing :
+  assert property (@(posedge clk) disable iff (rst) s_job_valid |=> !s_job_valid [* 2]);
 
   // job handshakes
   a_job_hold :
@@ -61,14 +71,13 @@ module hhb_rsmp_chk (
       m_job_data
   ));
   a_sob_with_job :
-  assert property (@(posedge clk) disable iff (rst)
-      s_smp_sob |-> s_smp_tvalid && s_job_valid && s_job_ready);
+  assert property (@(posedge clk) disable iff (rst) s_smp_sob |-> s_smp_tvalid && job_take);
   a_late_flag :
   assert property (@(posedge clk) disable iff (rst)
-      s_job_valid && s_job_ready |-> s_smp_sob != s_job_data[`HHB_CTL_JOB_LATE]);
+      job_take |-> s_smp_sob != s_job_data[`HHB_CTL_JOB_LATE]);
   a_ratio_legal :
   assert property (@(posedge clk) disable iff (rst)
-      s_job_valid && s_job_ready && s_smp_sob |->
+      job_take && s_smp_sob |->
       s_job_data[`HHB_CTL_JOB_CIC_R] >= 5'd1 && s_job_data[`HHB_CTL_JOB_CIC_R] <= 5'd16 &&
       s_job_data[`HHB_CTL_JOB_HB] != 2'd3 &&
       (s_job_data[`HHB_CTL_JOB_CIC_R] != 5'd1 || s_job_data[`HHB_CTL_JOB_HB] != 2'd0));
@@ -77,7 +86,7 @@ module hhb_rsmp_chk (
   a_switch_needs_shadow :
   assert property (@(posedge clk) disable iff (rst) s_smp_sob && active |-> !shadow_step);
   a_one_job_held :
-  assert property (@(posedge clk) disable iff (rst) s_job_valid && s_job_ready |-> !job_held);
+  assert property (@(posedge clk) disable iff (rst) job_take |-> !job_held);
   a_passed_bounded :
   assert property (@(posedge clk) disable iff (rst) passed_count <= cfg_level);
   a_bursts_bounded :
@@ -101,7 +110,7 @@ module hhb_rsmp_chk (
   logic [3:0] taken_count;
   logic [3:0] passed_tags;
 
-  assign job_in = s_job_valid && s_job_ready;
+  assign job_in = job_take;
   assign job_out = m_job_valid && m_job_ready;
   assign sob_out = m_smp_tvalid && m_smp_tkind == `HHB_KIND_SOB;
   assign taken_count = taken_tail - taken_head;
@@ -197,7 +206,7 @@ module hhb_rsmp_chk (
   c_switch :
   cover property (@(posedge clk) disable iff (rst) s_smp_sob && s_smp_eob);
   c_late :
-  cover property (@(posedge clk) disable iff (rst) s_job_valid && s_job_ready && !s_smp_sob);
+  cover property (@(posedge clk) disable iff (rst) job_take && !s_smp_sob);
   c_flush_in_place :
   cover property (@(posedge clk) disable iff (rst) flush_step);
   c_job_held :
@@ -216,6 +225,7 @@ bind hhb_rsmp hhb_rsmp_chk u_hhb_rsmp_chk (
     .s_smp_eob   (s_smp_eob),
     .s_job_valid (s_job_valid),
     .s_job_ready (s_job_ready),
+    .job_take    (job_take),
     .s_job_data  (s_job_data),
     .m_job_valid (m_job_valid),
     .m_job_ready (m_job_ready),

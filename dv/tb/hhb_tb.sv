@@ -71,6 +71,7 @@ module hhb_tb;
   wire    [32*STREAMS-1:0] mon_beats;
   reg                      check_end;
   reg                      irq_seen;
+  reg                      ctl_ready_last;
   integer                  irq_low;
   integer                  random_init;
 
@@ -172,6 +173,9 @@ module hhb_tb;
       .tready(m_axis_tready)
   );
 
+  // a job from hhb_ctl is taken on the readies of the cycle before its offer
+  always @(posedge clk) ctl_ready_last <= u_dut.ctl_job_ready && u_dut.rsmp_job_ready;
+
   // boundary monitors, which ignore the random or unknown outputs of a design held in reset
   hhb_tb_mon #(
       .W   (35),
@@ -198,7 +202,7 @@ module hhb_tb;
   ) u_mon_ctl_job (
       .clk   (clk),
       .valid (u_dut.ctl_job_valid),
-      .ready (rst_n && u_dut.ctl_job_ready),
+      .ready (rst_n && ctl_ready_last),
       .kind  (3'd0),
       .data  (u_dut.ctl_job_data),
       .done  (mon_done[MON_CTL_JOB]),
