@@ -6,7 +6,7 @@ SOFT_F := rtl/hhb_soft.f
 MODELS := $(sort $(wildcard dv/models/*.v))
 VERILATOR_LINT := verilator --lint-only -Wall --top-module hhb_top -Irtl
 
-.PHONY: all lint elab test measure fer formal mutants coverage regress synth pnr gls clean
+.PHONY: all lint elab test measure fer formal mutants coverage regress synth ports pnr gls clean
 
 all: lint elab test
 
@@ -43,6 +43,14 @@ synth:
 	SYNTH_DIR=$(SYNTH_DIR) SYNTH_TOP=$(SYNTH_TOP) openroad -no_splash -exit syn/sta.tcl > $(SYNTH_DIR)/sta.log 2>&1 \
 	  || { tail -5 $(SYNTH_DIR)/sta.log; echo "synth: timing failed, see $(SYNTH_DIR)/sta.log"; exit 1; }
 	$(PYTHON) syn/summary.py $(SYNTH_DIR) $(SYNTH_TOP)
+
+# every path without a register from an input port to an output port of the
+# netlist that make synth SYNTH_TOP=<unit> has written
+ports:
+	SYNTH_DIR=$(SYNTH_DIR) SYNTH_TOP=$(SYNTH_TOP) openroad -no_splash -exit syn/ports.tcl > $(SYNTH_DIR)/ports.log 2>&1 \
+	  || { tail -5 $(SYNTH_DIR)/ports.log; echo "ports: failed, see $(SYNTH_DIR)/ports.log"; exit 1; }
+	grep -q '^paths [0-9]' $(SYNTH_DIR)/ports.txt || { echo "ports: no path count in $(SYNTH_DIR)/ports.txt"; exit 1; }
+	grep '^ports:' $(SYNTH_DIR)/ports.log
 
 # layout of one hardened block by the OpenROAD flow, and its netlist in a
 # testbench, both outside the per-landing CI

@@ -581,6 +581,138 @@ the wire margin.
 The SDC has no false path. Both resets are buffered by the flow and timed as
 above, after placement.
 
+A path from an input port to an output port without a register between must
+fit into the time from the input's arrival to the output's due time, both
+taken from the table above. ``make ports SYNTH_TOP=<unit>``, run after ``make
+synth SYNTH_TOP=<unit>``, lists every such path of the unit's netlist.
+``syn/ports.tcl`` reads the netlist without the SDC, so no exception can hide a
+path, sets zero port delays, buffers the nets as ``make synth`` does and
+searches the fanin of every output for input ports. It writes each pair of
+ports with its delay at the slow corner to ``ports.txt`` in the synthesis
+folder and one line per pair of buses to the log. It fails when the netlist
+cannot be read or when a pair that the search finds cannot be timed.
+
+The paths left in the units that were run are listed below, one row per pair
+of buses, with the delay of the worst bit before placement. No ready input
+reaches an output of ``hhb_ctl`` or ``hhb_rsmp`` (`Control`, section Markers
+and job port).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Start port
+     - End port
+     - Budget
+     - Delay
+   * - ``hhb_ctl``
+     - ``rst_n``, ``s_apb_paddr``, ``s_apb_penable``, ``s_apb_psel``, ``s_apb_pwrite``
+     - ``s_apb_pready``
+     - 5.000 ns
+     - 1.399 ns
+   * - ``hhb_ctl``
+     - ``rst_n``, ``s_apb_paddr``, ``s_apb_penable``, ``s_apb_psel``, ``s_apb_pwrite``
+     - ``s_apb_pslverr``
+     - 5.000 ns
+     - 2.346 ns
+   * - ``hhb_rsmp``
+     - ``rst_n``, ``soft_rst``
+     - ``m_job_valid``
+     - 0.625 ns
+     - 0.487 ns
+   * - ``hhb_rsmp``
+     - ``rst_n``, ``soft_rst``
+     - ``m_smp_tvalid``
+     - 0.625 ns
+     - 0.949 ns
+   * - ``hhb_dil``
+     - ``rst_n``, ``soft_rst``
+     - ``m_cw_tvalid``
+     - 0.625 ns
+     - 0.712 ns
+   * - ``hhb_dil``
+     - ``rst_n``, ``soft_rst``
+     - ``m_job_valid``
+     - 0.625 ns
+     - 0.664 ns
+   * - ``hhb_dil``
+     - ``rst_n``, ``soft_rst``
+     - ``s_job_ready``
+     - 3.750 ns
+     - 0.413 ns
+   * - ``hhb_dil``
+     - ``s_llr_tkind``
+     - ``s_llr_tready``
+     - 1.875 ns
+     - 0.711 ns
+   * - ``hhb_dil``
+     - ``rst_n``, ``soft_rst``
+     - ``s_llr_tready``
+     - 3.750 ns
+     - 0.671 ns
+   * - ``hhb_out``
+     - ``soft_rst``
+     - ``s_dec_tready``
+     - 3.750 ns
+     - 1.237 ns
+   * - ``hhb_out``
+     - ``soft_rst``
+     - ``s_job_ready``
+     - 3.750 ns
+     - 0.542 ns
+   * - ``hhb_out``
+     - ``soft_rst``
+     - ``s_kres_ready``
+     - 3.750 ns
+     - 0.596 ns
+   * - ``hhb_out``
+     - ``soft_rst``
+     - ``s_tres_ready``
+     - 3.750 ns
+     - 0.596 ns
+   * - ``hhb_out``
+     - ``m_axis_tready``
+     - ``status_valid``
+     - 0.625 ns
+     - 0.204 ns
+   * - ``hhb_trk``
+     - ``rst_n``, ``soft_rst``
+     - ``m_job_valid``
+     - 0.625 ns
+     - 0.992 ns
+   * - ``hhb_trk``
+     - ``rst_n``, ``soft_rst``
+     - ``m_llr_tvalid``
+     - 0.625 ns
+     - 0.603 ns
+   * - ``hhb_trk``
+     - ``rst_n``, ``soft_rst``
+     - ``m_res_valid``
+     - 0.625 ns
+     - 0.671 ns
+   * - ``hhb_trk``
+     - ``rst_n``, ``soft_rst``
+     - ``s_job_ready``
+     - 3.750 ns
+     - 0.474 ns
+   * - ``hhb_trk``
+     - ``s_sym_tkind``, ``s_sym_tvalid``
+     - ``s_sym_tready``
+     - 1.875 ns
+     - 1.199 ns
+   * - ``hhb_trk``
+     - ``rst_n``, ``soft_rst``
+     - ``s_sym_tready``
+     - 3.750 ns
+     - 0.824 ns
+
+A reset input reaches a valid output where the unit holds its valids low
+during the reset. That path is given the 0.625 ns between the arrival of the
+resets and the due time of a valid. The paths to ``m_smp_tvalid`` of
+``hhb_rsmp``, to ``m_cw_tvalid`` and ``m_job_valid`` of ``hhb_dil`` and to
+``m_job_valid`` and ``m_res_valid`` of ``hhb_trk`` exceed it before placement.
+``hhb_tim``, ``hhb_acq`` and ``hhb_ldpc`` were not run.
+
 Flow settings
 ~~~~~~~~~~~~~
 
@@ -730,10 +862,13 @@ They are checked again on the assembled chip after its fill. The run time is
 the wall time of the flow, with its peak memory, and the KLayout DRC took a
 further 10 minutes.
 
-At its floorplan, ``hhb_ctl`` misses its budgets by up to 5.46 ns (total
+At its floorplan, ``hhb_ctl`` missed its budgets by up to 5.46 ns (total
 -11.44 ns) on combinational paths from the ready input ``m_job_ready`` to the
 sample outputs (``m_smp_eob``), which the budgets do not allow for. The
 ready arrives at 70 % of the period and the sample outputs are due at 35 %.
+The start handshake now takes its readies a cycle ahead into registers, and
+``make ports SYNTH_TOP=hhb_ctl`` finds no path from them to an output
+(`Port budgets`_), but the block has not been laid out again since.
 
 The router of ``hhb_dil`` starts with about 11,000 violations, most of them
 Metal2 spacing and shorts, and clears them all in five passes. The macro placer
