@@ -381,9 +381,9 @@ these:
   most four entries.
 
 An EOB in cycle t - 1 is not seen by the rule, so an active burst needs an idle
-shadow copy whether it ends there or not. A start in the sample after the end
-of a burst at R = 1 is therefore refused while the shadow copy still finishes
-the burst before it. After a job is taken in cycle t, ``s_job_ready`` is low in
+shadow copy whether it ends there or not. A job offered with the first sample
+after a burst at R = 1 that ends by its length is therefore refused while the
+shadow copy still finishes an earlier burst. After a job is taken in cycle t, ``s_job_ready`` is low in
 cycle t + 1, so no job is taken in cycle t + 2. The ready for cycle t + 1 is
 set before the take, so the unit relies on ``hhb_ctl`` to make no offer in the
 two samples after an offer (`Control`, section Burst issue), and a start is
