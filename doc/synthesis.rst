@@ -625,6 +625,61 @@ and job port).
      - ``m_smp_tvalid``
      - 0.625 ns
      - 0.949 ns
+   * - ``hhb_tim``
+     - ``rst_n``, ``soft_rst``
+     - ``m_job_valid``
+     - 0.625 ns
+     - 0.580 ns
+   * - ``hhb_tim``
+     - ``rst_n``, ``soft_rst``
+     - ``m_mf_tvalid``
+     - 0.625 ns
+     - 0.687 ns
+   * - ``hhb_tim``
+     - ``rst_n``, ``soft_rst``
+     - ``m_res_valid``
+     - 0.625 ns
+     - 0.765 ns
+   * - ``hhb_tim``
+     - ``rst_n``, ``soft_rst``
+     - ``s_job_ready``
+     - 3.750 ns
+     - 0.451 ns
+   * - ``hhb_tim``
+     - ``rst_n``, ``soft_rst``
+     - ``s_uw_ready``
+     - 3.750 ns
+     - 0.586 ns
+   * - ``hhb_trk``
+     - ``rst_n``, ``soft_rst``
+     - ``m_job_valid``
+     - 0.625 ns
+     - 0.992 ns
+   * - ``hhb_trk``
+     - ``rst_n``, ``soft_rst``
+     - ``m_llr_tvalid``
+     - 0.625 ns
+     - 0.603 ns
+   * - ``hhb_trk``
+     - ``rst_n``, ``soft_rst``
+     - ``m_res_valid``
+     - 0.625 ns
+     - 0.671 ns
+   * - ``hhb_trk``
+     - ``rst_n``, ``soft_rst``
+     - ``s_job_ready``
+     - 3.750 ns
+     - 0.474 ns
+   * - ``hhb_trk``
+     - ``s_sym_tkind``, ``s_sym_tvalid``
+     - ``s_sym_tready``
+     - 1.875 ns
+     - 1.199 ns
+   * - ``hhb_trk``
+     - ``rst_n``, ``soft_rst``
+     - ``s_sym_tready``
+     - 3.750 ns
+     - 0.824 ns
    * - ``hhb_dil``
      - ``rst_n``, ``soft_rst``
      - ``m_cw_tvalid``
@@ -675,43 +730,14 @@ and job port).
      - ``status_valid``
      - 0.625 ns
      - 0.204 ns
-   * - ``hhb_trk``
-     - ``rst_n``, ``soft_rst``
-     - ``m_job_valid``
-     - 0.625 ns
-     - 0.992 ns
-   * - ``hhb_trk``
-     - ``rst_n``, ``soft_rst``
-     - ``m_llr_tvalid``
-     - 0.625 ns
-     - 0.603 ns
-   * - ``hhb_trk``
-     - ``rst_n``, ``soft_rst``
-     - ``m_res_valid``
-     - 0.625 ns
-     - 0.671 ns
-   * - ``hhb_trk``
-     - ``rst_n``, ``soft_rst``
-     - ``s_job_ready``
-     - 3.750 ns
-     - 0.474 ns
-   * - ``hhb_trk``
-     - ``s_sym_tkind``, ``s_sym_tvalid``
-     - ``s_sym_tready``
-     - 1.875 ns
-     - 1.199 ns
-   * - ``hhb_trk``
-     - ``rst_n``, ``soft_rst``
-     - ``s_sym_tready``
-     - 3.750 ns
-     - 0.824 ns
 
 A reset input reaches a valid output where the unit holds its valids low
 during the reset. That path is given the 0.625 ns between the arrival of the
 resets and the due time of a valid. The paths to ``m_smp_tvalid`` of
-``hhb_rsmp``, to ``m_cw_tvalid`` and ``m_job_valid`` of ``hhb_dil`` and to
-``m_job_valid`` and ``m_res_valid`` of ``hhb_trk`` exceed it before placement.
-``hhb_tim``, ``hhb_acq`` and ``hhb_ldpc`` were not run.
+``hhb_rsmp``, to ``m_mf_tvalid`` and ``m_res_valid`` of ``hhb_tim``, to
+``m_job_valid`` and ``m_res_valid`` of ``hhb_trk`` and to ``m_cw_tvalid`` and
+``m_job_valid`` of ``hhb_dil`` exceed it before placement. ``hhb_acq`` and
+``hhb_ldpc`` were not run.
 
 Flow settings
 ~~~~~~~~~~~~~
