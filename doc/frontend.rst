@@ -383,19 +383,20 @@ these:
 An EOB in cycle t - 1 is not seen by the rule, so an active burst needs an idle
 shadow copy whether it ends there or not. A job offered with the first sample
 after a burst at R = 1 that ends by its length is therefore refused while the
-shadow copy still finishes an earlier burst. After a job is taken in cycle t, ``s_job_ready`` is low in
-cycle t + 1, so no job is taken in cycle t + 2. The ready for cycle t + 1 is
-set before the take, so the unit relies on ``hhb_ctl`` to make no offer in the
-two samples after an offer (`Control`, section Burst issue), and a start is
-never refused for this. The bound checker flags an offer in either of the two
-cycles after one. The shadow copy is busy for 4R - 1 cycles after each burst
-end (R of the ending burst). The worst case for the queue follows a burst at
-R = 16 and HB = 2 with a burst at R = 1, where the outgoing burst needs about
-150 cycles in the shared stages and the queue grows by about 75 entries, so 40
-plus the growth stays below 128. Bursts of at least 300 input samples never see
-``s_job_ready`` low at their end, unless the job queue of ``hhb_tim`` is full.
-A start that meets either ready low is refused and reported late by
-``hhb_ctl``.
+shadow copy still finishes an earlier burst.
+
+After a job is taken in cycle t, ``s_job_ready`` is low in cycle t + 1, so no
+job is taken in cycle t + 2. The ready for cycle t + 1 is set before the take,
+so the unit relies on ``hhb_ctl`` to make no offer in the two samples after an
+offer (`Control`, section Burst issue), and a start is never refused for this.
+The bound checker flags an offer in either of the two cycles after one. The
+shadow copy is busy for 4R - 1 cycles after each burst end (R of the ending
+burst). The worst case for the queue follows a burst at R = 16 and HB = 2 with
+a burst at R = 1, where the outgoing burst needs about 150 cycles in the shared
+stages and the queue grows by about 75 entries, so 40 plus the growth stays
+below 128. Bursts of at least 300 input samples never see ``s_job_ready`` low
+at their end, unless the job queue of ``hhb_tim`` is full. A start that meets
+either ready low is refused and reported late by ``hhb_ctl``.
 
 A neighbour that lowers ``m_job_ready`` without a transfer delays the SOB by
 as long, and the sample queue holds the burst meanwhile. Only the room that
