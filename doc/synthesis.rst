@@ -705,6 +705,31 @@ and job port).
      - ``s_llr_tready``
      - 3.750 ns
      - 0.671 ns
+   * - ``hhb_ldpc``
+     - ``rst_n``, ``soft_rst``
+     - ``m_dec_tvalid``
+     - 0.625 ns
+     - 0.769 ns
+   * - ``hhb_ldpc``
+     - ``rst_n``, ``soft_rst``
+     - ``m_job_valid``
+     - 0.625 ns
+     - 0.542 ns
+   * - ``hhb_ldpc``
+     - ``s_cw_tkind``
+     - ``s_cw_tready``
+     - 1.875 ns
+     - 1.030 ns
+   * - ``hhb_ldpc``
+     - ``rst_n``, ``soft_rst``
+     - ``s_cw_tready``
+     - 3.750 ns
+     - 0.500 ns
+   * - ``hhb_ldpc``
+     - ``rst_n``, ``soft_rst``
+     - ``s_job_ready``
+     - 3.750 ns
+     - 0.365 ns
    * - ``hhb_out``
      - ``soft_rst``
      - ``s_dec_tready``
@@ -735,9 +760,9 @@ A reset input reaches a valid output where the unit holds its valids low
 during the reset. That path is given the 0.625 ns between the arrival of the
 resets and the due time of a valid. The paths to ``m_smp_tvalid`` of
 ``hhb_rsmp``, to ``m_mf_tvalid`` and ``m_res_valid`` of ``hhb_tim``, to
-``m_job_valid`` and ``m_res_valid`` of ``hhb_trk`` and to ``m_cw_tvalid`` and
-``m_job_valid`` of ``hhb_dil`` exceed it before placement. ``hhb_acq`` and
-``hhb_ldpc`` were not run.
+``m_job_valid`` and ``m_res_valid`` of ``hhb_trk``, to ``m_cw_tvalid`` and
+``m_job_valid`` of ``hhb_dil`` and to ``m_dec_tvalid`` of ``hhb_ldpc`` exceed it
+before placement. ``hhb_acq`` was not run.
 
 Flow settings
 ~~~~~~~~~~~~~
