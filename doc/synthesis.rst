@@ -592,8 +592,8 @@ ports with its delay at the slow corner to ``ports.txt`` in the synthesis
 folder and one line per pair of buses to the log. It fails when the netlist
 cannot be read or when a pair that the search finds cannot be timed.
 
-The paths left in the units that were run are listed below, one row per pair
-of buses, with the delay of the worst bit before placement. No ready input
+The paths left in the eight units are listed below, one row per end port and
+budget, with the delay of the worst bit before placement. No ready input
 reaches an output of ``hhb_ctl`` or ``hhb_rsmp`` (`Control`, section Markers
 and job port).
 
@@ -650,6 +650,41 @@ and job port).
      - ``s_uw_ready``
      - 3.750 ns
      - 0.586 ns
+   * - ``hhb_acq``
+     - ``rst_n``, ``soft_rst``
+     - ``busy``
+     - 0.625 ns
+     - 0.923 ns
+   * - ``hhb_acq``
+     - ``rst_n``, ``soft_rst``
+     - ``m_job_valid``
+     - 0.625 ns
+     - 0.652 ns
+   * - ``hhb_acq``
+     - ``rst_n``, ``soft_rst``
+     - ``m_sym_tvalid``
+     - 0.625 ns
+     - 0.635 ns
+   * - ``hhb_acq``
+     - ``rst_n``, ``soft_rst``
+     - ``m_uw_valid``
+     - 0.625 ns
+     - 0.766 ns
+   * - ``hhb_acq``
+     - ``rst_n``, ``soft_rst``
+     - ``s_job_ready``
+     - 3.750 ns
+     - 0.341 ns
+   * - ``hhb_acq``
+     - ``s_mf_tkind``
+     - ``s_mf_tready``
+     - 1.875 ns
+     - 1.221 ns
+   * - ``hhb_acq``
+     - ``rst_n``, ``soft_rst``
+     - ``s_mf_tready``
+     - 3.750 ns
+     - 0.541 ns
    * - ``hhb_trk``
      - ``rst_n``, ``soft_rst``
      - ``m_job_valid``
@@ -758,11 +793,12 @@ and job port).
 
 A reset input reaches a valid output where the unit holds its valids low
 during the reset. That path is given the 0.625 ns between the arrival of the
-resets and the due time of a valid. The paths to ``m_smp_tvalid`` of
-``hhb_rsmp``, to ``m_mf_tvalid`` and ``m_res_valid`` of ``hhb_tim``, to
-``m_job_valid`` and ``m_res_valid`` of ``hhb_trk``, to ``m_cw_tvalid`` and
-``m_job_valid`` of ``hhb_dil`` and to ``m_dec_tvalid`` of ``hhb_ldpc`` exceed it
-before placement. ``hhb_acq`` was not run.
+resets and the due time of a valid, and ``busy`` of ``hhb_acq`` has the same
+budget. The paths to ``m_smp_tvalid`` of ``hhb_rsmp``, to ``m_mf_tvalid`` and
+``m_res_valid`` of ``hhb_tim``, to ``busy``, ``m_job_valid``, ``m_sym_tvalid``
+and ``m_uw_valid`` of ``hhb_acq``, to ``m_job_valid`` and ``m_res_valid`` of
+``hhb_trk``, to ``m_cw_tvalid`` and ``m_job_valid`` of ``hhb_dil`` and to
+``m_dec_tvalid`` of ``hhb_ldpc`` exceed it before placement.
 
 Flow settings
 ~~~~~~~~~~~~~
