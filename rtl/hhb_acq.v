@@ -62,7 +62,7 @@ module hhb_acq (
   reg [6:0] uw_last_reg;
   reg [15:0] uw_threshold_reg;
   reg [TAPS-1:0] tap_sign_reg;
-  reg [TAPS-1:0] tap_enable_reg;
+  reg [TAPS-1:0] tap_first_reg;
   reg [7:0] pair_delay_reg;
   reg [15:0] window_last_reg;
 
@@ -77,7 +77,10 @@ module hhb_acq (
   /* verilator lint_off UNUSEDSIGNAL */
   wire [UW_MAX-1:0] tap_sign_next = change_reversed >> tap_shift;
   /* verilator lint_on UNUSEDSIGNAL */
-  wire [TAPS-1:0] tap_enable_next = ~({TAPS{1'b1}} << load_last);
+  // bit 0 would stand for L = 1, which has no tap
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [TAPS:0] tap_first_next = {{TAPS{1'b0}}, 1'b1} << load_last;
+  /* verilator lint_on UNUSEDSIGNAL */
   wire [      15:0] window_next = {9'd0, load_search, 1'b0} + 16'd2 + WINDOW_EXTRA +
       {8'd0, load_last, 1'b0};
 
@@ -266,7 +269,7 @@ module hhb_acq (
       uw_last_reg                    <= load_last;
       uw_threshold_reg               <= s_job_data[`HHB_TIM_JOB_UW_THR];
       tap_sign_reg                   <= tap_sign_next[TAPS-1:0];
-      tap_enable_reg                 <= tap_enable_next;
+      tap_first_reg                  <= tap_first_next[TAPS:1];
       pair_delay_reg                 <= {load_last, 1'b0};
       window_last_reg                <= window_next;
     end else begin
@@ -303,7 +306,7 @@ module hhb_acq (
       .rst        (reset),
       .clear      (burst_start),
       .tap_sign   (tap_sign_reg),
-      .tap_enable (tap_enable_reg),
+      .tap_first  (tap_first_reg),
       .pair_delay (pair_delay_reg),
       .short_word (uw_last == 7'd0),
       .in_valid   (pass1_sample),

@@ -5,7 +5,7 @@ module hhb_acq_corr #(
     input  wire                   rst,
     input  wire                   clear,
     input  wire        [TAPS-1:0] tap_sign,
-    input  wire        [TAPS-1:0] tap_enable,
+    input  wire        [TAPS-1:0] tap_first,
     input  wire        [     7:0] pair_delay,
     input  wire                   short_word,
     input  wire                   in_valid,
@@ -156,6 +156,9 @@ module hhb_acq_corr #(
   end
 
   // transposed correlator, two registers per tap for the one-symbol spacing
+  // The taps are neither reset nor cleared. The tap of the first word symbol
+  // drops its carry, so the sum at the output holds only samples of this burst
+  // once that tap has been written, and the taps beyond it are never read.
   wire signed [CORR_W-1:0] chain_re[0:TAPS];
   wire signed [CORR_W-1:0] chain_im[0:TAPS];
 
@@ -187,18 +190,13 @@ module hhb_acq_corr #(
       };
       wire signed [TAP_W-1:0] term_re = tap_sign[tap] ? neg_re_tap : diff_re_tap;
       wire signed [TAP_W-1:0] term_im = tap_sign[tap] ? neg_im_tap : diff_im_tap;
-      wire signed [TAP_W-1:0] carry_re = chain_re[tap+1][TAP_W-1:0];
-      wire signed [TAP_W-1:0] carry_im = chain_im[tap+1][TAP_W-1:0];
+      wire signed [TAP_W-1:0] carry_re = tap_first[tap] ? {TAP_W{1'b0}} : chain_re[tap+1][TAP_W-1:0];
+      wire signed [TAP_W-1:0] carry_im = tap_first[tap] ? {TAP_W{1'b0}} : chain_im[tap+1][TAP_W-1:0];
 
       always @(posedge clk) begin
-        if (rst || clear) begin
-          near_re_reg <= {TAP_W{1'b0}};
-          near_im_reg <= {TAP_W{1'b0}};
-          far_re_reg  <= {TAP_W{1'b0}};
-          far_im_reg  <= {TAP_W{1'b0}};
-        end else if (valid3_reg) begin
-          near_re_reg <= tap_enable[tap] ? carry_re + term_re : carry_re;
-          near_im_reg <= tap_enable[tap] ? carry_im + term_im : carry_im;
+        if (valid3_reg) begin
+          near_re_reg <= carry_re + term_re;
+          near_im_reg <= carry_im + term_im;
           far_re_reg  <= near_re_reg;
           far_im_reg  <= near_im_reg;
         end
@@ -272,6 +270,7 @@ module hhb_acq_corr #(
   reg                     parity5_reg;
   reg        [PAIR_W-1:0] pair5_reg;
   reg                     old_used_reg;
+  reg                     corr_used_reg;
   reg        [PAIR_W-1:0] pair_old_reg;
   reg signed [CORR_W-1:0] corr5_re_reg;
   reg signed [CORR_W-1:0] corr5_im_reg;
@@ -289,6 +288,7 @@ module hhb_acq_corr #(
       parity5_reg  <= index4_reg[0];
       pair5_reg    <= pair_reg;
       old_used_reg <= (index4_reg >= {8'd0, pair_delay});
+      corr_used_reg <= ({1'b0, index4_reg} + 17'd2 >= {9'd0, pair_delay}) && !short_word;
       pair_old_reg <= pair_old;
       corr5_re_reg <= corr_re;
       corr5_im_reg <= corr_im;
@@ -326,8 +326,8 @@ module hhb_acq_corr #(
 
   always @(posedge clk) begin
     if (valid5_reg) begin
-      corr6_re_reg <= corr5_re_reg;
-      corr6_im_reg <= corr5_im_reg;
+      corr6_re_reg <= corr_used_reg ? corr5_re_reg : {CORR_W{1'b0}};
+      corr6_im_reg <= corr_used_reg ? corr5_im_reg : {CORR_W{1'b0}};
       energy_reg   <= short_word ? {ENERGY_W{1'b0}} : energy_next;
     end
   end
