@@ -175,10 +175,24 @@ in transposed form with 127 taps spaced two samples apart, and E2 is a moving
 sum over a delay line of the pair powers. With L = 1 there are no taps, C and E2
 are zero, and the burst is never found.
 
+The taps are neither reset nor cleared at the start of a burst. The tap of s_1
+starts the sum and takes no partial sum from the taps behind it, so C(n) holds
+only products of the burst from n = 2(L-2) on. The search never reads C before
+n = 2L-3 (the sample ahead of the first candidate), and the correlator passes C
+as zero before n = 2(L-2) and for L = 1, so its output never depends on an
+earlier burst or on the state after reset.
+
 The correlator, the magnitude and the peak search take one sample per clock.
 The differential product is formed with three multipliers, as
 I_{n-2} (I_n + Q_n) less Q_n (I_{n-2} - Q_{n-2}) for dr and less
 I_n (I_{n-2} + Q_{n-2}) for di, which gives the same integers.
+
+None of these stages is shared over two clocks, because pass 1 delivers a
+sample in every clock while it catches up with the burst buffer (Timing,
+section Throughput). At 20 Msym/s, a pass 1 held to one sample per two clocks
+could never catch up. With the figures of the back-to-back case in that
+section, each burst would then start about 265 clocks later than the one
+before, until the buffer overflows.
 
 The widths follow from the range of the pass-1 samples. At full scale dr, di
 and I^2 + Q^2 reach 2^31 in magnitude, so D_n needs 25 bits and P_n 24 bits.
@@ -193,7 +207,9 @@ still handles (Timing, section AGC), 4 LSB RMS or a pass-1 amplitude of about
 power, while a shift of 9 would add 13 % and a shift of 10 about 50 %. A
 narrower D would therefore either saturate strong bursts, which lowers
 2 Mc / E2 below the threshold, or lose resolution on weak ones, so D keeps 25
-bits and the acquisition tables below are unchanged by the sizing.
+bits and the acquisition tables below are unchanged by the sizing. A shift
+chosen per burst is not possible either, because the level of a burst is first
+measured in pass 2 (Timing, section AGC).
 
 The metric of sample n is
 
@@ -506,7 +522,10 @@ Reset
 
 ``rst_n`` low or ``soft_rst`` high clears every control register, the FIFO, the
 job queue and the pending answer. While either is asserted the unit asserts no
-valid and no ready. A burst in progress is dropped.
+valid and no ready. A burst in progress is dropped. Datapath registers,
+including the correlator taps, are not reset. Every value that leaves the unit
+or steers its control is either reset or written from the burst before it is
+read, as `Pass 1, correlator`_ describes for the taps.
 
 Accuracy
 --------

@@ -150,17 +150,13 @@ module hhb_acq_est (
   end
 
   // last eight symbols
+  // not cleared, because the lag sum takes only lags up to the symbol index
   reg signed [R_W-1:0] hist_re_reg[1:LAGS];
   reg signed [R_W-1:0] hist_im_reg[1:LAGS];
 
   integer lag;
   always @(posedge clk) begin
-    if (rst || clear) begin
-      for (lag = 1; lag <= LAGS; lag = lag + 1) begin
-        hist_re_reg[lag] <= {R_W{1'b0}};
-        hist_im_reg[lag] <= {R_W{1'b0}};
-      end
-    end else if (valid2_reg) begin
+    if (valid2_reg) begin
       hist_re_reg[1] <= r_re_reg;
       hist_im_reg[1] <= r_im_reg;
       for (lag = 2; lag <= LAGS; lag = lag + 1) begin
