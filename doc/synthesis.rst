@@ -271,6 +271,56 @@ ns, ``hhb_rsmp`` +4.14 ns, ``hhb_tim`` +3.87 ns, ``hhb_acq`` +1.59 ns,
 The run does not cover placement, routing, wire parasitics, the clock tree,
 hold timing, the fast corner or the timing of the two resets.
 
+``hhb_acq`` was reworked again after that run, and the table below gives its
+own runs before and after (``make synth SYNTH_TOP=hhb_acq``, and
+``SYNTH_TOP=hhb_acq_corr`` for the correlator alone, both timed with 3.75 ns at
+each port). The correlator taps are no longer reset or cleared (`Acquisition`,
+section Pass 1, correlator), and the estimator's symbol history is no longer
+cleared. No width changed, so the acquisition tables of ``make measure`` are
+unchanged.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Run
+     - Cells
+     - Flops
+     - Cell area (um²)
+     - Worst slack (ns)
+   * - ``hhb_acq`` before
+     - 196,800
+     - 22,054
+     - 2,720,765
+     - +1.85
+   * - ``hhb_acq`` after
+     - 166,325
+     - 22,019
+     - 2,572,107
+     - +1.86
+   * - ``hhb_acq_corr`` before
+     - 132,462
+     - 16,085
+     - 1,911,706
+     - +3.03
+   * - ``hhb_acq_corr`` after
+     - 114,207
+     - 16,086
+     - 1,791,335
+     - +2.90
+
+Removing the reset and clear of the taps saved 18,255 cells in the run of the
+correlator, and the run of the unit shrank by 30,475 cells. Its worst paths
+are still those from the unique-word length into the estimator's lag sum. The correlator is
+still over the limit of about 100,000 cells for a hardened block. Its 16,086
+flops follow from the word length and the widths (two registers per tap and
+component), and each keeps a hold multiplexer, because pass 1 can deliver a
+sample in any clock and the flow uses no clock gates. Writing the tap adders as
+four-bit slices with a rippled carry, instead of one sum that the flow's carry
+map turns into a prefix adder, took 9,007 cells more off the correlator at
++1.64 ns. It was not kept, because Verilator then generates about 27 times the
+C++ code for the correlator (``verilator --cc`` of ``hhb_acq_corr`` alone),
+which every bench build of the hub would have to compile.
+
 Stores
 ------
 
@@ -522,9 +572,10 @@ The cells below are those of ``make synth`` for the unit.
      - one 2P 1024 x 32
      - to be split, the unit is over 100,000 cells
    * - ``hhb_acq``
-     - 230,090
+     - 166,325
      - five
-     - to be split, the correlator ``hhb_acq_corr`` apart from the rest
+     - to be split, the correlator ``hhb_acq_corr`` (114,207 cells, itself over
+       the limit) apart from the rest
 
 Port budgets
 ~~~~~~~~~~~~
