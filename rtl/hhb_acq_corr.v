@@ -157,8 +157,8 @@ module hhb_acq_corr #(
 
   // transposed correlator, two registers per tap for the one-symbol spacing
   // The taps are neither reset nor cleared. The tap of the first word symbol
-  // drops its carry, so the sum at the output holds only samples of this burst
-  // once that tap has been written, and the taps beyond it are never read.
+  // drops the partial sum from behind it, so the output holds only samples of
+  // this burst once that tap has been written, and the taps beyond it are never read.
   wire signed [CORR_W-1:0] chain_re[0:TAPS];
   wire signed [CORR_W-1:0] chain_im[0:TAPS];
 
@@ -190,13 +190,15 @@ module hhb_acq_corr #(
       };
       wire signed [TAP_W-1:0] term_re = tap_sign[tap] ? neg_re_tap : diff_re_tap;
       wire signed [TAP_W-1:0] term_im = tap_sign[tap] ? neg_im_tap : diff_im_tap;
-      wire signed [TAP_W-1:0] carry_re = tap_first[tap] ? {TAP_W{1'b0}} : chain_re[tap+1][TAP_W-1:0];
-      wire signed [TAP_W-1:0] carry_im = tap_first[tap] ? {TAP_W{1'b0}} : chain_im[tap+1][TAP_W-1:0];
+      wire signed [TAP_W-1:0] partial_re = tap_first[tap] ? {TAP_W{1'b0}} :
+          chain_re[tap+1][TAP_W-1:0];
+      wire signed [TAP_W-1:0] partial_im = tap_first[tap] ? {TAP_W{1'b0}} :
+          chain_im[tap+1][TAP_W-1:0];
 
       always @(posedge clk) begin
         if (valid3_reg) begin
-          near_re_reg <= carry_re + term_re;
-          near_im_reg <= carry_im + term_im;
+          near_re_reg <= partial_re + term_re;
+          near_im_reg <= partial_im + term_im;
           far_re_reg  <= near_re_reg;
           far_im_reg  <= near_im_reg;
         end
