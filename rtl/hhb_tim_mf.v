@@ -77,12 +77,10 @@ module hhb_tim_mf #(
         line_next[LENGTH-1] = s_data[part*SMP_W+:SMP_W];
       end
 
+      // No reset on the line. Every pass starts 12 interpolants ahead of its
+      // first output that is used, so that output never reads an older entry.
       always @(posedge clk) begin
-        if (rst) begin
-          for (line_tap = 0; line_tap < LENGTH; line_tap = line_tap + 1) begin
-            line_reg[line_tap] <= {SMP_W{1'b0}};
-          end
-        end else if (shift) begin
+        if (shift) begin
           for (line_tap = 0; line_tap < LENGTH; line_tap = line_tap + 1) begin
             line_reg[line_tap] <= line_next[line_tap];
           end
