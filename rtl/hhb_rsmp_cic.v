@@ -42,23 +42,15 @@ module hhb_rsmp_cic (
   integer stage;
   integer part;
 
+  // The integrators have no reset, because every step or output of a copy
+  // follows its start or load, which writes all of them.
   always @(posedge clk) begin
-    if (rst) begin
-      for (stage = 0; stage < STAGES; stage = stage + 1) begin
-        for (part = 0; part < 2; part = part + 1) begin
-          acc_reg[stage][part] <= {ACC_W{1'b0}};
-        end
-      end
-      phase_reg <= {PHASE_W{1'b0}};
-      warm_reg  <= {WARM_W{1'b0}};
-    end else if (load) begin
+    if (load) begin
       for (stage = 0; stage < STAGES; stage = stage + 1) begin
         for (part = 0; part < 2; part = part + 1) begin
           acc_reg[stage][part] <= load_state[(2*stage+part)*ACC_W+:ACC_W];
         end
       end
-      phase_reg <= load_state[8*ACC_W+:PHASE_W];
-      warm_reg  <= load_state[8*ACC_W+PHASE_W+:WARM_W];
     end else if (start) begin
       for (part = 0; part < 2; part = part + 1) begin
         acc_reg[0][part] <= input_ext[part];
@@ -66,8 +58,6 @@ module hhb_rsmp_cic (
           acc_reg[stage][part] <= {ACC_W{1'b0}};
         end
       end
-      phase_reg <= phase_step;
-      warm_reg  <= 2'd1;
     end else if (step) begin
       for (part = 0; part < 2; part = part + 1) begin
         acc_reg[0][part] <= acc_reg[0][part] + input_ext[part];
@@ -75,6 +65,21 @@ module hhb_rsmp_cic (
           acc_reg[stage][part] <= acc_reg[stage][part] + acc_reg[stage-1][part];
         end
       end
+    end
+  end
+
+  // decimation phase and warm-up
+  always @(posedge clk) begin
+    if (rst) begin
+      phase_reg <= {PHASE_W{1'b0}};
+      warm_reg  <= {WARM_W{1'b0}};
+    end else if (load) begin
+      phase_reg <= load_state[8*ACC_W+:PHASE_W];
+      warm_reg  <= load_state[8*ACC_W+PHASE_W+:WARM_W];
+    end else if (start) begin
+      phase_reg <= phase_step;
+      warm_reg  <= 2'd1;
+    end else if (step) begin
       phase_reg <= phase_step;
       if (warm_reg != WARM_DONE) begin
         warm_reg <= warm_reg + 1'b1;
