@@ -572,6 +572,36 @@ magnitude leave 16 clocks after the folded input, as they did with one stage
 per step. Markers and zero beats pass beside the stages, and their angle and
 magnitude are not used.
 
+The other multipliers outside the loop are shared over the two clocks of a
+symbol as well.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Step
+     - Multipliers
+     - First clock
+     - Second clock
+   * - amplitude normalization
+     - 1
+     - y_i ``INV_AMP``
+     - y_q ``INV_AMP``
+   * - loop gains
+     - 1
+     - K1 W
+     - K2 W
+   * - derotation
+     - 2
+     - yn_i c and yn_q s, summed into w_i
+     - yn_q c and yn_i s, subtracted into w_q
+
+The rounded yn_q and G2 are taken from their product registers in the clock
+in which the symbol moves on, so normalization and gains add no clock. The
+derotated I waits one clock for Q, and the derotation takes four clocks. The
+two loop gain multiplies inside the PLL are not shared, because the loop
+closes in two symbols. Values held for the second clock are loaded only by
+symbols, so a marker or zero beat in between leaves them unchanged.
+
 Resets
 ------
 

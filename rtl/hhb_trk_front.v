@@ -45,22 +45,27 @@ module hhb_trk_front #(
   localparam [WEIGHT_PRODUCT_W-1:0] WEIGHT_HALF = 35'd32768;
   localparam [GAIN_PRODUCT_W-1:0] GAIN_HALF = 29'd2048;
 
-  // amplitude normalization
+  // Amplitude normalization, one multiplier with I in the first clock and Q
+  // in the second. Symbols arrive at least two clocks apart, and markers and
+  // zero beats need no product.
+  wire                        compute = s_valid && !s_skip;
+  reg         [ SAMPLE_W-1:0] hold_q_reg;
   reg                         prod_valid_reg;
   reg                         prod_skip_reg;
   reg         [   INFO_W-1:0] prod_info_reg;
-  reg signed  [PRODUCT_W-1:0] prod_i_reg;
-  reg signed  [PRODUCT_W-1:0] prod_q_reg;
+  reg signed  [PRODUCT_W-1:0] prod_reg;
 
   wire signed [ SAMPLE_W-1:0] in_i = s_data[15:0];
-  wire signed [ SAMPLE_W-1:0] in_q = s_data[31:16];
+  wire signed [ SAMPLE_W-1:0] norm_operand = compute ? in_i : hold_q_reg;
   wire signed [   SAMPLE_W:0] inv_amp_signed = {1'b0, inv_amp};
 
   always @(posedge clk) begin
+    if (compute) begin
+      hold_q_reg <= s_data[31:16];
+    end
     prod_info_reg <= s_info;
     prod_skip_reg <= s_skip;
-    prod_i_reg    <= in_i * inv_amp_signed;
-    prod_q_reg    <= in_q * inv_amp_signed;
+    prod_reg      <= norm_operand * inv_amp_signed;
     if (rst) begin
       prod_valid_reg <= 1'b0;
     end else begin
@@ -83,17 +88,21 @@ module hhb_trk_front #(
     end
   endfunction
 
-  reg                norm_valid_reg;
-  reg                norm_skip_reg;
-  reg [  INFO_W-1:0] norm_info_reg;
-  reg [SAMPLE_W-1:0] norm_i_reg;
-  reg [SAMPLE_W-1:0] norm_q_reg;
+  // the q product is rounded straight into the cordic input
+  reg                 norm_valid_reg;
+  reg                 norm_skip_reg;
+  reg  [  INFO_W-1:0] norm_info_reg;
+  reg  [SAMPLE_W-1:0] norm_i_reg;
+
+  wire [SAMPLE_W-1:0] norm_rounded = round_sat(prod_reg);
+  wire [SAMPLE_W-1:0] norm_q = norm_rounded;
 
   always @(posedge clk) begin
     norm_info_reg <= prod_info_reg;
     norm_skip_reg <= prod_skip_reg;
-    norm_i_reg    <= round_sat(prod_i_reg);
-    norm_q_reg    <= round_sat(prod_q_reg);
+    if (prod_valid_reg && !prod_skip_reg) begin
+      norm_i_reg <= norm_rounded;
+    end
     if (rst) begin
       norm_valid_reg <= 1'b0;
     end else begin
@@ -104,7 +113,7 @@ module hhb_trk_front #(
   // cordic, stage 0 folds the left half-plane onto the right one
   reg valid_reg[0:STEPS];
   reg [INFO_W-1:0] info_reg[0:STEPS];
-  reg [STEPS-2:0] turn_reg;
+  reg [STEPS:0] turn_reg;
   reg [SAMPLE_W-1:0] yn_i_reg;
   reg [SAMPLE_W-1:0] yn_q_reg;
   reg signed [CORDIC_W-1:0] x_reg;
@@ -114,9 +123,7 @@ module hhb_trk_front #(
   wire signed [CORDIC_W-1:0] norm_i_wide = {
     {(CORDIC_W - SAMPLE_W) {norm_i_reg[SAMPLE_W-1]}}, norm_i_reg
   };
-  wire signed [CORDIC_W-1:0] norm_q_wide = {
-    {(CORDIC_W - SAMPLE_W) {norm_q_reg[SAMPLE_W-1]}}, norm_q_reg
-  };
+  wire signed [CORDIC_W-1:0] norm_q_wide = {{(CORDIC_W - SAMPLE_W) {norm_q[SAMPLE_W-1]}}, norm_q};
 
   integer beat;
 
@@ -126,7 +133,7 @@ module hhb_trk_front #(
       info_reg[beat+1] <= info_reg[beat];
     end
     yn_i_reg <= norm_i_reg;
-    yn_q_reg <= norm_q_reg;
+    yn_q_reg <= norm_q;
     if (norm_i_reg[SAMPLE_W-1]) begin
       x_reg <= -(norm_i_wide <<< 2);
       y_reg <= -(norm_q_wide <<< 2);
@@ -137,12 +144,12 @@ module hhb_trk_front #(
       z_reg <= {ANGLE_W{1'b0}};
     end
     if (rst) begin
-      turn_reg <= {(STEPS - 1) {1'b0}};
+      turn_reg <= {(STEPS + 1) {1'b0}};
       for (beat = 0; beat <= STEPS; beat = beat + 1) begin
         valid_reg[beat] <= 1'b0;
       end
     end else begin
-      turn_reg <= {turn_reg[STEPS-3:0], norm_valid_reg && !norm_skip_reg};
+      turn_reg <= {turn_reg[STEPS-1:0], norm_valid_reg && !norm_skip_reg};
       valid_reg[0] <= norm_valid_reg;
       for (beat = 0; beat < STEPS; beat = beat + 1) begin
         valid_reg[beat+1] <= valid_reg[beat];
@@ -205,6 +212,7 @@ module hhb_trk_front #(
 
   // angle rounding and ring decision
   reg                         out_valid_reg;
+  reg                         out_compute_reg;
   reg  [          INFO_W-1:0] out_info_reg;
   reg  [        SAMPLE_W-1:0] out_yn_i_reg;
   reg  [        SAMPLE_W-1:0] out_yn_q_reg;
@@ -228,14 +236,17 @@ module hhb_trk_front #(
     out_outer_reg       <= (stage_x_reg[STAGES-1] >= $signed(ring_threshold));
     out_weight_prod_reg <= magnitude * WEIGHT_GAIN;
     if (rst) begin
-      out_valid_reg <= 1'b0;
+      out_valid_reg   <= 1'b0;
+      out_compute_reg <= 1'b0;
     end else begin
-      out_valid_reg <= valid_reg[STEPS];
+      out_valid_reg   <= valid_reg[STEPS];
+      out_compute_reg <= turn_reg[STEPS];
     end
   end
 
   // loop gains weighted by the symbol magnitude
   reg weight_valid_reg;
+  reg weight_compute_reg;
   reg [INFO_W-1:0] weight_info_reg;
   reg [SAMPLE_W-1:0] weight_yn_i_reg;
   reg [SAMPLE_W-1:0] weight_yn_q_reg;
@@ -255,22 +266,29 @@ module hhb_trk_front #(
     weight_yn_q_reg  <= out_yn_q_reg;
     weight_angle_reg <= out_angle_reg;
     weight_outer_reg <= out_outer_reg;
-    weight_reg       <= weight_clamp ? WEIGHT_MAX : weight_rounded[WEIGHT_W-1:0];
+    if (out_compute_reg) begin
+      weight_reg <= weight_clamp ? WEIGHT_MAX : weight_rounded[WEIGHT_W-1:0];
+    end
     if (rst) begin
-      weight_valid_reg <= 1'b0;
+      weight_valid_reg   <= 1'b0;
+      weight_compute_reg <= 1'b0;
     end else begin
-      weight_valid_reg <= out_valid_reg;
+      weight_valid_reg   <= out_valid_reg;
+      weight_compute_reg <= out_compute_reg;
     end
   end
 
-  reg                      gain_valid_reg;
-  reg [        INFO_W-1:0] gain_info_reg;
-  reg [      SAMPLE_W-1:0] gain_yn_i_reg;
-  reg [      SAMPLE_W-1:0] gain_yn_q_reg;
-  reg [      SAMPLE_W-1:0] gain_angle_reg;
-  reg                      gain_outer_reg;
-  reg [GAIN_PRODUCT_W-1:0] gain_prop_reg;
-  reg [GAIN_PRODUCT_W-1:0] gain_integ_reg;
+  // one gain multiplier, K1 in the first clock and K2 in the second
+  reg                       gain_valid_reg;
+  reg                       gain_compute_reg;
+  reg  [        INFO_W-1:0] gain_info_reg;
+  reg  [      SAMPLE_W-1:0] gain_yn_i_reg;
+  reg  [      SAMPLE_W-1:0] gain_yn_q_reg;
+  reg  [      SAMPLE_W-1:0] gain_angle_reg;
+  reg                       gain_outer_reg;
+  reg  [GAIN_PRODUCT_W-1:0] gain_prod_reg;
+
+  wire [              15:0] gain_operand = weight_compute_reg ? k1 : k2;
 
   always @(posedge clk) begin
     gain_info_reg  <= weight_info_reg;
@@ -278,15 +296,18 @@ module hhb_trk_front #(
     gain_yn_q_reg  <= weight_yn_q_reg;
     gain_angle_reg <= weight_angle_reg;
     gain_outer_reg <= weight_outer_reg;
-    gain_prop_reg  <= k1 * weight_reg;
-    gain_integ_reg <= k2 * weight_reg;
+    gain_prod_reg  <= gain_operand * weight_reg;
     if (rst) begin
-      gain_valid_reg <= 1'b0;
+      gain_valid_reg   <= 1'b0;
+      gain_compute_reg <= 1'b0;
     end else begin
-      gain_valid_reg <= weight_valid_reg;
+      gain_valid_reg   <= weight_valid_reg;
+      gain_compute_reg <= weight_compute_reg;
     end
   end
 
+  // The proportional gain is registered here, while the integral gain is
+  // rounded from the second product in the clock the symbol leaves.
   reg                       last_valid_reg;
   reg  [        INFO_W-1:0] last_info_reg;
   reg  [      SAMPLE_W-1:0] last_yn_i_reg;
@@ -294,12 +315,10 @@ module hhb_trk_front #(
   reg  [      SAMPLE_W-1:0] last_angle_reg;
   reg                       last_outer_reg;
   reg  [        GAIN_W-1:0] last_prop_reg;
-  reg  [        GAIN_W-1:0] last_integ_reg;
 
   // the rounded gains fit 17 bits because the weight stays below 2^13
   /* verilator lint_off UNUSEDSIGNAL */
-  wire [GAIN_PRODUCT_W-1:0] prop_rounded = (gain_prop_reg + GAIN_HALF) >> GAIN_SHIFT;
-  wire [GAIN_PRODUCT_W-1:0] integ_rounded = (gain_integ_reg + GAIN_HALF) >> GAIN_SHIFT;
+  wire [GAIN_PRODUCT_W-1:0] gain_rounded = (gain_prod_reg + GAIN_HALF) >> GAIN_SHIFT;
   /* verilator lint_on UNUSEDSIGNAL */
 
   always @(posedge clk) begin
@@ -308,8 +327,9 @@ module hhb_trk_front #(
     last_yn_q_reg  <= gain_yn_q_reg;
     last_angle_reg <= gain_angle_reg;
     last_outer_reg <= gain_outer_reg;
-    last_prop_reg  <= prop_rounded[GAIN_W-1:0];
-    last_integ_reg <= integ_rounded[GAIN_W-1:0];
+    if (gain_compute_reg) begin
+      last_prop_reg <= gain_rounded[GAIN_W-1:0];
+    end
     if (rst) begin
       last_valid_reg <= 1'b0;
     end else begin
@@ -324,6 +344,6 @@ module hhb_trk_front #(
   assign m_angle      = last_angle_reg;
   assign m_outer      = last_outer_reg;
   assign m_gain_prop  = last_prop_reg;
-  assign m_gain_integ = last_integ_reg;
+  assign m_gain_integ = gain_rounded[GAIN_W-1:0];
 
 endmodule

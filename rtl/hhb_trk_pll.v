@@ -250,8 +250,9 @@ module hhb_trk_pll #(
 
   assign freq_track = freq_track_reg;
 
-  // derotation: sine lookup
+  // derotation: sine lookup, held for the two product clocks
   reg                        r1_valid_reg;
+  reg                        r1_loop_reg;
   reg         [  INFO_W-1:0] r1_info_reg;
   reg signed  [  SINE_W-1:0] r1_cos_reg;
   reg signed  [  SINE_W-1:0] r1_sin_reg;
@@ -272,55 +273,62 @@ module hhb_trk_pll #(
 
   always @(posedge clk) begin
     r1_info_reg <= a_info_reg;
-    r1_yn_i_reg <= a_yn_i_reg;
-    r1_yn_q_reg <= a_yn_q_reg;
-    case (index[9:8])
-      2'd0: begin
-        r1_sin_reg <= pos_fwd;
-        r1_cos_reg <= pos_back;
-      end
-      2'd1: begin
-        r1_sin_reg <= pos_back;
-        r1_cos_reg <= -pos_fwd;
-      end
-      2'd2: begin
-        r1_sin_reg <= -pos_fwd;
-        r1_cos_reg <= -pos_back;
-      end
-      default: begin
-        r1_sin_reg <= -pos_back;
-        r1_cos_reg <= pos_fwd;
-      end
-    endcase
+    if (a_loop_reg) begin
+      r1_yn_i_reg <= a_yn_i_reg;
+      r1_yn_q_reg <= a_yn_q_reg;
+      case (index[9:8])
+        2'd0: begin
+          r1_sin_reg <= pos_fwd;
+          r1_cos_reg <= pos_back;
+        end
+        2'd1: begin
+          r1_sin_reg <= pos_back;
+          r1_cos_reg <= -pos_fwd;
+        end
+        2'd2: begin
+          r1_sin_reg <= -pos_fwd;
+          r1_cos_reg <= -pos_back;
+        end
+        default: begin
+          r1_sin_reg <= -pos_back;
+          r1_cos_reg <= pos_fwd;
+        end
+      endcase
+    end
     if (rst) begin
       r1_valid_reg <= 1'b0;
+      r1_loop_reg  <= 1'b0;
     end else begin
       r1_valid_reg <= a_valid_reg;
+      r1_loop_reg  <= a_loop_reg;
     end
   end
 
-  // derotation: products
-  reg                            r2_valid_reg;
-  reg        [       INFO_W-1:0] r2_info_reg;
-  reg signed [ROT_PRODUCT_W-1:0] r2_ic_reg;
-  reg signed [ROT_PRODUCT_W-1:0] r2_qs_reg;
-  reg signed [ROT_PRODUCT_W-1:0] r2_qc_reg;
-  reg signed [ROT_PRODUCT_W-1:0] r2_is_reg;
+  // Derotation products, two multipliers over two clocks. Only symbols of
+  // the loop are derotated, and they arrive at least two clocks apart.
+  reg                             r2_valid_reg;
+  reg                             r2_loop_reg;
+  reg         [       INFO_W-1:0] r2_info_reg;
+  reg signed  [ROT_PRODUCT_W-1:0] r2_cos_prod_reg;
+  reg signed  [ROT_PRODUCT_W-1:0] r2_sin_prod_reg;
+
+  wire signed [     SAMPLE_W-1:0] cos_operand = r2_loop_reg ? r1_yn_q_reg : r1_yn_i_reg;
+  wire signed [     SAMPLE_W-1:0] sin_operand = r2_loop_reg ? r1_yn_i_reg : r1_yn_q_reg;
 
   always @(posedge clk) begin
-    r2_info_reg <= r1_info_reg;
-    r2_ic_reg   <= r1_yn_i_reg * r1_cos_reg;
-    r2_qs_reg   <= r1_yn_q_reg * r1_sin_reg;
-    r2_qc_reg   <= r1_yn_q_reg * r1_cos_reg;
-    r2_is_reg   <= r1_yn_i_reg * r1_sin_reg;
+    r2_info_reg     <= r1_info_reg;
+    r2_cos_prod_reg <= cos_operand * r1_cos_reg;
+    r2_sin_prod_reg <= sin_operand * r1_sin_reg;
     if (rst) begin
       r2_valid_reg <= 1'b0;
+      r2_loop_reg  <= 1'b0;
     end else begin
       r2_valid_reg <= r1_valid_reg;
+      r2_loop_reg  <= r1_loop_reg;
     end
   end
 
-  // derotation: rounding
+  // derotation: rounding, i from the first products and q from the second
   function [SAMPLE_W-1:0] round_sat;
     input signed [ROT_PRODUCT_W:0] sum;
     reg signed [ROT_PRODUCT_W:0] shifted;
@@ -337,27 +345,48 @@ module hhb_trk_pll #(
   endfunction
 
   reg r3_valid_reg;
+  reg r3_loop_reg;
   reg [INFO_W-1:0] r3_info_reg;
   reg [SAMPLE_W-1:0] r3_w_i_reg;
-  reg [SAMPLE_W-1:0] r3_w_q_reg;
 
-  wire signed [ROT_PRODUCT_W:0] sum_i = {r2_ic_reg[ROT_PRODUCT_W-1], r2_ic_reg} + {r2_qs_reg[ROT_PRODUCT_W-1], r2_qs_reg};
-  wire signed [ROT_PRODUCT_W:0] sum_q = {r2_qc_reg[ROT_PRODUCT_W-1], r2_qc_reg} - {r2_is_reg[ROT_PRODUCT_W-1], r2_is_reg};
+  wire signed [ROT_PRODUCT_W:0] cos_wide = {r2_cos_prod_reg[ROT_PRODUCT_W-1], r2_cos_prod_reg};
+  wire signed [ROT_PRODUCT_W:0] sin_wide = {r2_sin_prod_reg[ROT_PRODUCT_W-1], r2_sin_prod_reg};
+  wire signed [ROT_PRODUCT_W:0] rot_sum = r3_loop_reg ? (cos_wide - sin_wide) : (cos_wide + sin_wide);
+  wire [SAMPLE_W-1:0] rot_rounded = round_sat(rot_sum);
 
   always @(posedge clk) begin
     r3_info_reg <= r2_info_reg;
-    r3_w_i_reg  <= round_sat(sum_i);
-    r3_w_q_reg  <= round_sat(sum_q);
+    if (r2_loop_reg) begin
+      r3_w_i_reg <= rot_rounded;
+    end
     if (rst) begin
       r3_valid_reg <= 1'b0;
+      r3_loop_reg  <= 1'b0;
     end else begin
       r3_valid_reg <= r2_valid_reg;
+      r3_loop_reg  <= r2_loop_reg;
     end
   end
 
-  assign m_valid = r3_valid_reg;
-  assign m_info  = r3_info_reg;
-  assign m_w_i   = r3_w_i_reg;
-  assign m_w_q   = r3_w_q_reg;
+  reg                r4_valid_reg;
+  reg [  INFO_W-1:0] r4_info_reg;
+  reg [SAMPLE_W-1:0] r4_w_i_reg;
+  reg [SAMPLE_W-1:0] r4_w_q_reg;
+
+  always @(posedge clk) begin
+    r4_info_reg <= r3_info_reg;
+    r4_w_i_reg  <= r3_w_i_reg;
+    r4_w_q_reg  <= rot_rounded;
+    if (rst) begin
+      r4_valid_reg <= 1'b0;
+    end else begin
+      r4_valid_reg <= r3_valid_reg;
+    end
+  end
+
+  assign m_valid = r4_valid_reg;
+  assign m_info  = r4_info_reg;
+  assign m_w_i   = r4_w_i_reg;
+  assign m_w_q   = r4_w_q_reg;
 
 endmodule

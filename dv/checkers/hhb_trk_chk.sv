@@ -42,7 +42,9 @@ module hhb_trk_chk (
     input wire                       pll_c_loop,
     input wire                       demap_compute,
     input wire [                8:0] demap_phase,
-    input wire                       front_turn
+    input wire                       front_turn,
+    input wire                       front_compute,
+    input wire                       rotate_loop
 );
 
   localparam [5:0] CREDIT_MAX = 6'd32;
@@ -271,6 +273,12 @@ module hhb_trk_chk (
   assert property (@(posedge clk) disable iff (rst) front_turn |=> !front_turn)
   else $error("two symbols in consecutive clocks at the cordic");
 
+  assert property (@(posedge clk) disable iff (rst) front_compute |=> !front_compute)
+  else $error("two symbols in consecutive clocks at the normalization multiplier");
+
+  assert property (@(posedge clk) disable iff (rst) rotate_loop |=> !rotate_loop)
+  else $error("two symbols in consecutive clocks at the derotation multipliers");
+
   assert property (@(posedge clk) disable iff (rst) take_sob |-> !m_job_valid)
   else $error("burst started while the previous job was still offered");
 
@@ -345,5 +353,7 @@ bind hhb_trk hhb_trk_chk u_trk_chk (
     .pll_c_loop    (u_pll.c_loop_reg),
     .demap_compute (u_demap.compute),
     .demap_phase   (u_demap.phase_reg),
-    .front_turn    (u_front.turn_reg[0])
+    .front_turn    (u_front.turn_reg[0]),
+    .front_compute (u_front.compute),
+    .rotate_loop   (u_pll.r1_loop_reg)
 );
