@@ -273,6 +273,15 @@ clock while a burst is being finished. The shared stages have to empty the
 sample queue faster than a burst at M = 2 fills it, which takes more than one
 item every two clocks.
 
+The CIC integrators have no reset. The start of a burst loads the first
+integrator of the live copy with the burst's first sample and clears the
+other three, and the shadow copy is loaded whole from the live one, so no
+integrator step or output reads a value from before the reset. The decimation
+phase and the warm-up count are control state and are reset. The combs, the
+droop FIR and the halfbands are cleared between bursts, because the next
+burst reads their delay lines. Pipeline registers that travel beside a valid
+have no reset.
+
 Burst length and flush
 ----------------------
 
