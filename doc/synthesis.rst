@@ -268,6 +268,65 @@ at each port and gave these worst slacks after the rework: ``hhb_ctl`` +2.36
 ns, ``hhb_rsmp`` +4.14 ns, ``hhb_tim`` +3.87 ns, ``hhb_acq`` +1.59 ns,
 ``hhb_trk`` +3.80 ns.
 
+Datapath resets and multiplier sharing
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The table below compares per-unit runs (``make synth SYNTH_TOP=<unit>``)
+before and after three changes. The integrators of both CIC copies in
+``hhb_rsmp`` and the matched-filter delay line of ``hhb_tim`` have no reset,
+because no output reads them before a start, a load or a refill overwrites
+them. ``hhb_trk`` shares its normalization, loop-gain and derotation
+multipliers over the two clocks of a symbol. The Farrow interpolator, the
+droop FIR, the halfbands and the demapper had no reset that nothing observes,
+and the clears of the combs, the droop FIR and the halfbands between bursts
+are specified, so these are unchanged. The hub figures above were measured
+before these changes.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Cells before
+     - Cells after
+     - Flops before
+     - Flops after
+     - Cell area before (um²)
+     - Cell area after (um²)
+     - Worst slack before (ns)
+     - Worst slack after (ns)
+   * - ``hhb_rsmp``
+     - 36,149
+     - 35,854
+     - 4,777
+     - 4,777
+     - 564,755
+     - 563,450
+     - +4.33
+     - +3.86
+   * - ``hhb_tim``
+     - 107,607
+     - 107,385
+     - 10,725
+     - 10,725
+     - 1,572,311
+     - 1,576,241
+     - +3.55
+     - +3.87
+   * - ``hhb_trk``
+     - 53,425
+     - 47,596
+     - 5,060
+     - 4,966
+     - 742,499
+     - 679,019
+     - +3.80
+     - +3.87
+
+The three units lose 6,346 cells together. The removed resets covered 448
+flops in ``hhb_rsmp`` and 800 in ``hhb_tim``. The cell area of ``hhb_tim``
+rose by 0.25 % while its cell count fell. ``hhb_tim`` stays above
+the layout's limit of about 100,000 cells for one hardened block.
+
 The run does not cover placement, routing, wire parasitics, the clock tree,
 hold timing, the fast corner or the timing of the two resets.
 
