@@ -537,6 +537,14 @@ unit. With QPSK near 1.5 dB Es/N0 the mean LLR magnitude is about 6 LSBs and
 few values saturate. LLR_i is placed in m_llr_tdata [6i+5:6i] as a 6-bit two's
 complement value.
 
+Over every ``RING`` value R1 is at most 32768 (at ``RING`` = 0) and R2 at
+most 18869, and Q1 and Q2 lie in 0..16384. With w in -32768..32767, vj
+therefore lies in -65536..65534, Ps in -92680..92680, Ds in -185360..201744
+and delta_i in -387104..387104. The RTL holds vj in 17 bits, Ps in 18, Ds in
+19 and delta_i in 20 (all signed). A label that the modulation does not use
+takes the metric 2^18 - 1, which is above every real Ds and so never wins. The
+bit-accurate model checks each of these ranges.
+
 Burst boundaries
 ----------------
 

@@ -23,11 +23,11 @@ module hhb_trk_demap #(
 
   localparam integer SAMPLE_W = 16;
   localparam integer RING_PRODUCT_W = 33;
-  localparam integer SCALED_W = 18;
+  localparam integer SCALED_W = 17;
   localparam integer COEF_PRODUCT_W = 34;
   localparam integer PROJ_W = 18;
-  localparam integer METRIC_W = 20;
-  localparam integer DELTA_W = 21;
+  localparam integer METRIC_W = 19;
+  localparam integer DELTA_W = 20;
   localparam integer LLR_PRODUCT_W = 38;
   localparam integer LLR_SHIFT = 19;
   localparam integer LLR_W = `HHB_LLR_W;
