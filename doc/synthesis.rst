@@ -272,15 +272,17 @@ Datapath resets and multiplier sharing
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 The table below compares per-unit runs (``make synth SYNTH_TOP=<unit>``)
-before and after three changes. The integrators of both CIC copies in
+before and after the following changes. The integrators of both CIC copies in
 ``hhb_rsmp`` and the matched-filter delay line of ``hhb_tim`` have no reset,
 because no output reads them before a start, a load or a refill overwrites
 them. ``hhb_trk`` shares its normalization, loop-gain and derotation
-multipliers over the two clocks of a symbol. The Farrow interpolator, the
-droop FIR, the halfbands and the demapper had no reset that nothing observes,
-and the clears of the combs, the droop FIR and the halfbands between bursts
-are specified, so these are unchanged. The hub figures above were measured
-before these changes.
+multipliers over the two clocks of a symbol, and its demapper holds the
+ring-scaled symbol, the metrics and the bit differences in the widths of their
+range (`Tracking and demapping`, section Metrics). In the Farrow interpolator
+and the tracking datapath only the valids were reset already. The combs, the
+droop FIR and the halfbands keep their clear between bursts, which the
+specification requires. The hub figures above were measured before these
+changes.
 
 .. list-table::
    :header-rows: 1
@@ -314,15 +316,15 @@ before these changes.
      - +3.87
    * - ``hhb_trk``
      - 53,425
-     - 47,596
+     - 47,001
      - 5,060
-     - 4,966
+     - 4,927
      - 742,499
-     - 679,019
+     - 671,788
      - +3.80
-     - +3.87
+     - +3.77
 
-The three units lose 6,346 cells together. The removed resets covered 448
+The three units lose 6,941 cells together. The removed resets covered 448
 flops in ``hhb_rsmp`` and 800 in ``hhb_tim``. The cell area of ``hhb_tim``
 rose by 0.25 % while its cell count fell. ``hhb_tim`` stays above
 the layout's limit of about 100,000 cells for one hardened block.
