@@ -537,6 +537,14 @@ unit. With QPSK near 1.5 dB Es/N0 the mean LLR magnitude is about 6 LSBs and
 few values saturate. LLR_i is placed in m_llr_tdata [6i+5:6i] as a 6-bit two's
 complement value.
 
+Over every ``RING`` value R1 is at most 32768 (at ``RING`` = 0) and R2 at
+most 18869, and Q1 and Q2 lie in 0..16384. With w in -32768..32767, vj
+therefore lies in -65536..65534, Ps in -92680..92680, Ds in -185360..201744
+and delta_i in -387104..387104. The RTL holds vj in 17 bits, Ps in 18, Ds in
+19 and delta_i in 20 (all signed). A label that the modulation does not use
+takes the metric 2^18 - 1, which is above every real Ds and so never wins. The
+bit-accurate model checks each of these ranges.
+
 Burst boundaries
 ----------------
 
@@ -571,6 +579,36 @@ stages runs steps 2k and 2k + 1 of one symbol in two clocks, and the angle and
 magnitude leave 16 clocks after the folded input, as they did with one stage
 per step. Markers and zero beats pass beside the stages, and their angle and
 magnitude are not used.
+
+The other multipliers outside the loop are shared over the two clocks of a
+symbol as well.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Step
+     - Multipliers
+     - First clock
+     - Second clock
+   * - amplitude normalization
+     - 1
+     - y_i ``INV_AMP``
+     - y_q ``INV_AMP``
+   * - loop gains
+     - 1
+     - K1 W
+     - K2 W
+   * - derotation
+     - 2
+     - yn_i c and yn_q s, summed into w_i
+     - yn_q c and yn_i s, subtracted into w_q
+
+The rounded yn_q and G2 are taken from their product registers in the clock
+in which the symbol moves on, so normalization and gains add no clock. The
+derotated I waits one clock for Q, and the derotation takes four clocks. The
+two loop gain multiplies inside the PLL are not shared, because the loop
+closes in two symbols. Values held for the second clock are loaded only by
+symbols, so a marker or zero beat in between leaves them unchanged.
 
 Resets
 ------
