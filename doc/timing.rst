@@ -406,30 +406,34 @@ K1 is ``TIM_K1`` (unsigned, LSB 2^-16) and K2 is ``TIM_K2`` (unsigned, LSB
 2^-22). Both include 1/Kd, so the gain calculator sets
 K1 = round(2^16 c K1n / Kd) and K2 = round(2^22 c^2 K2n / Kd) from the
 normalized second-order gains K1n and K2n and the delay correction c. For
-every symbol s >= 0, with the integral I (signed, LSB 2^-38, starting at 0):
+every symbol s >= 0 the PI output reads the integral before it takes e_s:
 
-  v_s = clamp(2^6 K1 e_s + I, 2^37)
+  v_s = clamp(2^6 K1 e_s + I_{s-1}, 2^37)
 
-  I = clamp(I + K2 e_s, 1374389535)
+  I_s = clamp(I_{s-1} + K2 e_s, 1374389535)
 
-where clamp(x, b) limits x to [-b, b]. The integral bound is 0.5 % of the
-symbol rate. The bound on v is 0.5, which neither the proportional term nor the
-noise reaches at any supported BnTs (0.002 to 0.02), so only the integral term
-is ever limited. With D = ``HHB_TIM_LOOP_DELAY`` (8) the step is
+with I_{-1} = 0. The integral I is signed with LSB 2^-38, and clamp(x, b)
+limits x to [-b, b]. The integral bound is 0.5 % of the symbol rate. The bound
+on v is 0.5, which neither the proportional term nor the noise reaches at any
+supported BnTs (0.002 to 0.02), so only the integral term is ever limited.
+With D = ``HHB_TIM_LOOP_DELAY`` (8) the step is
 
   w(s) = 4 S    for s < D + 7
 
   w(s) = 4 S + rnd(S rnd(v_{s-D-7}, 14), 22)    for s >= D + 7
 
-with 24 fractional bits, which is rf (1 + v). The step w(s) leads into the
-on-time interpolant of symbol s, so the correction computed from symbol k's
-error first moves the on-time interpolant of symbol k + D + 7. The prefiltered
-on-time output of symbol k + D is the first detector input that the correction
-changes, which is how the delay of D symbols is counted. The delay is the same
-at every rate. The detector sees the move through the matched filter and the
-prefilter, whose taps spread it over the outputs of symbols k + D to
-k + D + 14, and the gain calculator corrects K1 and K2 for this loop as it
-stands (`Control`, section Loop models).
+with 24 fractional bits, which is rf (1 + v). The step w(s) is added twice,
+into the on-time interpolant 2s and into the midpoint 2s + 1, so v_k moves the
+on-time interpolant of symbol k + D + 7 by half its share and every later
+on-time interpolant by all of it. The move of a correction is therefore centred
+on the midpoint interpolant 2(k + D + 7) + 1, half a symbol after the on-time
+interpolant of symbol k + D + 7. The prefiltered on-time output of symbol
+k + D is the first detector input that the correction changes, which is how
+the delay of D symbols is counted. The delay is the same at every rate. The
+detector sees the move through the matched filter and the prefilter, whose
+taps spread it over the outputs of symbols k + D to k + D + 14, and the gain
+calculator corrects K1 and K2 for this loop as it stands (`Control`, section
+Loop models).
 
 The delay is counted at the prefilter output, not at the interpolant, because
 e_k is available only after interpolant 2k + 14. Counted at the interpolant, a
@@ -437,15 +441,36 @@ delay of 8 symbols would leave 2 interpolants for the whole interpolator,
 filter and loop pipeline, and pass 2 would run at a small fraction of an
 interpolant per clock.
 
-The rate offset of a burst is sat16(rnd(I, 18)) (signed, LSB 2^-20), taken
-after the update of symbol last - 1, where last is the last forwarded symbol.
-The detector output of the last symbol would need matched-filter outputs beyond
-the end of the pass, so it is never formed. The integral bound keeps it
-within -5243 to 5243, so the saturation never acts. It is known only at the
-end of pass 2, after the job has left (see `Jobs`_), and leaves on the result
-port instead. Because the EOB clears the loop, the read engine issues the EOB
-of a pass 2 only after the last symbol's detector output has reached the
-integral, about 16 clocks after the last interpolant.
+The rate offset of a burst is sat16(rnd(I_{last-1}, 18)) (signed, LSB
+2^-20), where last is the last forwarded symbol. The last detector output that
+reaches the integral is e_{last-1}, which needs matched-filter outputs up to
+y_{2 last}. The detector output of the last symbol would need matched-filter
+outputs beyond the end of the pass, so it is never formed. The integral bound
+keeps the offset within -5243 to 5243, so the saturation never acts. It is
+known only at the end of pass 2, after the job has left (see `Jobs`_), and
+leaves on the result port instead.
+
+Because the EOB clears the loop, the read engine offers the EOB of a pass 2
+only when three conditions hold together: the burst's EOB marker has arrived,
+every beat that the read engine has issued has been written into the output
+FIFO, and the AGC, prefilter, detector and loop stages hold no symbol. The
+last of these is met in the clock after I_{last-1} has been written, so the
+EOB never clears an integral that is still waiting for a detector output.
+
+Supported ratios
+~~~~~~~~~~~~~~~~
+
+The interpolator and the read engine support every step w from 2^23 to
+3 2^24 in units of 2^-24 buffered samples, which is a ratio of buffered samples
+per interpolant from 0.5 to 3. That covers the descriptor's range of rf from 1
+to 2 with the largest correction that v can carry (plus or minus 0.5), and so
+contains every ratio from 1 less 1,000 ppm to 2 plus 1,000 ppm plus the
+integral bound. The fractional position and the step add to at most
+2^26 - 1, so the integer advance of an interpolant is 0 to 3 buffered samples
+and fits the 2-bit carry. An advance of 0 repeats the window (ratios below 1),
+and an advance of 3 shifts three samples into it (ratios above 2). Only the
+rate changes with the advance. At ratios above 2 the window takes up to three
+clocks per interpolant, and pass 2 then reads one buffered sample per clock.
 
 Flush and burst boundaries
 --------------------------
