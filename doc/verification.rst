@@ -858,14 +858,31 @@ never from the model's.
      - 3, clock offset 200 ppm, random timing phase, carrier offset 0.01 of the symbol rate, two codewords
      - data symbols after a least-squares fit of gain, phase and frequency
      - the worst burst is at or below -35 dB
+   * - EVM and timing error at the ends of the ratio range
+     - 2, clock offset 200 ppm with the sign that takes the interpolator below a ratio of 1 (20 and 2.5 Msym/s) or above 2 (0.3125 Msym/s), random timing phase, carrier offset 0.01 of the symbol rate, long enough for mu to wrap three times (20 codewords at rf = 1, 11 at rf = 2)
+     - EVM of the data symbols as above, and the data-aided timing error averaged over 100-symbol windows from pass-2 symbol 400 on
+     - the worst burst is at or below -35 dB, and every window is within 0.01 symbol (the timing target of the unique-word search)
    * - BnTs
-     - 4 pairs, each one burst sent twice, no clock offset up to 400 symbols after the unique word and +500 or -500 ppm from there, four codewords
-     - data-aided timing error after the step, with the sign of the step removed and averaged over the bursts so that the pattern jitter of each pair cancels, fitted with the loop model of `Control` (section Loop models) with D = 14, noise bandwidth of the fit
+     - as many pairs as hold 28,000 symbols from the step on (25 at BnTs 0.01 and 0.02, 9 at 0.002), each one burst sent twice, no clock offset up to 400 symbols after the unique word, then +500 or -500 ppm and no offset in turn for ceil(6 / BnTs) symbols each, at least four codewords and at least one such period after the step (ten codewords at BnTs 0.002)
+     - data-aided timing error from the step to 8 symbols before the end of the shortest burst, with the sign of the step removed and averaged over the bursts so that the pattern jitter of each pair cancels, fitted with the loop model of `Control` (section Loop models) with D = 14 to the rate pattern of the bursts, noise bandwidth of the fit
      - within 10 % of the programmed value
 
-The fitted model is simpler than the timing loop. Fitted to the step response
-of the linearized timing loop of `Control` over the same 1,100 symbols, it
-reads the bandwidth 0 to 3.6 % below that loop's own, most at BnTs 0.02.
+The gain of the Gardner detector over the few hundred symbols of a step
+response depends on their data pattern. The two bursts of a pair cancel the
+pattern's additive jitter but not its gain, so a single pair can read a wide
+bandwidth with ringing or a narrow one, by as much at 0.3125 Msym/s as at any
+other rate. Every setting therefore averages the same number of symbols from
+the step on, and the offset changes every ceil(6 / BnTs) symbols, which leaves the loop settled before each
+change (the step response of BnTs 0.002 takes about 1,500 symbols) and gives
+the wider settings several steps per burst. At 0.3125 Msym/s the bursts with
+the -500 ppm step run the interpolator above a ratio of 2.
+
+The fitted model is simpler than the timing loop. ``measure_timing.py`` fits it
+to the noiseless response of the linearized timing loop of `Control` to the
+same rate pattern over the same number of symbols for every setting it runs,
+and fails when the fit reads that loop's own bandwidth more than 5 % off. It
+reads 0.3 % below to 0.2 % above at BnTs 0.002, 1.1 % below to 0.1 % below at
+0.01 and 2.2 to 2.8 % below at 0.02 (``make measure``).
 
 The unique-word answers come from the acquisition model, which the acquisition
 bench matches bit for bit. A figure that misses its target fails the test

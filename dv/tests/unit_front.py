@@ -99,7 +99,8 @@ def make_burst(index, burst, case):
                            esn0_db=burst.get("esn0"), seed=int(rng.integers(1 << 30)),
                            full_scale=burst.get("full_scale", False))
     if "step_symbol" in burst:
-        words = measure.rate_step_stream(on_air, length, burst["step_symbol"], burst["step_ppm"])
+        words = measure.rate_step_stream(on_air, length, burst["step_symbol"], burst["step_ppm"],
+                                         burst.get("step_period"))
     else:
         words = channel.stream([on_air], length)
     return job, words, data, symbols

@@ -208,18 +208,22 @@ def noise_bandwidth(k1, k2, delay, points=1 << 16):
     return np.trapezoid(power, dx=0.5 / points)
 
 
-def fit_loop(error, step, delay, weight=None):
+def fit_loop(error, step, delay, weight=None, pattern=None):
     """Gains (k1, k2) and residual of the loop model that best matches an error trajectory.
 
     error is the measured timing error per symbol after a timing-rate step
     of step symbol periods per symbol at symbol 0.  An initial timing
-    offset is fitted alongside the gains.
+    offset is fitted alongside the gains.  pattern, when given, holds the
+    rate per symbol in units of step, for a rate that changes more than once.
     """
     error = np.asarray(error, dtype=float)
     length = len(error)
     if weight is None:
         weight = np.ones(length)
-    ramp = step * np.arange(length, dtype=float)
+    if pattern is None:
+        ramp = step * np.arange(length, dtype=float)
+    else:
+        ramp = step * np.concatenate([[0.0], np.cumsum(pattern[:length - 1])])
     level = np.ones(length)
 
     def cost(params):
@@ -242,7 +246,7 @@ def fit_loop(error, step, delay, weight=None):
     return k1, k2, best.cost
 
 
-def measure_bnts(errors, step, delays=range(4, 17)):
+def measure_bnts(errors, step, delays=range(4, 17), pattern=None):
     """Measured BnTs from timing-error trajectories after a rate step.
 
     errors is a list of (numerator, denominator) pairs as returned by
@@ -250,7 +254,8 @@ def measure_bnts(errors, step, delays=range(4, 17)):
     begins.  They are averaged over the ensemble to remove pattern jitter,
     a second-order PI loop is fitted to the average for every loop delay in
     delays, and the noise bandwidth of the best fit is returned together
-    with its gains and delay.
+    with its gains and delay.  pattern is the rate per symbol in units of
+    step when the rate changes more than once, see fit_loop.
     """
     length = min(len(numerator) for numerator, _ in errors)
     numerator = np.zeros(length)
@@ -262,19 +267,21 @@ def measure_bnts(errors, step, delays=range(4, 17)):
     best = None
     for delay in delays:
         for sign in (1.0, -1.0):
-            k1, k2, cost = fit_loop(error, sign * step, delay, weight=denominator)
+            k1, k2, cost = fit_loop(error, sign * step, delay, weight=denominator,
+                                  pattern=pattern)
             if best is None or cost < best[0]:
                 best = (cost, k1, k2, delay)
     _, k1, k2, delay = best
     return noise_bandwidth(k1, k2, delay), k1, k2, delay
 
 
-def rate_step_stream(burst, length, symbol, ppm):
+def rate_step_stream(burst, length, symbol, ppm, period=None):
     """Input words of a noiseless burst whose clock offset steps to ppm at a symbol.
 
     The symbols up to the step keep the burst's own offset, and the later
     ones come at the new one, so the timing error of a locked loop sees a
-    rate step there.
+    rate step there.  With a period the offset returns to the burst's own
+    after that many symbols, steps to ppm again after as many more, and so on.
     """
     sps = burst.samples_per_symbol()
     after = channel.SAMPLE_RATE / (burst.rate * (1.0 + 1e-6 * ppm))
@@ -287,6 +294,18 @@ def rate_step_stream(burst, length, symbol, ppm):
     n = np.arange(length)
     u = np.where(n < step_time, (n - burst.start) / sps - burst.timing,
                  symbol + (n - step_time) / after)
+    if period is not None:
+        # segments alternate between the new and the own offset
+        edge = float(step_time)
+        first = symbol
+        stepped = True
+        while edge < length:
+            duration = period * (after if stepped else sps)
+            inside = (n >= edge) & (n < edge + duration)
+            u = np.where(inside, first + (n - edge) / (after if stepped else sps), u)
+            edge += duration
+            first += period
+            stepped = not stepped
     wave = np.zeros(length, complex)
     for base in range(0, length, channel.CHUNK):
         part = slice(base, min(base + channel.CHUNK, length))
