@@ -47,8 +47,10 @@ TRACE_FROM = 400
 TRACE_WINDOW = 100
 TRACE_LIMIT = 0.01
 UW_LENGTH = 32
-# a burst of four codewords at 0.3125 Msym/s takes about 400,000 clocks
-BENCH_CYCLES = 16000000
+# the watchdog allows twice the input clocks of a case, which a burst of four codewords
+# at 0.3125 Msym/s takes about 400,000 of
+BENCH_MARGIN = 2.0
+CLOCK_RATE = 80e6
 DEFAULT_SETTING = ((fx_ctl.RESET["TIM_LOOP"] & 0xFFFF) / 65536.0,
                    (fx_ctl.RESET["TIM_LOOP"] >> 16) / 16384.0)
 
@@ -116,9 +118,11 @@ def rate_case(rate, evm_bursts, bnts_pairs, seed, setting):
                            "freq": 0.01, "ncw": ratio_codewords(rate), "lead": 5 + 2 * index,
                            "amplitude": 32.0, "ratio": True, "data_index": 100 + index})
     bnts, damping = setting
+    symbols = sum(CODEWORD_SYMBOLS * burst["ncw"] + 100 for burst in bursts)
+    cycles = int(BENCH_MARGIN * symbols * CLOCK_RATE / rate) + 100000
     return {"name": "measure_timing_%g_%g_%g" % (rate / 1e6, bnts, damping), "suite": "measure",
             "seed": seed, "bnts": bnts, "damping": damping, "bursts": bursts,
-            "plusargs": {"dump": 1, "timeout": BENCH_CYCLES}}
+            "plusargs": {"dump": 1, "timeout": cycles}}
 
 
 FIT_DELAY = fx_tim.LOOP_DELAY + fx_tim.STEP_LAG - 1
