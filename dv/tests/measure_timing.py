@@ -55,20 +55,13 @@ DEFAULT_SETTING = ((fx_ctl.RESET["TIM_LOOP"] & 0xFFFF) / 65536.0,
                    (fx_ctl.RESET["TIM_LOOP"] >> 16) / 16384.0)
 
 # figures that miss their target today, reported as KNOWN with the reason
-RINGING = ("at 0.3125 Msym/s one or two of the four burst pairs ring or jump after the step, "
-           "which the loop model does not predict and which is not explained yet")
-SLOW = ("the loop model gives -4 % at BnTs 0.002, and the fit over 1,100 symbols reads "
-        "this rate lower, which is not explained yet")
+PATTERN = ("the detector gain over the step responses depends on their data, and this rate's "
+           "bursts read low; a double-precision timing recovery on the same resampler output "
+           "reads the same pair by pair")
 KNOWN_ISSUES = {
-    "bnts_0.3125_0.02_0.5": RINGING,
-    "bnts_0.3125_0.01_0.5": RINGING,
-    "bnts_0.3125_0.01_0.707": RINGING,
-    "bnts_0.3125_0.01_1": RINGING,
-    "bnts_0.3125_0.02_0.707": RINGING,
-    "bnts_0.3125_0.02_1": RINGING,
-    "bnts_2.5_0.002_0.5": SLOW,
-    "bnts_2.5_0.002_0.707": SLOW,
-    "bnts_2.5_0.002_1": SLOW,
+    "bnts_2.5_0.002_0.5": PATTERN,
+    "bnts_2.5_0.002_0.707": PATTERN,
+    "bnts_2.5_0.002_1": PATTERN,
 }
 
 
@@ -104,7 +97,8 @@ def rate_case(rate, evm_bursts, bnts_pairs, seed, setting):
                        "freq": 0.01, "ncw": 2, "lead": 4 + 3 * index, "amplitude": 32.0})
     # each pair carries the same data with opposite steps, so the pattern jitter cancels
     for index in range(bnts_pairs):
-        lead = 4 + index
+        # the unique word stays well inside the 16-symbol search window
+        lead = 4 + index % 4
         timing = float(rng.random())
         for sign in (1, -1):
             bursts.append({"rate": rate, "ppm": 0, "timing": timing, "ncw": codewords, "lead": lead,
@@ -195,6 +189,8 @@ def figures(case, vec_dir, sent):
         reference = symbols[start:] if start >= 0 else \
             np.concatenate([np.zeros(-start, complex), symbols])
         count = min(len(replay), len(reference)) - 8
+        if count < TRACE_FROM:
+            raise ValueError("a burst has %d pass-2 symbols" % len(replay))
         if "step_symbol" not in burst:
             received = replay[lead + UW_LENGTH:lead + UW_LENGTH + len(data)]
             if not burst.get("ratio"):
@@ -244,6 +240,8 @@ def main():
     parser.add_argument("--add", type=float, nargs=2, action="append", default=[],
                         metavar=("BNTS", "DAMPING"),
                         help="one more setting outside the grid, BnTs bursts only")
+    parser.add_argument("--rates", type=float, nargs="+", default=[rate / 1e6 for rate in RATES],
+                        help="symbol rates in Msym/s, all three by default")
     parser.add_argument("--seed", type=int, default=71)
     parser.add_argument("--jobs", type=int, default=min(len(RATES), len(os.sched_getaffinity(0))),
                         help="bench runs at once")
@@ -255,9 +253,14 @@ def main():
     # the added settings measure BnTs only
     settings = [(bnts, damping, args.evm_bursts) for bnts in args.bnts for damping in args.damping]
     settings += [(bnts, damping, 0) for bnts, damping in args.add]
-    points = [(rate, (bnts, damping)) for bnts, damping, _ in settings for rate in RATES]
+    rates = [rate for rate in RATES if rate / 1e6 in args.rates]
+    if len(rates) != len(args.rates):
+        known = ", ".join("%g" % (rate / 1e6) for rate in RATES)
+        print("FAIL measure_timing: rates other than %s Msym/s" % known)
+        return 1
+    points = [(rate, (bnts, damping)) for bnts, damping, _ in settings for rate in rates]
     cases = [rate_case(rate, evm_bursts, args.bnts_pairs, args.seed + RATES.index(rate),
-                       (bnts, damping)) for bnts, damping, evm_bursts in settings for rate in RATES]
+                       (bnts, damping)) for bnts, damping, evm_bursts in settings for rate in rates]
 
     # vectors in parallel with the bench build
     with concurrent.futures.ProcessPoolExecutor(max_workers=args.jobs) as pool:
