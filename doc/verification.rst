@@ -902,24 +902,29 @@ the timing correction table, so they are not given here.
 
    * - Rate (Msym/s)
      - EVM, worst and mean, reset setting
+     - EVM and timing error, ratio bursts
      - BnTs, reset setting (0.00999)
      - BnTs, BnTs 0.02 and damping 0.5
    * - 20
-     - -39.2 dB, -40.2 dB
-     - 0.01048 (+4.8 %)
-     - 0.02135 (+6.7 %)
+     - -39.3 dB, -40.2 dB
+     - -41.5 dB, 0.0045 symbol (+200 ppm)
+     - 0.00968 (-3.1 %)
+     - 0.01938 (-3.1 %)
    * - 2.5
-     - -40.8 dB, -42.5 dB
-     - 0.00998 (-0.2 %)
-     - 0.02017 (+0.8 %)
+     - -40.7 dB, -42.3 dB
+     - -42.8 dB, 0.0030 symbol (+200 ppm)
+     - 0.00985 (-1.4 %)
+     - 0.02030 (+1.5 %)
    * - 0.3125
-     - -40.0 dB, -41.8 dB
-     - 0.00966 (-3.3 %)
-     - 0.03214 (+60.7 %), known issue
+     - -39.6 dB, -41.6 dB
+     - -37.0 dB, 0.0028 symbol (-200 ppm)
+     - 0.00968 (-3.2 %)
+     - 0.01940 (-3.0 %)
 
-Every figure in this table is from ``make test`` on the RTL. At 0.3125 Msym/s
-and BnTs 0.02 with damping 0.5, one of the four burst pairs rings after the
-step, which the loop model does not predict.
+Every figure in this table is from ``make test`` on the RTL, whose bench runs
+matched the model bit for bit, the ratio bursts included. The ratio bursts give
+the worst burst's EVM and the worst 100-symbol mean timing error. The run took
+941 s with two jobs on a loaded machine, against 339 s with four pairs.
 
 The BnTs grid of ``make measure`` on the RTL follows, with four pairs per rate.
 A figure outside 10 % is a listed known issue of ``measure_timing.py``.
