@@ -55,12 +55,10 @@ DEFAULT_SETTING = ((fx_ctl.RESET["TIM_LOOP"] & 0xFFFF) / 65536.0,
                    (fx_ctl.RESET["TIM_LOOP"] >> 16) / 16384.0)
 
 # figures that miss their target today, reported as KNOWN with the reason
-PATTERN = ("the detector gain over the step responses depends on their data, and this rate's "
-           "bursts read low; a double-precision timing recovery on the same resampler output "
-           "reads the same pair by pair")
+PATTERN = ("the detector gain over the step responses depends on their data, and the nine "
+           "pairs of this rate read low; a double-precision timing recovery on the same "
+           "resampler output reads the same pair by pair")
 KNOWN_ISSUES = {
-    "bnts_2.5_0.002_0.5": PATTERN,
-    "bnts_2.5_0.002_0.707": PATTERN,
     "bnts_2.5_0.002_1": PATTERN,
 }
 
