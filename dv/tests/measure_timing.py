@@ -55,9 +55,9 @@ DEFAULT_SETTING = ((fx_ctl.RESET["TIM_LOOP"] & 0xFFFF) / 65536.0,
                    (fx_ctl.RESET["TIM_LOOP"] >> 16) / 16384.0)
 
 # figures that miss their target today, reported as KNOWN with the reason
-PATTERN = ("the detector gain over the step responses depends on their data, and the nine "
-           "pairs of this rate read low; a double-precision timing recovery on the same "
-           "resampler output reads the same pair by pair")
+PATTERN = ("the nine pairs of this rate read low; with four pairs and one step a "
+           "double-precision timing recovery on the same resampler output read the same pair "
+           "by pair, which points at the data and not the fixed-point design")
 KNOWN_ISSUES = {
     "bnts_2.5_0.002_1": PATTERN,
 }
