@@ -37,18 +37,19 @@ PERIOD_SPAN = 6.0
 # cancel its additive jitter, so every setting averages as many symbols from the step on.
 PAIR_SYMBOLS = 28000
 CODEWORD_SYMBOLS = 386
-BURST_SYMBOLS_MIN = 4
+STEP_CODEWORDS_MIN = 4
 # The ratio bursts run at the EVM bursts' clock offset with the sign that takes the
 # interpolator below 1 at rf = 1 and above 2 at rf = 2, long enough for mu to wrap three times.
 RATIO_BURSTS = 2
 RATIO_WRAPS = 3
-# the timing-error trace of a ratio burst is read in windows from this symbol on
+# the timing-error trace of a ratio burst is read in windows from this symbol on, against
+# the timing target of the unique-word search
 TRACE_FROM = 400
 TRACE_WINDOW = 100
 TRACE_LIMIT = 0.01
 UW_LENGTH = 32
-# the watchdog allows twice the input clocks of a case, which a burst of four codewords
-# at 0.3125 Msym/s takes about 400,000 of
+# bench watchdog, twice the input clocks of a case (about 400,000 for a burst of four
+# codewords at 0.3125 Msym/s)
 BENCH_MARGIN = 2.0
 CLOCK_RATE = 80e6
 DEFAULT_SETTING = ((fx_ctl.RESET["TIM_LOOP"] & 0xFFFF) / 65536.0,
@@ -74,7 +75,7 @@ def pair_count(bnts):
 
 def step_codewords(bnts):
     """Codewords of a step burst, at least four and at least one period beyond the step."""
-    return max(BURST_SYMBOLS_MIN,
+    return max(STEP_CODEWORDS_MIN,
                int(np.ceil((STEP_AFTER + step_period(bnts) + 120.0) / CODEWORD_SYMBOLS)))
 
 
