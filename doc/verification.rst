@@ -955,7 +955,7 @@ known issue of ``measure_timing.py``.
    * - 0.01, 0.5
      - 0.00972 (-2.8 %)
      - 0.00943 (-5.6 %)
-     - GRID_0_01_0_5
+     - 0.00978 (-2.1 %)
    * - 0.01, 0.707
      - 0.00954 (-4.5 %)
      - 0.00980 (-1.9 %)
@@ -975,7 +975,7 @@ known issue of ``measure_timing.py``.
    * - 0.02, 1
      - 0.01873 (-6.4 %)
      - 0.01975 (-1.3 %)
-     - GRID_0_02_1
+     - 0.01966 (-1.7 %)
 
 At 2.5 Msym/s and BnTs 0.002 the nine pairs read 7.6 to 10.8 % low, against
 2.9 to 4.1 % low at 20 Msym/s with other data. No make target gives the cause.
