@@ -928,10 +928,10 @@ the worst burst's EVM and the worst 100-symbol mean timing error. The run took
 
 The BnTs grid of ``make measure`` on the RTL follows. The 20 and 2.5 Msym/s
 columns are from one run of the grid's command restricted to those rates
-(``--rates 20 2.5``). At 0.3125 Msym/s only the settings marked were run in
-this revision, two of them by ``make test``, because each takes about a
-quarter of an hour on a loaded machine. A figure outside 10 % is a listed
-known issue of ``measure_timing.py``.
+(``--rates 20 2.5``). At 0.3125 Msym/s the settings were run with
+``--rates 0.3125`` a few at a time, two of them by ``make test``, and those
+marked were not run in this revision. A figure outside 10 % is a listed known
+issue of ``measure_timing.py``.
 
 .. list-table::
    :header-rows: 1
@@ -963,7 +963,7 @@ known issue of ``measure_timing.py``.
    * - 0.01, 1
      - 0.00961 (-3.9 %)
      - 0.00990 (-0.9 %)
-     - not run
+     - 0.01029 (+3.0 %)
    * - 0.02, 0.5
      - 0.01938 (-3.1 %)
      - 0.02030 (+1.5 %)
@@ -971,7 +971,7 @@ known issue of ``measure_timing.py``.
    * - 0.02, 0.707
      - 0.01885 (-5.8 %)
      - 0.01969 (-1.6 %)
-     - not run
+     - 0.01960 (-2.0 %)
    * - 0.02, 1
      - 0.01873 (-6.4 %)
      - 0.01975 (-1.3 %)
