@@ -928,10 +928,10 @@ the worst burst's EVM and the worst 100-symbol mean timing error. The run took
 
 The BnTs grid of ``make measure`` on the RTL follows. The 20 and 2.5 Msym/s
 columns are from one run of the grid's command restricted to those rates
-(``--rates 20 2.5``). At 0.3125 Msym/s the settings were run with
-``--rates 0.3125`` a few at a time, two of them by ``make test``, and those
-marked were not run in this revision. A figure outside 10 % is a listed known
-issue of ``measure_timing.py``.
+(``--rates 20 2.5``). The 0.3125 Msym/s column is from runs of the same
+command with ``--rates 0.3125`` and a few settings at a time, and two of its
+figures are from ``make test``. A figure outside 10 % is a listed known issue
+of ``measure_timing.py``.
 
 .. list-table::
    :header-rows: 1
@@ -943,15 +943,15 @@ issue of ``measure_timing.py``.
    * - 0.002, 0.5
      - 0.00194 (-2.9 %)
      - 0.00185 (-7.6 %)
-     - not run
+     - 0.00191 (-4.6 %)
    * - 0.002, 0.707
      - 0.00192 (-3.9 %)
      - 0.00180 (-9.7 %)
-     - not run
+     - 0.00187 (-6.6 %)
    * - 0.002, 1
      - 0.00192 (-4.1 %)
      - 0.00178 (-10.8 %), known issue
-     - not run
+     - 0.00185 (-7.3 %)
    * - 0.01, 0.5
      - 0.00972 (-2.8 %)
      - 0.00943 (-5.6 %)
@@ -978,7 +978,8 @@ issue of ``measure_timing.py``.
      - 0.01966 (-1.7 %)
 
 At 2.5 Msym/s and BnTs 0.002 the nine pairs read 7.6 to 10.8 % low, against
-2.9 to 4.1 % low at 20 Msym/s with other data. No make target gives the cause.
+2.9 to 4.1 % low at 20 Msym/s and 4.6 to 7.3 % low at 0.3125 Msym/s with other
+data. No make target gives the cause.
 In runs outside them with the earlier measurement of four pairs and one step,
 a double-precision timing recovery read the same as the RTL pair by pair, on
 the same resampler output and also on input built from the same symbols
