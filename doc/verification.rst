@@ -872,9 +872,9 @@ response depends on their data pattern. The two bursts of a pair cancel the
 pattern's additive jitter but not its gain, so a single pair can read a wide
 bandwidth with ringing or a narrow one, by as much at 0.3125 Msym/s as at any
 other rate. Every setting therefore averages the same number of symbols from
-the step on, and the offset changes every ceil(6 / BnTs) symbols, which leaves the loop settled before each
-change (the step response of BnTs 0.002 takes about 1,500 symbols) and gives
-the wider settings several steps per burst. At 0.3125 Msym/s the bursts with
+the step on, and the offset changes every ceil(6 / BnTs) symbols, which leaves
+the loop settled before each change (the step response of BnTs 0.002 takes
+about 1,500 symbols) and gives the wider settings several steps per burst. At 0.3125 Msym/s the bursts with
 the -500 ppm step run the interpolator above a ratio of 2.
 
 The fitted model is simpler than the timing loop. ``measure_timing.py`` fits it
