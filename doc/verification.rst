@@ -909,14 +909,31 @@ never from the model's.
      - 3, clock offset 200 ppm, random timing phase, carrier offset 0.01 of the symbol rate, two codewords
      - data symbols after a least-squares fit of gain, phase and frequency
      - the worst burst is at or below -35 dB
+   * - EVM and timing error at the ends of the ratio range
+     - 2, clock offset 200 ppm with the sign that takes the interpolator below a ratio of 1 (20 and 2.5 Msym/s) or above 2 (0.3125 Msym/s), random timing phase, carrier offset 0.01 of the symbol rate, long enough for mu to wrap three times (20 codewords at rf = 1, 11 at rf = 2)
+     - EVM of the data symbols as above, and the data-aided timing error averaged over 100-symbol windows from pass-2 symbol 400 on
+     - the worst burst is at or below -35 dB, and every window is within 0.01 symbol (the timing target of the unique-word search)
    * - BnTs
-     - 4 pairs, each one burst sent twice, no clock offset up to 400 symbols after the unique word and +500 or -500 ppm from there, four codewords
-     - data-aided timing error after the step, with the sign of the step removed and averaged over the bursts so that the pattern jitter of each pair cancels, fitted with the loop model of `Control` (section Loop models) with D = 14, noise bandwidth of the fit
+     - as many pairs as hold 28,000 symbols from the step on (25 at BnTs 0.01 and 0.02, 9 at 0.002), each one burst sent twice, no clock offset up to 400 symbols after the unique word, then +500 or -500 ppm and no offset in turn for ceil(6 / BnTs) symbols each, at least four codewords and at least one such period after the step (ten codewords at BnTs 0.002)
+     - data-aided timing error from the step to 8 symbols before the end of the shortest burst, with the sign of the step removed and averaged over the bursts so that the pattern jitter of each pair cancels, fitted with the loop model of `Control` (section Loop models) with D = 14 to the rate pattern of the bursts, noise bandwidth of the fit
      - within 10 % of the programmed value
 
-The fitted model is simpler than the timing loop. Fitted to the step response
-of the linearized timing loop of `Control` over the same 1,100 symbols, it
-reads the bandwidth 0 to 3.6 % below that loop's own, most at BnTs 0.02.
+The gain of the Gardner detector over the few hundred symbols of a step
+response depends on their data pattern. The two bursts of a pair cancel the
+pattern's additive jitter but not its gain, so a single pair can read a wide
+bandwidth with ringing or a narrow one, by as much at 0.3125 Msym/s as at any
+other rate. Every setting therefore averages the same number of symbols from
+the step on, and the offset changes every ceil(6 / BnTs) symbols, which leaves
+the loop settled before each change (the step response of BnTs 0.002 takes
+about 1,500 symbols) and gives the wider settings several steps per burst. At 0.3125 Msym/s the bursts with
+the -500 ppm step run the interpolator above a ratio of 2.
+
+The fitted model is simpler than the timing loop. ``measure_timing.py`` fits it
+to the noiseless response of the linearized timing loop of `Control` to the
+same rate pattern over the same number of symbols for every setting it runs,
+and fails when the fit reads that loop's own bandwidth more than 5 % off. It
+reads 0.3 % below to 0.2 % above at BnTs 0.002, 1.1 % below to 0.1 % below at
+0.01 and 2.2 to 2.8 % below at 0.02 (``make measure``).
 
 The unique-word answers come from the acquisition model, which the acquisition
 bench matches bit for bit. A figure that misses its target fails the test
@@ -936,27 +953,36 @@ the timing correction table, so they are not given here.
 
    * - Rate (Msym/s)
      - EVM, worst and mean, reset setting
+     - EVM and timing error, ratio bursts
      - BnTs, reset setting (0.00999)
      - BnTs, BnTs 0.02 and damping 0.5
    * - 20
-     - -39.2 dB, -40.2 dB
-     - 0.01048 (+4.8 %)
-     - 0.02135 (+6.7 %)
+     - -39.3 dB, -40.2 dB
+     - -41.5 dB, 0.0045 symbol (+200 ppm)
+     - 0.00968 (-3.1 %)
+     - 0.01938 (-3.1 %)
    * - 2.5
-     - -40.8 dB, -42.5 dB
-     - 0.00998 (-0.2 %)
-     - 0.02017 (+0.8 %)
+     - -40.7 dB, -42.3 dB
+     - -42.8 dB, 0.0030 symbol (+200 ppm)
+     - 0.00985 (-1.4 %)
+     - 0.02030 (+1.5 %)
    * - 0.3125
-     - -40.0 dB, -41.8 dB
-     - 0.00966 (-3.3 %)
-     - 0.03214 (+60.7 %), known issue
+     - -39.6 dB, -41.6 dB
+     - -37.0 dB, 0.0028 symbol (-200 ppm)
+     - 0.00968 (-3.2 %)
+     - 0.01940 (-3.0 %)
 
-Every figure in this table is from ``make test`` on the RTL. At 0.3125 Msym/s
-and BnTs 0.02 with damping 0.5, one of the four burst pairs rings after the
-step, which the loop model does not predict.
+Every figure in this table is from ``make test`` on the RTL, whose bench runs
+matched the model bit for bit, the ratio bursts included. The ratio bursts give
+the worst burst's EVM and the worst 100-symbol mean timing error. The run took
+941 s with two jobs on a loaded machine, against 339 s with four pairs.
 
-The BnTs grid of ``make measure`` on the RTL follows, with four pairs per rate.
-A figure outside 10 % is a listed known issue of ``measure_timing.py``.
+The BnTs grid of ``make measure`` on the RTL follows. The 20 and 2.5 Msym/s
+columns are from one run of the grid's command restricted to those rates
+(``--rates 20 2.5``). The 0.3125 Msym/s column is from runs of the same
+command with ``--rates 0.3125`` and a few settings at a time, and two of its
+figures are from ``make test``. A figure outside 10 % is a listed known issue
+of ``measure_timing.py``.
 
 .. list-table::
    :header-rows: 1
@@ -966,50 +992,50 @@ A figure outside 10 % is a listed known issue of ``measure_timing.py``.
      - 2.5 Msym/s
      - 0.3125 Msym/s
    * - 0.002, 0.5
-     - 0.00194 (-2.8 %)
-     - 0.00179 (-10.6 %)
-     - 0.00190 (-4.8 %)
+     - 0.00194 (-2.9 %)
+     - 0.00185 (-7.6 %)
+     - 0.00191 (-4.6 %)
    * - 0.002, 0.707
-     - 0.00193 (-3.4 %)
-     - 0.00174 (-13.1 %)
-     - 0.00186 (-7.1 %)
+     - 0.00192 (-3.9 %)
+     - 0.00180 (-9.7 %)
+     - 0.00187 (-6.6 %)
    * - 0.002, 1
-     - 0.00191 (-4.3 %)
-     - 0.00170 (-15.0 %)
-     - 0.00182 (-9.0 %)
+     - 0.00192 (-4.1 %)
+     - 0.00178 (-10.8 %), known issue
+     - 0.00185 (-7.3 %)
    * - 0.01, 0.5
-     - 0.01095 (+9.5 %)
-     - 0.00957 (-4.3 %)
-     - 0.01107 (+10.8 %)
+     - 0.00972 (-2.8 %)
+     - 0.00943 (-5.6 %)
+     - 0.00978 (-2.1 %)
    * - 0.01, 0.707
-     - 0.01065 (+6.6 %)
-     - 0.00911 (-8.9 %)
-     - 0.01401 (+40.1 %)
+     - 0.00954 (-4.5 %)
+     - 0.00980 (-1.9 %)
+     - 0.00968 (-3.2 %), ``make test`` (BnTs 0.00999)
    * - 0.01, 1
-     - 0.01088 (+8.9 %)
-     - 0.00905 (-9.4 %)
-     - 0.01508 (+50.9 %)
+     - 0.00961 (-3.9 %)
+     - 0.00990 (-0.9 %)
+     - 0.01029 (+3.0 %)
    * - 0.02, 0.5
-     - 0.02135 (+6.7 %)
-     - 0.02017 (+0.8 %)
-     - 0.03214 (+60.7 %)
+     - 0.01938 (-3.1 %)
+     - 0.02030 (+1.5 %)
+     - 0.01940 (-3.0 %), ``make test``
    * - 0.02, 0.707
-     - 0.01965 (-1.8 %)
-     - 0.01853 (-7.4 %)
-     - 0.03948 (+97.3 %)
+     - 0.01885 (-5.8 %)
+     - 0.01969 (-1.6 %)
+     - 0.01960 (-2.0 %)
    * - 0.02, 1
-     - 0.01884 (-5.8 %)
-     - 0.01838 (-8.1 %)
-     - 0.04341 (+117.0 %)
+     - 0.01873 (-6.4 %)
+     - 0.01975 (-1.3 %)
+     - 0.01966 (-1.7 %)
 
-At 0.3125 Msym/s one or two of the four pairs ring or jump after the step at
-BnTs 0.01 and 0.02, which the loop model does not predict. At 2.5 Msym/s and
-BnTs 0.002 the fit reads 10.6 to 15.0 % low, against 4 % low in the loop model.
-Neither is explained yet. The gains are the same at every rate, and the same
-settings give -5.8 to +9.5 % at 20 Msym/s and -9.4 to +0.8 % at 2.5 Msym/s
-for BnTs 0.01 and 0.02, so the correction table alone does not explain them.
-The figure depends on the bursts, because the reset setting measured with
-other bursts in ``make test`` gives -3.3 % at 0.3125 Msym/s.
+At 2.5 Msym/s and BnTs 0.002 the nine pairs read 7.6 to 10.8 % low, against
+2.9 to 4.1 % low at 20 Msym/s and 4.6 to 7.3 % low at 0.3125 Msym/s with other
+data. No make target gives the cause.
+In runs outside them with the earlier measurement of four pairs and one step,
+a double-precision timing recovery read the same as the RTL pair by pair, on
+the same resampler output and also on input built from the same symbols
+without the front end, which points at the data of these bursts rather than
+the fixed-point design. BnTs 0.002 was not measured with more pairs.
 
 Every burst meets the EVM target. At an input of 600 LSB rms the model gives
 -39.0, -38.7 and -36.2 dB on its worst bursts (``make measure``).
