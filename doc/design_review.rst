@@ -308,8 +308,8 @@ The move of the descriptor queue from flops into one 2P 256x32 macro, and the re
    * - With one multiply-divide unit for all loops, a loop write that arrives while the unit serves the AGC steps restarts the timing steps, while the AGC sequencer still waits for its answer and could take a result of the timing steps as its own.
      - medium
      - The restart cancels the AGC sequencer, the unit's operands and its done pulse are switched to the sequencer of the current loop only, and a step takes a done pulse only after it has issued its own operation.
-     - ``ctl_registers`` (restart during the timing steps, gains read back against the model); restarts in the PLL and AGC steps are not in a committed test
-     - passes, restarts in the PLL and AGC steps not covered
+     - ``ctl_registers`` (restart during the timing steps), ``ctl_gain_restart_pll`` and ``ctl_gain_restart_agc`` (a loop write 250 and 355 cycles into a calculation, ``GAIN_BUSY`` read just before it, the gains of the next bursts against the model)
+     - passes
    * - A calculation now takes up to 380 cycles instead of 165, so a burst that starts within 380 cycles of a loop write takes the previous gains.
      - low
      - None. The calculation runs once per register write, and the interface chapter states the bound and that a burst takes the gains of the last finished calculation, never a mixture.
@@ -325,13 +325,63 @@ The move of the descriptor queue from flops into one 2P 256x32 macro, and the re
      - The 32-lane group is a module of its own (``hhb_ldpc_group``), instantiated four times by ``hhb_ldpc_core``, so the layout hardens it once. The logic is unchanged and instance paths gain ``u_group``.
      - ``ldpc_short`` and every decoder case, bit exact in both simulators; ``make pnr BLOCK=hhb_ldpc_group``
      - passes; the group's layout has not finished
-   * - The job store of the decoder still writes 16 words of 32 bits per job, although the job record into the decoder is 129 bits and its onward part 117, so a job takes 16 cycles of the store where 4 would do.
+   * - The job store of the decoder wrote 16 words of 32 bits per job, although the job record into the decoder is 129 bits and its onward part 117, so a job took 16 cycles of the store where 4 would do.
      - low
-     - None in this revision. Four words per job would shorten the wait of the next start of codeword and could move the store into flops. Listed.
-     - ``ldpc_job_store``
-     - passes, not changed
+     - The store writes and reads four words per job in one 2P 64 x 32 macro, so the next start of codeword waits 4 cycles.
+     - ``ldpc_job_store``, ``ldpc_two_slots``, the six ``ldpc_reset_mid_*`` cases, ``ldpc_short`` in both simulators; the wait itself is not measured by a case
+     - passes
    * - A hub that leaves ``UW_THR`` at zero takes ``UW_THRESHOLD`` at each burst's start, and a register write cannot be timed between two starts of a full queue.
      - low
      - A descriptor's ``UW_THR`` sets the threshold per burst, and the acquisition chapter gives the value per word length. The register serves only hubs with one word length.
      - ``uw_thr_desc``
+     - passes
+   * - ``hhb_ctl`` built ``m_smp_sob`` and ``m_smp_eob`` from ``m_job_ready`` in the same cycle, so a ready input reached the sample outputs. At its floorplan this missed the port budgets by 5.46 ns, and in the chip it was a path through two units in one clock.
+     - high
+     - ``hhb_rsmp`` raises its job ready a cycle ahead. ``hhb_ctl`` and ``hhb_rsmp`` both register it together with the job-queue ready of ``hhb_tim`` and decide the transfer from those registers, so no ready input reaches an output of either unit. A job offered with the first sample after an R = 1 burst that ends by its length is refused while the shadow copy still finishes an earlier burst.
+     - ``make ports SYNTH_TOP=hhb_ctl`` and ``SYNTH_TOP=hhb_rsmp`` (no path from a ready input to an output); checker assertions ``a_take_needs_ready``, ``a_pop_is_transfer`` and ``a_offer_spacing`` in every case; ``short_qpsk``, ``back_to_back``, ``guard_rates``, ``late_descriptor``, ``ctl_late_chain``, ``ctl_resets``, ``apb_wait_close_starts``, ``throughput``
+     - passes; ``hhb_ctl`` not laid out again
+   * - The correlator of ``hhb_acq`` reset and cleared all four registers of each of its 127 taps (about 16,000 flops), and the estimator cleared its eight-symbol history at every burst.
+     - low
+     - The taps are neither reset nor cleared. The tap of the first word symbol ignores the partial sum behind it, and the correlation is forced to zero before sample 2(L - 2) and for one-symbol words, so no output reads a tap from before the burst. The lag sum reads only lags up to the symbol index, so the history needs no clear. ``hhb_acq`` fell from 196,800 to 166,325 cells (``make synth SYNTH_TOP=hhb_acq``).
+     - ``cov_uw_lengths`` (a one-symbol word, and a 63-symbol word after a 127-symbol one), ``random_init``, ``random_init_seed7``, ``front_short`` and ``short_qpsk`` in Icarus from unknown tap values, ``front_estimates``, ``front_rates``
+     - passes
+   * - The matched-filter delay line of ``hhb_tim``, the CIC integrators of ``hhb_rsmp`` and the decoder's beat and result registers were reset although no output reads them before they are written.
+     - low
+     - Their resets are removed. A pass starts 12 interpolants ahead of its first output, a start or a load writes every integrator before a step, and the decoder's data registers are read only under their valid.
+     - ``short_qpsk`` in Icarus from unknown values, timing unit bench, ``front_short``, ``cov_rsmp_flush``, every ``ldpc_*`` case; ``make gls`` of these units not run
+     - passes
+   * - The specification gave no bound on holding ``m_axis`` and no rule for the records of bursts that lose input samples while it is held.
+     - medium
+     - The output chapter (section Holding m_axis) gives per rate the hold that never drops a sample and the hold after which back-to-back bursts always drop one, derived from the storage sizes, and the flags of the records affected.
+     - ``bp_hold_inside_20``, ``bp_hold_inside_2_5``, ``bp_hold_past_20`` in ``make test``; ``bp_hold_inside_0_3125``, ``bp_hold_past_2_5`` in ``make regress``; ``cov_trk_held``
+     - passes; outcomes between the two bounds depend on unit timing that neither the specification nor the model states
+   * - The register table of the control chapter gave 4692 as the reset value of ``TIM_K2``, where the generated table, the model and the RTL hold 4693.
+     - low
+     - The table gives 4693.
+     - ``ctl_registers``, ``ctl_resets``
+     - passes
+   * - At 0.3125 Msym/s the timing-loop BnTs read +10.8 to +112 % at BnTs 0.01 and 0.02 on four rate-step pairs of one seed. A double-precision timing recovery written from the timing chapter reads the same figures within 3.9 % of the programmed value on the same front-end output, the misreading moves to 20 Msym/s when the seeds of the two rates are exchanged, and 16 pairs read within 10 % at both rates. The interpolator's ratio above 2 is not the cause.
+     - medium
+     - The measurement, not the loop, was at fault: four pairs of one seed are too few for a 10 % figure. The next row but one gives the measurement now used.
+     - ``measure_fl_timing.py`` (double-precision loop beside the bit-accurate model, seeds exchanged, 16 pairs, ideal and committed coefficients)
+     - run on this revision
+   * - At Farrow ratios just above 2 and just below 1 with 900 ppm clock offsets (``farrow_above_two``, ``farrow_below_one``), the recovered-symbol EVM is -33.9 and -32.6 dB. The loss lies in the first 250 to 350 symbols while the loop pulls in from a zero integral, and every later 64-symbol block reads below -40 dB through four to six phase wraps. The double-precision loop gives -34.0 and -32.5 dB on the same samples.
+     - low
+     - None. The requirement's EVM figure is at 200 ppm, where both ratios pass (``farrow_above_two_200`` -45.2 dB, ``farrow_below_one_200`` -46.5 dB). A preset of the integral from an estimate of the rate offset would shorten the pull-in.
+     - ``farrow_above_two``, ``farrow_below_one`` (known issues), ``farrow_above_two_200``, ``farrow_below_one_200``, all in ``make regress``
+     - known issues at 900 ppm, pass at 200 ppm
+   * - The timing-loop BnTs figure came from four rate-step pairs per setting with a fit window of 1,100 symbols. The Gardner detector's gain over a step response depends on the data pattern, so on random data single pairs read 0.014 to 0.041 at a programmed 0.02 and groups of four read -17 to +29 %. BnTs 0.02 at damping 0.5 read +65.8 % at 0.3125 Msym/s and BnTs 0.002 read -10.6 to -15.0 % at 2.5 Msym/s, in the model and the RTL alike.
+     - medium
+     - The offset now switches between +/-500 ppm and zero every ceil(6 / BnTs) symbols, the fit models the whole rate pattern, each setting takes enough pairs to hold 28,000 symbols after the steps (25 pairs at BnTs 0.01 and 0.02, 9 pairs of 10 codewords at 0.002), and a check fails when the fit reads the linearized loop's own bandwidth more than 5 % off. No change of the loop, model or RTL.
+     - ``make test`` (``measure_timing.py``, BnTs 0.01 and 0.02 with damping 0.5 at three rates), ``make measure`` (grid)
+     - passes in ``make test``; grid within 10 % except BnTs 0.002, damping 1.0 at 2.5 Msym/s (-10.8 %, known issue)
+   * - The timing chapter left four points to the model: the order of the integral update in the PI stage, the last detector output of the end-of-burst rule, the end-of-burst delay and the symbol on which a correction's move is centred.
+     - low
+     - The chapter states each exactly (section PI loop filter and NCO step), and the model already followed the statements.
+     - timing unit bench, every top-level case (bit exact against the model)
+     - passes
+   * - The range of interpolation ratios that the interpolator and the read engine support was not stated, and no case ran at a ratio beyond either end of the rate plan.
+     - low
+     - The timing chapter (section Supported ratios) gives steps from 2^23 to 3 x 2^24, a ratio of 0.5 to 3, with integer advances of 0 to 3 buffered samples. Ratio bursts at 200 ppm beyond both ends run in ``make test`` with mu wrapping about three times a burst.
+     - ``make test`` (``measure_timing.py`` ratio bursts, bit exact, EVM at or below -35 dB, mean timing error from symbol 400 at most 0.01 symbol); ``farrow_above_two_200`` and ``farrow_below_one_200`` at the top level in ``make regress``
      - passes
