@@ -46,6 +46,12 @@ module hhb_dil (
 
   wire             rst = !rst_n || soft_rst;
 
+  // the port gates take the reset inputs through a net of their own, kept
+  // apart from the buffer tree of the flop resets, because a reset arrives at
+  // 30 % of the period and the valid outputs are due at 35 %.
+  (* keep *)
+  wire             port_open = rst_n && !soft_rst;
+
   // two job slots, read at the input SOB and released on m_job
   reg  [JOB_W-1:0] job_slot_reg                          [0:1];
   reg              job_wr_ptr_reg;
@@ -86,8 +92,8 @@ module hhb_dil (
     end
   end
 
-  assign s_job_ready = (job_count_reg != 2'd2) && !rst;
-  assign m_job_valid = job_offer && !rst;
+  assign s_job_ready = (job_count_reg != 2'd2) && port_open;
+  assign m_job_valid = job_offer && port_open;
   assign m_job_data  = job_slot_reg[job_out_ptr_reg][`HHB_TRK_JOB_ONWARD];
 
   // only MOD, ZSEL and DEPTH are read at the input
@@ -147,7 +153,7 @@ module hhb_dil (
     endcase
   end
 
-  assign s_llr_tready = ready && !rst;
+  assign s_llr_tready = ready && port_open;
 
   wire take = s_llr_tvalid && s_llr_tready;
   assign sob_take = take && (fill_reg == FILL_IDLE) && is_sob;
@@ -378,6 +384,7 @@ module hhb_dil (
       .rd_data (rd_data)
   );
 
+  wire drain_valid;
   wire drain_busy;
 
   hhb_dil_drain u_drain (
@@ -395,12 +402,14 @@ module hhb_dil (
       .rd_data    (rd_data),
       .free_valid (free_valid),
       .free_buf   (free_buf),
-      .m_cw_tvalid(m_cw_tvalid),
+      .m_cw_tvalid(drain_valid),
       .m_cw_tready(m_cw_tready),
       .m_cw_tdata (m_cw_tdata),
       .m_cw_tkind (m_cw_tkind),
       .busy       (drain_busy)
   );
+
+  assign m_cw_tvalid = drain_valid && port_open;
 
   assign busy = (job_count_reg != 2'd0) || (fill_reg != FILL_IDLE) || b_valid_reg ||
       (c_second_reg != 2'b00) || b_event_valid_reg || c_event_valid_reg || ev_valid || drain_busy;

@@ -255,7 +255,7 @@ module hhb_dil_drain (
     end
   end
 
-  assign m_cw_tvalid = out_valid_reg && !rst;
+  assign m_cw_tvalid = out_valid_reg;
   assign m_cw_tkind = kind_reg;
   assign m_cw_tdata = beat_data_reg;
   assign busy = (state_reg != ST_IDLE) || fetch_reg || place_reg || out_valid_reg || hold_reg;
