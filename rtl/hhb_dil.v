@@ -44,13 +44,17 @@ module hhb_dil (
   localparam [1:0] FILL_SETUP = 2'd1;
   localparam [1:0] FILL_DATA = 2'd2;
 
-  wire             rst = !rst_n || soft_rst;
+  // the registers leave reset one cycle after the reset inputs, from a flop,
+  // and the ports stay closed until then. A reset input arrives at 30 % of the
+  // period and the valids are due at 35 %, too soon for the buffer tree of the
+  // register resets.
+  reg  rst_reg;
+  wire rst = rst_reg;
+  wire port_open = rst_n && !soft_rst && !rst_reg;
 
-  // the port gates take the reset inputs through a net of their own, kept
-  // apart from the buffer tree of the flop resets, because a reset arrives at
-  // 30 % of the period and the valid outputs are due at 35 %.
-  (* keep *)
-  wire             port_open = rst_n && !soft_rst;
+  always @(posedge clk) begin
+    rst_reg <= !rst_n || soft_rst;
+  end
 
   // two job slots, read at the input SOB and released on m_job
   reg  [JOB_W-1:0] job_slot_reg                          [0:1];

@@ -4,6 +4,7 @@ module hhb_dil_chk (
     input logic clk,
     input logic rst_n,
     input logic soft_rst,
+    input logic unit_rst,
     input logic s_llr_tvalid,
     input logic s_llr_tready,
     input logic [`HHB_LLR_BEAT_W-1:0] s_llr_tdata,
@@ -59,10 +60,11 @@ module hhb_dil_chk (
   localparam logic [1:0] EV_CW = 2'd1;
   localparam logic [1:0] EV_EOB = 2'd2;
 
+  // the unit's registers leave reset one cycle after the inputs
   logic rst;
-  assign rst = !rst_n || soft_rst;
+  assign rst = !rst_n || soft_rst || unit_rst;
 
-  // no transfer while either reset is asserted
+  // no transfer while either reset is asserted, nor in the cycle after
   a_quiet_in_reset :
   assert property (@(posedge clk) rst |-> !s_llr_tready && !s_job_ready && !m_job_valid && !m_cw_tvalid);
 
@@ -280,6 +282,7 @@ bind hhb_dil hhb_dil_chk u_hhb_dil_chk (
     .clk         (clk),
     .rst_n       (rst_n),
     .soft_rst    (soft_rst),
+    .unit_rst    (rst),
     .s_llr_tvalid(s_llr_tvalid),
     .s_llr_tready(s_llr_tready),
     .s_llr_tdata (s_llr_tdata),
