@@ -46,14 +46,16 @@ module hhb_dil (
 
   // the registers leave reset one cycle after the reset inputs, from a flop,
   // and the ports stay closed until then. A reset input arrives at 30 % of the
-  // period and the valids are due at 35 %, too soon for the buffer tree of the
-  // register resets.
+  // period and the valids are due at 35 %, so the valids are gated by the reset
+  // inputs alone and their registers are cleared from the first reset cycle.
   reg  rst_reg;
+  wire rst_in = !rst_n || soft_rst;
   wire rst = rst_reg;
-  wire port_open = rst_n && !soft_rst && !rst_reg;
+  wire valid_rst = rst_in || rst_reg;
+  wire port_open = !rst_in && !rst_reg;
 
   always @(posedge clk) begin
-    rst_reg <= !rst_n || soft_rst;
+    rst_reg <= rst_in;
   end
 
   // two job slots, read at the input SOB and released on m_job
@@ -97,7 +99,7 @@ module hhb_dil (
   end
 
   assign s_job_ready = (job_count_reg != 2'd2) && port_open;
-  assign m_job_valid = job_offer && port_open;
+  assign m_job_valid = job_offer && !rst_in;
   assign m_job_data  = job_slot_reg[job_out_ptr_reg][`HHB_TRK_JOB_ONWARD];
 
   // only MOD, ZSEL and DEPTH are read at the input
@@ -394,6 +396,7 @@ module hhb_dil (
   hhb_dil_drain u_drain (
       .clk        (clk),
       .rst        (rst),
+      .valid_rst  (valid_rst),
       .ev_valid   (ev_valid),
       .ev_data    (ev_head),
       .ev_pop     (ev_pop),
@@ -413,7 +416,7 @@ module hhb_dil (
       .busy       (drain_busy)
   );
 
-  assign m_cw_tvalid = drain_valid && port_open;
+  assign m_cw_tvalid = drain_valid && !rst_in;
 
   assign busy = (job_count_reg != 2'd0) || (fill_reg != FILL_IDLE) || b_valid_reg ||
       (c_second_reg != 2'b00) || b_event_valid_reg || c_event_valid_reg || ev_valid || drain_busy;

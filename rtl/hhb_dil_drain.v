@@ -3,6 +3,7 @@
 module hhb_dil_drain (
     input  wire                      clk,
     input  wire                      rst,
+    input  wire                      valid_rst,
     input  wire                      ev_valid,
     input  wire [              37:0] ev_data,
     output wire                      ev_pop,
@@ -107,8 +108,10 @@ module hhb_dil_drain (
   assign free_valid = issue && cw_end;
   assign free_buf = ev_buf;
 
+  // the state and the output valid are cleared from the first cycle of a reset,
+  // because the valid outputs are gated by the reset inputs only
   always @(posedge clk) begin
-    if (rst) begin
+    if (valid_rst) begin
       state_reg <= ST_IDLE;
     end else begin
       case (state_reg)
@@ -227,15 +230,24 @@ module hhb_dil_drain (
     if (rst) begin
       beat_data_reg <= {BEAT_W{1'b0}};
       kind_reg <= `HHB_KIND_DATA;
-      out_valid_reg <= 1'b0;
     end else if (sob_load || eob_load) begin
       beat_data_reg <= {{(BEAT_W - 16) {1'b0}}, ev_tag};
       kind_reg <= sob_load ? `HHB_KIND_SOB : `HHB_KIND_EOB;
-      out_valid_reg <= 1'b1;
     end else begin
       beat_data_reg <= beat_next;
       if (out_take) begin
         kind_reg <= `HHB_KIND_DATA;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (valid_rst) begin
+      out_valid_reg <= 1'b0;
+    end else if (sob_load || eob_load) begin
+      out_valid_reg <= 1'b1;
+    end else begin
+      if (out_take) begin
         out_valid_reg <= 1'b0;
       end
       if (place_reg && place_last_reg) begin
