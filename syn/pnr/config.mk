@@ -38,6 +38,9 @@ export ADDITIONAL_FAST_LIBS = $(foreach m,$(PNR_MACROS),$(SRAM_DIR)/lib/$(m)_fas
 export MACRO_PLACE_HALO = 20 20
 export PDN_TCL = $(PNR_DIR)/pdn.tcl
 
+# pins
+export IO_CONSTRAINTS = $(PNR_DIR)/io.tcl
+
 # corners and repair
 export CORNERS = slow fast
 export HOLD_SLACK_MARGIN = 0.2
