@@ -21,6 +21,24 @@ BENCHES = {
 }
 TOP_BENCH = ("run", ["--case", "short_qpsk", "--build", "hub"])
 
+# a netlist runs several times slower than its RTL, so its wall-clock limit is
+# this many times the case's
+WALL_FACTOR = 6
+
+# outputs without a valid of their own: per-slot slices checked while the
+# block's slot state says the slot holds a codeword, and outputs that the shell
+# leaves to the bench's bit-exact comparison, because the state that uses them
+# is not on the block's ports
+SLOT_CHECKS = {
+    "hhb_ldpc_group": {
+        "slot_mode": ("2", "!slot_idle[slot]"),
+        "hd_data": ("GROUP_LANES", "slot_done[slot]"),
+    },
+}
+UNCHECKED = {
+    "hhb_ldpc_group": ("min_shift", "upd_shift", "post_data", "upd_out"),
+}
+
 PORT_LINE = re.compile(r"^\s*(input|output|inout)\s+(?:wire\s+)?(\[[^\]]+\]\s*)?\\?([\w$]+)\s*;")
 
 
@@ -56,10 +74,13 @@ def rtl_parameters(rtl_path, top):
     return re.findall(r"parameter\s+(?:integer\s+)?(\w+)\s*=\s*([^,\n]+)", match.group(1))
 
 
-def write_wrapper(path, top, ports, parameters):
+def write_wrapper(path, top, ports, parameters, slot_checks, unchecked):
     # the netlist runs as <top>_gate under a shell that flags X on its outputs
     # and a parameter that differs from the one the netlist was built with
     outputs = [name for direction, _, name in ports if direction == "output"]
+    for name in list(slot_checks) + list(unchecked):
+        if name not in outputs:
+            raise SystemExit(f"gls: {top} has no output {name}")
     lines = [f"module {top}"]
     if parameters:
         lines[0] += " #("
@@ -86,10 +107,20 @@ def write_wrapper(path, top, ports, parameters):
     else:
         raise SystemExit(f"gls: {top} has neither rst_n nor rst")
     lines.append("  reg reset_done = 1'b0;")
+    lines.append("  integer slot;")
     lines.append(f"  always @(posedge clk) if ({in_reset}) reset_done <= 1'b1;")
     lines.append("  always @(negedge clk) begin")
     lines.append(f"    if (reset_done && !({in_reset})) begin")
     for name in outputs:
+        if name in unchecked:
+            continue
+        if name in slot_checks:
+            width, condition = slot_checks[name]
+            lines.append("      for (slot = 0; slot < SLOTS; slot = slot + 1)")
+            lines.append(f"        if ({condition} && ^{name}[slot*{width}+:{width}] === 1'bx)")
+            lines.append(f"          $display(\"ERROR gls: X on {name} of slot %0d of %m at %0t\", "
+                         "slot, $time);")
+            continue
         valid = stream_valid(name, outputs)
         condition = f"^{name} === 1'bx" if valid is None else f"{valid} && ^{name} === 1'bx"
         lines.append(f"      if ({condition}) $display(\"ERROR gls: X on {name} of %m at %0t\", $time);")
@@ -126,7 +157,12 @@ def main():
     gate.write_text(re.sub(r"^module\s+%s\b" % top, f"module {top}_gate", text, count=1, flags=re.M))
     wrapper = out_dir / f"{top}_wrapper.v"
     rtl_path = ROOT / "rtl" / f"{top}.v"
-    write_wrapper(wrapper, top, netlist_ports(text, top), rtl_parameters(rtl_path, top))
+    slot_checks = SLOT_CHECKS.get(args.block, {})
+    unchecked = UNCHECKED.get(args.block, ())
+    write_wrapper(wrapper, top, netlist_ports(text, top), rtl_parameters(rtl_path, top),
+                  slot_checks, unchecked)
+    if unchecked:
+        print(f"gls: X on {', '.join(unchecked)} left to the bench's comparison")
 
     cells = pathlib.Path(os.environ["PDK_ROOT"]) / "ihp-sg13g2/libs.ref/sg13g2_stdcell/verilog"
     rtl_file = f"rtl/{top}.v"
@@ -143,6 +179,9 @@ def main():
             command[1:1] = ["-gno-specify"]
             command += [str(wrapper), str(gate), str(cells / "sg13g2_stdcell.v"),
                         str(cells / "sg13g2_udp.v")]
+        elif isinstance(command, list) and command and command[0] == "vvp":
+            if keywords.get("timeout") is not None:
+                keywords["timeout"] *= WALL_FACTOR
         return plain_run(command, *positional, **keywords)
 
     runner.subprocess.run = gate_level_run
