@@ -190,7 +190,7 @@ stores. The macros are the same 94 in both runs (6.04 mm²).
      - 1,002,736
      - 742,991
    * - ``hhb_dil``
-     - 8,041
+     - 5,989
      - 6,020
      - 2,420
      - 1,600
@@ -468,6 +468,8 @@ part of the per-landing CI.
      - clock and port budgets of every block
    * - ``syn/pnr/pdn.tcl``
      - power grid of the standard cells and the macros
+   * - ``syn/pnr/io.tcl``
+     - pin group of the reset inputs and the outputs they reach
    * - ``syn/pnr/corners.tcl``
      - slack per corner after extraction, run at the end of the flow
    * - ``syn/pnr/drc.py``
@@ -611,6 +613,9 @@ Flow settings
    * - ``MACRO_PLACE_HALO``
      - 20 um on each side
      - room for the macro pins and grid, half the platform's 40 um to keep the dies small
+   * - ``IO_CONSTRAINTS``
+     - ``syn/pnr/io.tcl``
+     - the reset inputs and every output that they reach without a register are placed as one group of pins, because such a path has 0.625 ns between its budgets
    * - ``PDN_TCL``
      - ``syn/pnr/pdn.tcl``
      - the platform's grid and a macro grid, which joins ``VDD!`` and ``VDDARRAY!`` to VDD and ``VSS!`` to VSS with Metal5 stripes over the Metal4 pins of every macro, tied to TopMetal1
@@ -652,6 +657,24 @@ reports every X on an output of the block after the first clock edge with
 ``rst_n`` low. The data outputs of a stream (``m_cw_tdata`` beside
 ``m_cw_tvalid``) are checked while their valid is high, because data
 registers are not reset. A run that reports an X fails.
+
+The decoder group has data outputs without a valid. ``slot_mode`` and
+``hd_data`` have one slice per slot, and a slice is checked while the group's
+``slot_idle`` (for ``slot_mode``) or ``slot_done`` (for ``hd_data``) says that
+the slot holds a codeword. Before the first codeword of a slot, these slices
+carry the unreset slot parameters and unwritten macro words, and the decoder
+reads them only for a slot that is decoding or done. ``min_shift``,
+``upd_shift``, ``post_data`` and ``upd_out`` are not checked by the shell. They
+feed the rotators on every cycle, but their values are taken only inside the
+windows that the group's sequencer opens for a decoding slot, and those windows
+are not on the group's ports. An X that reaches a decoded bit is caught by the
+decoder bench, which compares every output beat with ``!==``. Every control
+output of the group (``ok``, ``degree_max``, ``min_mode``, ``upd_mode``,
+``slot_idle``, ``slot_done``, ``slot_iter``, ``slot_pass``) is checked on every
+cycle after reset.
+
+A netlist runs several times slower than its RTL, so ``gls.py`` gives the
+simulation six times the wall-clock limit of the case.
 
 Results
 ~~~~~~~
