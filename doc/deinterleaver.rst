@@ -329,10 +329,11 @@ and in the cycle after, ``s_llr_tready``, ``s_job_ready``, ``m_cw_tvalid`` and
 ``m_job_valid`` are low. The buffer contents are not cleared, because every LLR
 that is read has been written for the codeword being sent.
 
-The registers are reset from a flop of the two reset inputs, so they leave
-reset one cycle after the inputs are released, and the ports stay closed in
-that cycle. The ports are closed by the reset inputs directly, not through the
-reset of the registers. A reset input arrives at 30 % of the clock
-period and the valid outputs are due at 35 % (`Synthesis`, section Port
-budgets), which leaves no time for the buffer tree that the reset of about
-1,600 flops needs.
+Most registers are reset from a flop of the two reset inputs, so they leave
+reset one cycle after the inputs are released, and ``s_llr_tready`` and
+``s_job_ready`` stay low in that cycle. The drain state and the output valid
+are reset from the first cycle of a reset, and ``m_cw_tvalid`` and
+``m_job_valid`` are gated by the reset inputs alone. A reset input arrives at
+30 % of the clock period and the valid outputs are due at 35 % (`Synthesis`,
+section Port budgets), which leaves no time for the buffer tree that the reset
+of about 1,600 flops needs.
