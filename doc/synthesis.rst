@@ -681,12 +681,13 @@ Results
 
 The runs below are the steps of ``make pnr`` (the flow command, ``drc.py`` and
 ``figures.py``), started one by one on a copy of the source tree outside the
-repository, with ``PNR_CORES=4`` on a shared 8-core machine whose load stayed
-between 15 and 41, so run times are two to four times those of an idle
-machine. Setup is given at the slow corner and hold at the fast corner,
-both after extraction. The router's violations are counted after detailed
-routing, and KLayout's by ``drc.py``. The netlist simulation column comes from
-``make gls``.
+repository. ``hhb_out``, the first ``hhb_dil`` and ``hhb_ldpc_group`` ran with
+``PNR_CORES=4``, the second ``hhb_dil`` with ``PNR_CORES=3`` beside
+``hhb_ldpc_group``, on a shared 8-core machine whose load stayed between 15 and
+60, so run times are two to four times those of an idle machine. Setup is given
+at the slow corner and hold at the fast corner, both after extraction. The
+router's violations are counted after detailed routing, and KLayout's by
+``drc.py``. The netlist simulation column comes from ``make gls``.
 
 .. list-table::
    :header-rows: 1
@@ -713,7 +714,7 @@ routing, and KLayout's by ``drc.py``. The netlist simulation column comes from
      - 5, all global density
      - 99 min, 0.97 GB
      - pass
-   * - ``hhb_dil``
+   * - ``hhb_dil``, first attempt
      - 17,105
      - 282,985
      - 283,400
@@ -721,11 +722,22 @@ routing, and KLayout's by ``drc.py``. The netlist simulation column comes from
      - -0.390, -0.756
      - -0.012
      - 0
-     - not finished
+     - not run
      - 142 min
      - fails, X on control outputs (netlist before the lane counter reset)
+   * - ``hhb_dil``, second attempt
+     - 12,145 after global routing
+     - 188,277
+     - 283,400
+     - 0.58
+     - -0.599, -0.659 after global routing
+     - +0.200 after global routing
+     - detailed routing when this revision closed
+     - not run
+     - not finished
+     - pass
    * - ``hhb_ctl``
-     - not finished, started after ``hhb_out``
+     - not laid out in this revision
      -
      -
      -
@@ -736,16 +748,16 @@ routing, and KLayout's by ``drc.py``. The netlist simulation column comes from
      -
      - not run
    * - ``hhb_ldpc_group``
-     - not finished, clock tree when this revision closed
+     - not finished, global routing when this revision closed
+     -
+     -
+     -
+     - -4.52, -188.89 at the clock tree
      -
      -
      -
      -
-     -
-     -
-     -
-     -
-     - fails, X on data outputs until 1.4 us
+     - pass
 
 The five KLayout violations of ``hhb_out`` are the minimum global densities of
 Activ and of Metal1 to Metal4 (35 %), which the block alone does not reach.
@@ -760,33 +772,69 @@ ready arrives at 70 % of the period and the sample outputs are due at 35 %.
 
 The router of ``hhb_dil`` starts with about 11,000 violations, most of them
 Metal2 spacing and shorts, and clears them all in five passes. The macro placer
-could align only 7 of the 264 pins of each macro to the routing tracks. The
-block misses setup by 0.39 ns at the slow corner and hold by 0.012 ns at the
-fast corner on its first attempt. Its figures were read from the flow's reports
-while its KLayout DRC was still running, so ``figures.py`` has not printed
-them.
+could align only 7 of the 264 pins of each macro to the routing tracks. On its
+first attempt the block misses setup by 0.39 ns at the slow corner and hold by
+0.012 ns at the fast corner. Its figures were read from the flow's reports,
+because its KLayout DRC did not finish. The setup miss is on the paths from the
+reset inputs to ``m_job_valid`` and ``m_cw_tvalid``. A reset arrives at 3.75 ns
+and the valids are due at 4.375 ns, and the valids were gated by the same net
+that resets about 1,600 flops. At the floorplan of that netlist the path
+already ran through a NAND, three buffers of that net's tree and a NOR, and
+arrived at 4.40 ns.
+
+For the second attempt the valids are gated by the reset inputs alone and the
+registers are reset from a flop one cycle later (`Deinterleaver`, section
+Resets), and ``syn/pnr/io.tcl`` places the reset inputs beside the outputs they
+reach. After global routing the valids meet their budget (+0.20 ns on
+``soft_rst`` to ``m_cw_tvalid``), but ``s_llr_tready`` misses its budget by
+0.60 ns on the path from ``s_llr_tkind``. The ready logic was placed in the
+middle of the die, about 350 um from the pins, and a ``sg13g2_nand3b_1`` at the
+start of the path drives 0.11 pF of wire in 1.22 ns, which the repair could not
+size or buffer away. The block therefore still misses timing after two
+attempts. Its best figures are those above, and the miss is left open for the
+next revision. The change that would remove it is in the RTL: the ready of each
+beat kind is computed from registers alone, so that only a select by
+``s_llr_tkind`` lies between the input and output pins.
 
 ``make gls BLOCK=hhb_out`` passes the case ``short_qpsk`` bit for bit, with no
 X on any output, in 2.4 minutes. ``make gls BLOCK=hhb_dil`` runs the one unit
 case that Icarus runs (``dil_stall``; the others are listed for Verilator
-only). It ends at the bench's time limit after the outputs turn X. The drain's
-``lane_reg[6]`` is never cleared in the netlist: its next value is
-``L & !L`` of its own output ``L`` while the drain is idle, which is 0 but
-evaluates to X from an unknown start, and the X reaches ``m_cw_tvalid``,
-``s_llr_tready``, ``m_job_valid`` and ``busy`` when the first codeword is
-drained. This is the pessimism of X in the simulation, not a fault of the
-logic. A reset of the drain's lane counter would remove it. ``make gls
-BLOCK=hhb_ldpc_group`` (synthesized netlist of the group's run) passes
-``ldpc_short`` bit for bit in 21 minutes, but the groups' ``hd_data``,
-``post_data``, ``upd_out``, ``min_shift``, ``upd_shift`` and ``slot_mode``
-carry X from reset until 1.4 us, while unwritten macro words and unreset
-pipeline registers pass through. These outputs have no valid beside them, so
-the shell counts every X and the run fails.
+only). On the netlist of the first attempt it ends at the bench's time limit
+after the outputs turn X. The drain's ``lane_reg[6]`` is never cleared in that
+netlist: its next value is ``L & !L`` of its own output ``L`` while the drain
+is idle, which is 0 but evaluates to X from an unknown start. The lane counter
+is now reset, and ``make gls BLOCK=hhb_dil`` on the netlist of the second
+attempt passes ``dil_stall`` bit for bit, with no X on any output after reset.
+
+``hhb_ldpc_group`` was still in global routing when this revision closed. At
+its clock tree it misses setup by 4.52 ns (total -188.89 ns) on port paths,
+while its worst path between registers has +0.19 ns. ``degree_max`` is computed
+without a register from ``win_parity`` and the other window inputs, which
+arrive at 5.625 ns, and is due at 4.375 ns. ``hd_data`` comes straight from the
+posterior macros, whose clock-to-output is 5.3 ns at the slow corner. No layout
+can meet these two budgets. Both outputs need a register at the group's
+boundary, or the boundary must move so that both paths stay inside one block,
+which is a change of the decoder that this revision does not make.
+
+``make gls BLOCK=hhb_ldpc_group`` on the synthesized netlist of that run passes
+``ldpc_short`` bit for bit in 36 minutes, with no X on a control output after
+reset and none on a slot's ``slot_mode`` or ``hd_data`` while the slot holds a
+codeword (section Netlist simulation). Until the first codeword of each slot,
+the group's data outputs carry unreset slot parameters and unwritten macro
+words, which the shell had counted as X before, so the run had failed.
 
 Not laid out
 ~~~~~~~~~~~~
 
-``hhb_rsmp``, ``hhb_tim``, ``hhb_acq`` and ``hhb_trk`` were not laid out,
+``hhb_ctl`` was not laid out again in this revision. Its start handshake now
+takes its readies into registers (`Control`, section Markers and job port), but
+that change landed while ``hhb_ldpc_group`` and ``hhb_dil`` were being laid
+out, and no more than two layouts run at once on the shared machine.
+``hhb_rsmp`` has its row in ``blocks.txt`` (a die of 1,350 um by 1,350 um for
+36,044 cells and two 2P 256 x 32 macros) and was not laid out for the same
+reason. Its valid outputs are gated by the net that also resets its registers,
+as those of ``hhb_dil`` were on the first attempt, so it needs the same change
+before its layout. ``hhb_tim``, ``hhb_acq`` and ``hhb_trk`` were not laid out,
 because their area is being reworked, and ``hhb_tim`` and ``hhb_acq`` are still
 to be split. The rest of the decoder (``hhb_ldpc`` with the four group blocks as
 macros) needs the abstract of the group block and was not run. The top-level
