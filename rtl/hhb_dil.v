@@ -44,7 +44,19 @@ module hhb_dil (
   localparam [1:0] FILL_SETUP = 2'd1;
   localparam [1:0] FILL_DATA = 2'd2;
 
-  wire             rst = !rst_n || soft_rst;
+  // the registers leave reset one cycle after the reset inputs, from a flop,
+  // and the ports stay closed until then. A reset input arrives at 30 % of the
+  // period and the valids are due at 35 %, so the valids are gated by the reset
+  // inputs alone and their registers are cleared from the first reset cycle.
+  reg  rst_reg;
+  wire rst_in = !rst_n || soft_rst;
+  wire rst = rst_reg;
+  wire valid_rst = rst_in || rst_reg;
+  wire port_open = !rst_in && !rst_reg;
+
+  always @(posedge clk) begin
+    rst_reg <= rst_in;
+  end
 
   // two job slots, read at the input SOB and released on m_job
   reg  [JOB_W-1:0] job_slot_reg                          [0:1];
@@ -86,8 +98,8 @@ module hhb_dil (
     end
   end
 
-  assign s_job_ready = (job_count_reg != 2'd2) && !rst;
-  assign m_job_valid = job_offer && !rst;
+  assign s_job_ready = (job_count_reg != 2'd2) && port_open;
+  assign m_job_valid = job_offer && !rst_in;
   assign m_job_data  = job_slot_reg[job_out_ptr_reg][`HHB_TRK_JOB_ONWARD];
 
   // only MOD, ZSEL and DEPTH are read at the input
@@ -147,7 +159,7 @@ module hhb_dil (
     endcase
   end
 
-  assign s_llr_tready = ready && !rst;
+  assign s_llr_tready = ready && port_open;
 
   wire take = s_llr_tvalid && s_llr_tready;
   assign sob_take = take && (fill_reg == FILL_IDLE) && is_sob;
@@ -378,11 +390,13 @@ module hhb_dil (
       .rd_data (rd_data)
   );
 
+  wire drain_valid;
   wire drain_busy;
 
   hhb_dil_drain u_drain (
       .clk        (clk),
       .rst        (rst),
+      .valid_rst  (valid_rst),
       .ev_valid   (ev_valid),
       .ev_data    (ev_head),
       .ev_pop     (ev_pop),
@@ -395,12 +409,14 @@ module hhb_dil (
       .rd_data    (rd_data),
       .free_valid (free_valid),
       .free_buf   (free_buf),
-      .m_cw_tvalid(m_cw_tvalid),
+      .m_cw_tvalid(drain_valid),
       .m_cw_tready(m_cw_tready),
       .m_cw_tdata (m_cw_tdata),
       .m_cw_tkind (m_cw_tkind),
       .busy       (drain_busy)
   );
+
+  assign m_cw_tvalid = drain_valid && !rst_in;
 
   assign busy = (job_count_reg != 2'd0) || (fill_reg != FILL_IDLE) || b_valid_reg ||
       (c_second_reg != 2'b00) || b_event_valid_reg || c_event_valid_reg || ev_valid || drain_busy;
