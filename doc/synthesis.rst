@@ -141,91 +141,90 @@ Results
 -------
 
 The figures below were measured by ``make synth`` on the hub build at the slow
-corner, before and after the area rework of the front end, the gain calculator
-and the job records. Cells and area are counted in the Yosys netlist, before
-the buffers of ``repair_design``. A unit's figures include its flop-built
-stores. The macros are the same 94 in both runs (6.04 mm²).
+corner, at the start of the area work and after each of its two reworks. The
+first folded the symmetric filters, shared the multipliers of the estimator,
+the detector, the AGC, the demapper and the gain calculator, and trimmed the
+job records. The second removed the resets of datapath registers that no output
+reads before they are written, shared the tracking unit's multipliers over the
+two clocks of a symbol, rebuilt the decoder's rotators per lane group and
+narrowed its job store to four words a job. Cells and area are counted in the
+Yosys netlist, before the buffers of ``repair_design``. A unit's figures
+include its flop-built stores. Flops and cell area are those of the last run.
 
 .. list-table::
    :header-rows: 1
 
    * - Unit
-     - Cells before
-     - Cells after
-     - Flops before
-     - Flops after
-     - Cell area before (um²)
-     - Cell area after (um²)
+     - Cells at start
+     - Cells, first rework
+     - Cells, second rework
+     - Flops
+     - Cell area (um²)
    * - ``hhb_ctl``
      - 29,599
      - 20,280
-     - 4,232
-     - 3,199
-     - 449,571
-     - 319,630
+     - 20,321
+     - 3,200
+     - 318,780
    * - ``hhb_rsmp``
      - 52,890
      - 36,044
-     - 6,282
-     - 4,777
-     - 791,630
-     - 563,496
+     - 36,039
+     - 4,778
+     - 564,982
    * - ``hhb_tim``
      - 151,451
      - 107,888
-     - 13,342
+     - 106,972
      - 10,725
-     - 2,126,767
-     - 1,574,337
+     - 1,573,279
    * - ``hhb_acq``
      - 230,090
      - 196,638
-     - 24,481
-     - 22,054
-     - 3,159,347
-     - 2,719,382
+     - 166,228
+     - 22,019
+     - 2,572,182
    * - ``hhb_trk``
      - 70,907
      - 53,540
-     - 6,972
-     - 5,060
-     - 1,002,736
-     - 742,991
+     - 47,044
+     - 4,927
+     - 672,027
    * - ``hhb_dil``
      - 5,989
      - 6,020
-     - 2,420
+     - 5,981
      - 1,600
-     - 192,369
-     - 129,943
+     - 129,794
    * - ``hhb_ldpc``
      - 131,883
      - 127,863
-     - 24,613
-     - 23,462
-     - 2,412,536
-     - 2,315,339
+     - 111,443
+     - 22,882
+     - 2,224,363
    * - ``hhb_out``
      - 3,945
      - 3,945
+     - 3,920
      - 1,033
-     - 1,033
-     - 85,969
-     - 85,969
+     - 85,804
    * - total
      - 678,806
      - 552,218
-     - 83,375
-     - 71,910
-     - 10,220,925
-     - 8,451,087
+     - 497,948
+     - 71,164
+     - 8,141,212
 
-The hub takes 552,218 cells against the target of 480,000. The blocks that hold
-it up are the correlator of ``hhb_acq`` (its 127 transposed taps of 25 to 31
-bits in I and Q are about 15,500 flops), the six general multipliers of the
-Farrow power terms in ``hhb_tim``, which serve one interpolant per clock, and
-the decoder, which the rework did not touch. The total area is 14.49 mm², of
-which the standard cells take 8.45 mm².
+The hub takes 497,948 cells against the target of 480,000, so the target is
+missed after two reworks. The blocks that hold it up are the correlator of
+``hhb_acq`` (114,207 cells in a run of its own, its 127 transposed taps of 25
+to 31 bits in I and Q, which pass 1 must update at one sample per clock to keep
+up with back-to-back bursts at 20 Msym/s), the Farrow power-term multipliers of
+``hhb_tim``, which serve one interpolant per clock, and the decoder's four lane
+groups. Tap adders written as 4-bit slices took 9,007 further cells out of the
+correlator, but grew its Verilator model about 27 times and were not kept. The
+total area is 14.13 mm², of which the standard cells take 8.14 mm² and the 94
+macros 5.99 mm².
 
 .. list-table::
    :header-rows: 1
@@ -243,8 +242,8 @@ which the standard cells take 8.45 mm².
      - 1
      - 264,167
    * - 2P 256 x 32
-     - 18
-     - 1,732,799
+     - 17
+     - 1,636,533
    * - 2P 256 x 8
      - 1
      - 38,148
@@ -255,15 +254,14 @@ which the standard cells take 8.45 mm².
      - 1
      - 57,397
    * - 2P 64 x 32 (no bit mask)
-     - 36
-     - 1,894,352
+     - 37
+     - 1,946,973
 
-The worst setup slack is +1.77 ns, with no failing endpoint, against +1.00 ns
-before the rework. The 10 worst endpoints are all in ``hhb_acq``, between
-+1.77 ns and +2.70 ns, and all run from the unique-word length of the job
-record through the estimator's lag sum into its hold registers
-(``u_est.hold_b_re_reg``, ``u_est.hold_b_im_reg``). The correlator's delay-line
-read is now registered, so no path starts at a macro output among them.
+The worst setup slack is +1.62 ns, with no failing endpoint. The 10 worst
+endpoints are all in ``hhb_acq``, between +1.62 ns and +2.38 ns, and all run
+from the unique-word length of the job record (``pair_delay_reg``) through the
+estimator's lag sum into its hold registers (``u_est.hold_b_re_reg``,
+``u_est.hold_b_im_reg``).
 
 The per-unit runs (``make synth SYNTH_TOP=<unit>``) time each unit with 3.75 ns
 at each port and gave these worst slacks after the rework: ``hhb_ctl`` +2.36
@@ -283,8 +281,7 @@ ring-scaled symbol, the metrics and the bit differences in the widths of their
 range (`Tracking and demapping`, section Metrics). In the Farrow interpolator
 and the tracking datapath only the valids were reset already. The combs, the
 droop FIR and the halfbands keep their clear between bursts, which the
-specification requires. The hub figures above were measured before these
-changes.
+specification requires. The hub figures above include these changes.
 
 .. list-table::
    :header-rows: 1
