@@ -106,16 +106,19 @@ produced it. Targets are the requirements' figures.
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
 | Recovered-symbol EVM, no noise, 200 ppm, timing loop BnTs 0.01, RTL, worst of 3 bursts (20, 2.5, 0.3125 Msym/s) | at or below -35 dB | -39.3, -40.7, -39.6 dB | `make test` (`measure_timing.py`) |
-| Timing-loop BnTs, programmed 0.01, damping 0.707, RTL (20, 2.5, 0.3125 Msym/s) | within 10 % | +4.9, +0.1, -3.9 % | `make test` (`measure_timing.py`) |
-| Timing-loop BnTs, programmed 0.02, damping 0.5, RTL (20, 2.5, 0.3125 Msym/s) | within 10 % | +7.1, +2.8, +65.8 % (the last a known issue) | `make test` (`measure_timing.py`) |
-| Timing-loop BnTs over BnTs 0.002, 0.01, 0.02 and damping 0.5, 0.707, 1.0, RTL | within 10 % | 20 Msym/s -5.8 to +9.5 %; 2.5 Msym/s -9.4 to +0.8 % except BnTs 0.002 at -10.6 to -15.0 %; 0.3125 Msym/s -4.8 to -9.0 % at BnTs 0.002 and +10.8 to +117 % at 0.01 and 0.02 (measured before the matched-filter taps were narrowed) | `make measure` (`measure_timing.py`) |
+| Timing-loop BnTs, programmed 0.01, damping 0.707, RTL (20, 2.5, 0.3125 Msym/s) | within 10 % | -3.1, -1.4, -3.2 % | `make test` (`measure_timing.py`) |
+| Timing-loop BnTs, programmed 0.02, damping 0.5, RTL (20, 2.5, 0.3125 Msym/s) | within 10 % | -3.1, +1.5, -3.0 % | `make test` (`measure_timing.py`) |
+| Timing-loop BnTs over BnTs 0.002, 0.01, 0.02 and damping 0.5, 0.707, 1.0, RTL, rate pattern stepping every ceil(6 / BnTs) symbols, 28,000 symbols per setting | within 10 % | 20 Msym/s -2.8 to -6.4 %; 2.5 Msym/s -0.9 to -5.6 % at BnTs 0.01 and 0.02, -7.6, -9.7 and -10.8 % at BnTs 0.002 (damping 0.5, 0.707, 1.0, the last a known issue); 0.3125 Msym/s -4.6 to -7.3 % at BnTs 0.002 and -1.7 to +3.0 % at 0.01 and 0.02 | `make measure` (`measure_timing.py`, run one rate at a time) |
 | PLL noise bandwidth, bit-accurate model, reset setting (BnTs 0.01) and BnTs 0.05 | within 10 % | 0.00997 (-0.3 %) and 0.05021 (+0.4 %) | `make measure` (`measure_pll.py`) |
 | Recovered-symbol EVM at the top level, QPSK, no noise, +/-200 ppm, seven rates from 0.3125 to 20 Msym/s, 14 bursts | at or below -35 dB | every burst passes | `make test` (`ver_evm_rates`) |
+| Interpolation ratio 200 ppm beyond both ends of the rate plan, mu wrapping about three times a burst, RTL (20, 2.5 Msym/s below 1; 0.3125 Msym/s above 2) | EVM at or below -35 dB, mean timing error from symbol 400 at most 0.01 symbol | -41.5, -42.8, -37.0 dB; 0.0045, 0.0030, 0.0028 symbol | `make test` (`measure_timing.py`) |
+| Top-level bursts at 0.3125 Msym/s, ratio above 2, and 20 Msym/s, ratio below 1, at 200 and 900 ppm | EVM at or below -35 dB at 200 ppm | -45.2 and -46.5 dB at 200 ppm; -33.9 and -32.6 dB at 900 ppm (known issues, loop pull-in) | `make regress` (`farrow_*`) |
 | Recovered-symbol EVM, same conditions, bit-accurate model, worst of 4 bursts, 32 and 600 LSB rms | at or below -35 dB | -38.6, -39.6, -37.9 dB and -40.1, -39.9, -38.0 dB | `make measure` |
 | Timing-loop BnTs, bit-accurate model, 2,000 ppm rate step, 32 and 600 LSB rms | within 10 % | -8.1, -8.3, -7.2 % and -7.9, -8.1, -6.9 % | `make measure` |
 | Required Es/N0 at FER 1e-2, QPSK 1/2, Z = 128, RTL against floating-point model, 2,000 bursts per point | within 0.3 dB | 1.73 dB against 1.71 dB, 0.02 dB (measured in an earlier revision; the decoder changes since, the group module and the narrower job record, leave every decoder case bit exact) | `make fer` |
 | The same at 200 bursts per point | within 0.3 dB | 1.75 dB against 1.68 dB, 0.07 dB | `make test` (`fer.py --bursts 200`) |
 | Decoder cycles per codeword, 16APSK 5/6, every codeword at 16 iterations (Z = 32, 64, 128) | at most 768, 1,536, 3,072 | 538, 1,066, 2,075 | `make test` (`ldpc_rate56_*`) |
+| Holding `m_axis` low with back-to-back bursts (20, 2.5, 0.3125 Msym/s) | no sample lost inside the bound of the output chapter; OVF and record flags as specified past it | 1,024, 8,192 and 32,768 clocks held without loss; past the bound at 20 and 2.5 Msym/s sticky OVF, OVF records as specified, later bursts bit exact | `make test` (`bp_hold_*_20`, `bp_hold_inside_2_5`), `make regress` (`bp_hold_inside_0_3125`, `bp_hold_past_2_5`) |
 | Back-to-back one-codeword 16APSK bursts at 20 Msym/s, 128-symbol unique word, 8-symbol guard | no overflow | pass 2 at 699 interpolants in 791 clocks, buffer peak 390 of 1,024 samples | `make test` (`throughput`) |
 | The same with a 64-symbol search window | no overflow | 1,091 interpolants in 1,233 clocks, peak 521 | `make regress` (`throughput_search64`) |
 | `UW_THR` per word length 8, 16, 32, 64, 128, no false detection at 0 and 12 dB Es/N0 in 80 bursts | reported | 0.90, 0.70, 0.55, 0.35, 0.30 (misses in the acquisition chapter) | `make measure` |
@@ -126,8 +129,8 @@ produced it. Targets are the requirements' figures.
 | Proofs: queue order (k-induction), deinterleaver index walk (bounded, depth 52 at N = 24, 48, 96), decoder completion bound (k-induction) | pass | pass (four jobs) | `make formal` |
 | Mutants, 30 rows | killed or proved equivalent, at most two waived | 25 killed, 3 proved equivalent (M02, M16, M32), 2 waived (M09, M29); M02's proof passed after its net list was corrected, in a run of that row alone | `make mutants` |
 | `.ci/run` restricted to two cores | within 60 min | 57 min 43 s on a loaded machine, before the last merges of this revision | `.ci/run` under `taskset -c 0,1` |
-| Hub build, slow corner, 12.5 ns, before placement | 480,000 cells or fewer, no negative slack | 552,218 cells (678,806 before the area rework), 71,910 flops, 94 macros; +1.77 ns, 0 failing endpoints; 14.49 mm2 (macros 6.04 mm2) | `make synth` |
-| Cells per unit (ctl, rsmp, tim, acq, trk, dil, ldpc, out) | reported | 20,280; 36,044; 107,888; 196,638; 53,540; 6,020; 127,863; 3,945 | `make synth` |
+| Hub build, slow corner, 12.5 ns, before placement | 480,000 cells or fewer, no negative slack | 497,948 cells (678,806 at the start, 552,218 after the first rework), 71,164 flops, 94 macros; +1.62 ns, 0 failing endpoints; 14.13 mm2 (macros 5.99 mm2) | `make synth` |
+| Cells per unit (ctl, rsmp, tim, acq, trk, dil, ldpc, out) | reported | 20,321; 36,039; 106,972; 166,228; 47,044; 5,981; 111,443; 3,920 | `make synth` |
 | Layout of `hhb_out`, slow and fast corners | no negative slack, no DRC violation | 6,135 cells, utilization 0.58, setup WNS +0.144 ns, hold WNS +0.118 ns, 0 router DRC, 5 KLayout DRC (global density only, checked at chip level) | `make pnr BLOCK=hhb_out` |
 | Layout of `hhb_dil` | no negative slack, no DRC violation | 17,105 cells and 4 macros, utilization 0.69, setup WNS -0.390 ns (TNS -0.756 ns) at the slow corner, hold WNS -0.012 ns at the fast corner, 0 router DRC after routing, 2 h 22 min; first attempt, misses; read from the flow's reports while KLayout DRC was still running | `make pnr BLOCK=hhb_dil` |
 | Netlist simulation of `hhb_out` in `short_qpsk` from unknown values | bit exact, no X | passes | `make gls BLOCK=hhb_out` |
@@ -136,25 +139,27 @@ produced it. Targets are the requirements' figures.
 
 | Item | Reason |
 |---|---|
-| Front-end area | The hub takes 552,218 cells against 480,000 (`make synth`) after one rework. The correlator taps of `hhb_acq` (about 15,500 flops of 25 to 31 bits), the six Farrow power-term multipliers of `hhb_tim` at one interpolant per clock and the untouched decoder hold it up. The correlator's differential products stay at 25 bits, because the range analysis of the acquisition chapter needs them for the weakest and strongest inputs. |
+| Front-end area | The hub takes 497,948 cells against 480,000 (`make synth`) after two reworks. The correlator of `hhb_acq` (114,207 cells alone, 127 transposed taps that pass 1 updates at one sample per clock to keep up at 20 Msym/s), the Farrow power-term multipliers of `hhb_tim` at one interpolant per clock and the decoder's four lane groups hold it up. The correlator's differential products stay at 25 bits, because the burst level that a narrower product would need is first measured in pass 2. |
 | Layout | Only `hhb_out` and `hhb_dil` have finished the flow of `make pnr`, and `hhb_dil` misses setup by 0.39 ns and hold by 0.012 ns on its first attempt. `hhb_ctl` and `hhb_ldpc_group` were still running when this revision closed, the rest of the decoder needs the group's abstract, the front-end units were not laid out because their RTL changed in this revision, and the top-level assembly is not built, so not every cell of the hub build lies in a laid-out block. |
-| `hhb_ctl` port budget | At its floorplan `hhb_ctl` misses its port budgets by up to 5.46 ns (total -11.44 ns) on a combinational path from `m_job_ready` to `m_smp_eob`. |
+| `hhb_ctl` layout | The start handshake no longer has a path from a ready input to an output (`make ports`), but `hhb_ctl` has not been laid out again. |
 | `hhb_dil` routing | The router starts with about 9,300 violations, because the macro placer aligns only 7 of the 264 pins of each macro to the routing tracks. |
 | Netlist simulation | `make gls BLOCK=hhb_dil` failed on X from the drain's lane counter, which the RTL cleared only in its idle state; the counter is now cleared in reset too, but the layout netlist predates that and the run was not repeated. `make gls BLOCK=hhb_ldpc_group` matches the model bit for bit but six group outputs carry X until 1.4 us after reset. Stream data outputs are checked for X only while their valid is high, because data registers are not reset. |
-| Timing-loop BnTs at 0.3125 Msym/s | One or two of four burst pairs ring or jump after the rate step, which the loop model does not predict. BnTs 0.01 and 0.02 read +10.8 to +117 % (`make measure`), and BnTs 0.02 at damping 0.5 reads +65.8 % (`make test`, known issue). The same gains are within 10 % at 20 Msym/s. Not explained after two attempts. |
-| Timing-loop BnTs 0.002 at 2.5 Msym/s | -10.6 to -15.0 % (`make measure`) against about -4 % in the loop model. Not explained after two attempts. |
+| Timing-loop BnTs 0.002, damping 1.0, at 2.5 Msym/s | -10.8 % (`make measure`). A double-precision recovery reads the same as the RTL pair by pair on these bursts, which points at the data of this rate's bursts rather than the loop. Not measured with more pairs. |
 | Fractional timing of unique words shorter than 48 symbols | 0.013 symbol rms at 32 symbols, 0.023 at 16 and 0.068 at 8 with no noise, against 0.01 (`make measure`, acquisition timing table). The correlation maximum of the sent waveform is itself more than 0.01 symbol off at 24 symbols or fewer. A bias table per word is not built. |
 | Short unique words | No threshold keeps random symbols out of 8-symbol words and still finds most of them: at `UW_THR` 0.90, 57.5 % are missed at 12 dB and all at 0 dB. At 16 symbols, 0.70 misses 95 % at 0 dB (`make measure`, acquisition threshold table). At 12 dB Es/N0, 16-symbol words leave 2.5 % of bursts above 0.004 cycles per symbol of coarse frequency error. |
 | 8PSK frequency step (case `ver_pll_step_8psk`, known issue) | 8PSK rate 3/4 at 18 dB loses its codeword after a step of 0.002 cycles per symbol at the reset PLL BnTs of 0.01, because the peak phase error of the step response (about 19 degrees) comes close to the decision boundary. |
-| Gain calculation restarts | A loop write during the PLL or AGC steps of a calculation restarts it; only a restart during the timing steps is in a committed test (`ctl_registers`). |
-| Timing chapter wording | Four statements of the timing chapter are not exact enough to predict from: the order of the integral update in the PI stage, the end-of-burst rule's last detector output, an approximate end-of-burst delay, and the symbol at which a correction's move is centred. The bit-accurate model defines them. |
 | Queue load latency | Entries behind the head are read from a 32-bit macro one word per cycle, so chained late pops delay each later descriptor by 10 cycles per load, and one pushed ahead of the counter can still be popped late (`Control`, section Storage). |
-| Decoder job store | The store still writes 16 words per job although the record into the decoder is 129 bits, so the next start of codeword waits 16 cycles where 4 would do. |
 | AGC bandwidth | The AGC delay correction holds the bandwidth within 3 % up to AGC BnTs 0.03 in the generator's loop model. No make target measures it, and the supported AGC range ends at 0.03. |
-| `make synth` before placement | Timed with an ideal clock and no wires, without hold, fast corner or reset timing. The worst path (+1.77 ns) runs from the job record's word length through the estimator's lag sum in `hhb_acq`. |
+| `make synth` before placement | Timed with an ideal clock and no wires, without hold, fast corner or reset timing. The worst path (+1.62 ns) runs from the job record's word length through the estimator's lag sum in `hhb_acq`. Synthesized alone, `hhb_acq_est` misses its 3.75 ns port budget by 0.61 ns on the same path, so a split of `hhb_acq` must keep the estimator with the register that drives it. |
 | Macro depth | The deinterleaver holds 49,152 bits for a 36,864-bit double buffer, and the output queue of `hhb_rsmp` and the unique-word buffer of `hhb_acq` use 256-word macros half empty, set by the macro shapes. |
 | Coverage points not reached | Saturation arms (event counters at 2^32, loop integrators, estimator limits) and rare handshakes, and six checker cover properties: two cannot be reached and four are not reached, with reasons in the verification chapter. |
-| Tracking unit's held job and end of burst | Not reached. Holding `m_axis` for 25,000 cycles with 17 empty bursts fills the output unit's record queues first, and 20 empty bursts before a data burst overflowed the timing unit's burst buffer, which the model does not predict. |
+| Tracking unit's held end of burst | Not reached. `cov_trk_held` reaches the held job output in the soft build, but a held `m_axis` fills the burst buffer or the job queues before a later end of burst reaches the head of the tracking unit's output queue, as the output chapter (section Holding m_axis) predicts. |
+| Bound on holding `m_axis` | The output chapter gives only a hold that never drops a sample and one after which back-to-back bursts always drop one, per rate, derived from the storage sizes. Between them the outcome depends on unit timing that neither the specification nor the model states. |
+| Reset to valid outputs | `rst_n` and `soft_rst` reach the valid outputs of `hhb_rsmp`, `hhb_tim`, `hhb_acq`, `hhb_trk` and `hhb_ldpc` through the gates that hold them low in reset, in 0.64 to 0.99 ns before placement against a budget of 0.625 ns (`make ports`). `hhb_dil` gates its valids with the reset inputs alone and resets its registers from a flop a cycle later; the other units do not yet. |
+| Start refused after an R = 1 burst | A job offered with the first sample after an R = 1 burst that ends by its length is refused while the shadow copy still finishes an earlier burst, because that end is not known a cycle ahead (front-end chapter). No case reaches it. |
+| EVM at 900 ppm (`farrow_above_two`, `farrow_below_one`, known issues) | -33.9 and -32.6 dB, because the loop pulls in from a zero integral over the first 250 to 350 symbols; the double-precision loop gives the same. The requirement's figure is at 200 ppm, where both pass. |
+| Demapper widths | The demapper's narrowed widths rest on a range analysis over every `RING` value and on range checks in the model; no case drives a saturated symbol with `RING` near zero. |
+| Netlist simulation of the front-end units | `make gls` needs a layout run, and none of `hhb_rsmp`, `hhb_tim`, `hhb_acq` and `hhb_trk` has one, so their removed datapath resets are checked only by Icarus runs from unknown values at RTL. |
 | Mutants waived | M09 (busy flag after reset, ignored by both callers; its induction proof did not conclude) and M29 (OVF of a dropped sample, which no bit-exact case can hold). |
 | Soft build coverage of the sweeps | The modcod sweeps run in the hub build; the soft build runs the `ver_*` cases, `carrier_offsets`, `trunc_burst` and the older top-level cases. |
 | Icarus speed | Icarus runs the whole top level at a few hundred cycles per second, so `make test` runs `short_qpsk`, `ldpc_short`, `front_short` and `dil_stall` in Icarus, and `make regress` the other Icarus runs. |
