@@ -790,11 +790,12 @@ reach. After global routing the valids meet their budget (+0.20 ns on
 0.60 ns on the path from ``s_llr_tkind``. The ready logic was placed in the
 middle of the die, about 350 um from the pins, and a ``sg13g2_nand3b_1`` at the
 start of the path drives 0.11 pF of wire in 1.22 ns, which the repair could not
-size or buffer away. The block therefore still misses timing after two
-attempts. Its best figures are those above, and the miss is left open for the
-next revision. The change that would remove it is in the RTL: the ready of each
-beat kind is computed from registers alone, so that only a select by
-``s_llr_tkind`` lies between the input and output pins.
+size or buffer away. When this revision closed, the router of the second
+attempt had 3,380 violations left after three passes. The block therefore still
+misses timing after two attempts. Its best figures are those above, and the
+miss is left open for the next revision. The change that would remove it is in
+the RTL: the ready of each beat kind is computed from registers alone, so that
+only a select by ``s_llr_tkind`` lies between the input and output pins.
 
 ``make gls BLOCK=hhb_out`` passes the case ``short_qpsk`` bit for bit, with no
 X on any output, in 2.4 minutes. ``make gls BLOCK=hhb_dil`` runs the one unit
