@@ -1169,8 +1169,10 @@ out, and no more than two layouts run at once on the shared machine.
 reason. Its valid outputs are gated by the net that also resets its registers,
 as those of ``hhb_dil`` were on the first attempt, so it needs the same change
 before its layout. ``hhb_tim``, ``hhb_acq`` and ``hhb_trk`` were not laid out,
-because their area is being reworked, and ``hhb_tim`` and ``hhb_acq`` are still
-to be split. The rest of the decoder (``hhb_ldpc`` with the four group blocks as
+because their area was reworked in this revision. ``hhb_tim`` (106,972 cells)
+and ``hhb_acq`` (166,228 cells, of which the correlator alone takes 114,207)
+are still over the limit of one block and are still to be split or laid out at
+a reduced size. The rest of the decoder (``hhb_ldpc`` with the four group blocks as
 macros) needs the abstract of the group block and was not run. The top-level
 assembly of the blocks (floorplan, block placement and the routes between the
 blocks) was not built, because the blocks it needs are not all laid out.
