@@ -385,3 +385,23 @@ The move of the descriptor queue from flops into one 2P 256x32 macro, and the re
      - The timing chapter (section Supported ratios) gives steps from 2^23 to 3 x 2^24, a ratio of 0.5 to 3, with integer advances of 0 to 3 buffered samples. Ratio bursts at 200 ppm beyond both ends run in ``make test`` with mu wrapping about three times a burst.
      - ``make test`` (``measure_timing.py`` ratio bursts, bit exact, EVM at or below -35 dB, mean timing error from symbol 400 at most 0.01 symbol); ``farrow_above_two_200`` and ``farrow_below_one_200`` at the top level in ``make regress``
      - passes
+   * - ``make pnr BLOCK=hhb_dil``, first attempt: the reset inputs reached ``m_job_valid`` and ``m_cw_tvalid`` through the buffer tree that resets about 1,600 flops, and missed the valids' budget by 0.39 ns.
+     - high
+     - The valid outputs are gated by the reset inputs alone, the other registers are reset from a flop one cycle after the reset inputs, and the readies stay low for that cycle (`Deinterleaver`, section Resets). A pin group places the reset inputs beside the outputs they reach.
+     - ``make pnr BLOCK=hhb_dil`` second attempt (+0.20 ns on these paths after global routing), ``make gls BLOCK=hhb_dil``, deinterleaver unit bench, ``short_qpsk``, ``ctl_resets``, ``random_init``
+     - passes on these paths
+   * - ``make pnr BLOCK=hhb_dil``, second attempt: ``s_llr_tkind`` to ``s_llr_tready`` misses by 0.60 ns after global routing, because the ready logic is combinational from the kind input and was placed about 350 um from the pins.
+     - high
+     - Not fixed in this revision. The readies of each beat kind can come from registers, leaving only a select by ``s_llr_tkind`` between the pins.
+     - ``make pnr BLOCK=hhb_dil``
+     - open
+   * - ``make pnr BLOCK=hhb_ldpc_group``: ``degree_max`` has no register between ``win_parity`` and the output, and ``hd_data`` comes straight from the posterior macros, so the block misses its port budgets by 4.52 ns at the clock tree while its register-to-register paths meet timing.
+     - high
+     - Not fixed in this revision. Both need a register at the group boundary, or the boundary must move.
+     - ``make pnr BLOCK=hhb_ldpc_group``
+     - open
+   * - ``make gls BLOCK=hhb_ldpc_group`` failed on X in group data outputs that hold unwritten macro words or unreset slot parameters until a slot's first codeword.
+     - low
+     - None in the design, because no receiver reads these outputs for a slot that holds no codeword. The netlist shell checks the slot outputs while their slot holds a codeword, and leaves the window outputs to the decoder bench, which compares every output beat.
+     - ``make gls BLOCK=hhb_ldpc_group``
+     - passes

@@ -132,18 +132,19 @@ produced it. Targets are the requirements' figures.
 | Hub build, slow corner, 12.5 ns, before placement | 480,000 cells or fewer, no negative slack | 497,948 cells (678,806 at the start, 552,218 after the first rework), 71,164 flops, 94 macros; +1.62 ns, 0 failing endpoints; 14.13 mm2 (macros 5.99 mm2) | `make synth` |
 | Cells per unit (ctl, rsmp, tim, acq, trk, dil, ldpc, out) | reported | 20,321; 36,039; 106,972; 166,228; 47,044; 5,981; 111,443; 3,920 | `make synth` |
 | Layout of `hhb_out`, slow and fast corners | no negative slack, no DRC violation | 6,135 cells, utilization 0.58, setup WNS +0.144 ns, hold WNS +0.118 ns, 0 router DRC, 5 KLayout DRC (global density only, checked at chip level) | `make pnr BLOCK=hhb_out` |
-| Layout of `hhb_dil` | no negative slack, no DRC violation | 17,105 cells and 4 macros, utilization 0.69, setup WNS -0.390 ns (TNS -0.756 ns) at the slow corner, hold WNS -0.012 ns at the fast corner, 0 router DRC after routing, 2 h 22 min; first attempt, misses; read from the flow's reports while KLayout DRC was still running | `make pnr BLOCK=hhb_dil` |
+| Layout of `hhb_dil` | no negative slack, no DRC violation | first attempt: 17,105 cells and 4 macros, setup WNS -0.390 ns (reset inputs to the valid outputs through the reset buffer tree), hold WNS -0.012 ns, 0 router DRC. Second attempt, valids gated by the reset inputs alone: 12,145 cells, utilization 0.58, setup WNS -0.599 ns (TNS -0.659 ns) on `s_llr_tkind` to `s_llr_tready`, hold +0.200 ns after global routing; detailed routing not finished at the close of this revision | `make pnr BLOCK=hhb_dil` |
 | Netlist simulation of `hhb_out` in `short_qpsk` from unknown values | bit exact, no X | passes | `make gls BLOCK=hhb_out` |
+| Netlist simulation of `hhb_dil` (`dil_stall`) and `hhb_ldpc_group` (`ldpc_short`) from unknown values | bit exact, no X on control outputs | both pass (the group's slot outputs are checked while their slot holds a codeword) | `make gls BLOCK=hhb_dil`, `make gls BLOCK=hhb_ldpc_group` |
 
 ## Known issues
 
 | Item | Reason |
 |---|---|
 | Front-end area | The hub takes 497,948 cells against 480,000 (`make synth`) after two reworks. The correlator of `hhb_acq` (114,207 cells alone, 127 transposed taps that pass 1 updates at one sample per clock to keep up at 20 Msym/s), the Farrow power-term multipliers of `hhb_tim` at one interpolant per clock and the decoder's four lane groups hold it up. The correlator's differential products stay at 25 bits, because the burst level that a narrower product would need is first measured in pass 2. |
-| Layout | Only `hhb_out` and `hhb_dil` have finished the flow of `make pnr`, and `hhb_dil` misses setup by 0.39 ns and hold by 0.012 ns on its first attempt. `hhb_ctl` and `hhb_ldpc_group` were still running when this revision closed, the rest of the decoder needs the group's abstract, the front-end units were not laid out because their RTL changed in this revision, and the top-level assembly is not built, so not every cell of the hub build lies in a laid-out block. |
+| Layout | Only `hhb_out` has finished `make pnr` clean. `hhb_dil` misses setup by 0.60 ns after global routing on its second attempt, on `s_llr_tkind` to `s_llr_tready`, because the ready logic behind a 0.11 pF wire is combinational from the kind input; readies per beat kind from registers would remove it, and that RTL change is not made. `hhb_ldpc_group` was still in global routing at the close and misses its port budgets by 4.52 ns at the clock tree, because `degree_max` has no register between `win_parity` and the output and `hd_data` comes straight from the posterior macros. `hhb_ctl` and `hhb_rsmp` were not laid out in this revision, because two layouts already ran on the shared machine, and `hhb_rsmp` still gates its valids with the net that resets its registers. `hhb_tim` and `hhb_acq` are over the size of one block and not yet split, `hhb_trk`, the rest of the decoder and the top-level assembly are not laid out, so not every cell of the hub build lies in a laid-out block. |
 | `hhb_ctl` layout | The start handshake no longer has a path from a ready input to an output (`make ports`), but `hhb_ctl` has not been laid out again. |
-| `hhb_dil` routing | The router starts with about 9,300 violations, because the macro placer aligns only 7 of the 264 pins of each macro to the routing tracks. |
-| Netlist simulation | `make gls BLOCK=hhb_dil` failed on X from the drain's lane counter, which the RTL cleared only in its idle state; the counter is now cleared in reset too, but the layout netlist predates that and the run was not repeated. `make gls BLOCK=hhb_ldpc_group` matches the model bit for bit but six group outputs carry X until 1.4 us after reset. Stream data outputs are checked for X only while their valid is high, because data registers are not reset. |
+| `hhb_dil` routing | The router starts with about 8,500 to 11,000 violations, because the macro placer aligns only 7 of the 264 pins of each macro to the routing tracks; the first attempt cleared them all in five passes. |
+| Netlist simulation | `make gls` has run for `hhb_out`, `hhb_dil` and `hhb_ldpc_group` only. Stream data outputs are checked for X only while their valid is high, and the group's slot outputs only while their slot holds a codeword, because data registers are not reset. |
 | Timing-loop BnTs 0.002, damping 1.0, at 2.5 Msym/s | -10.8 % (`make measure`). A double-precision recovery reads the same as the RTL pair by pair on these bursts, which points at the data of this rate's bursts rather than the loop. Not measured with more pairs. |
 | Fractional timing of unique words shorter than 48 symbols | 0.013 symbol rms at 32 symbols, 0.023 at 16 and 0.068 at 8 with no noise, against 0.01 (`make measure`, acquisition timing table). The correlation maximum of the sent waveform is itself more than 0.01 symbol off at 24 symbols or fewer. A bias table per word is not built. |
 | Short unique words | No threshold keeps random symbols out of 8-symbol words and still finds most of them: at `UW_THR` 0.90, 57.5 % are missed at 12 dB and all at 0 dB. At 16 symbols, 0.70 misses 95 % at 0 dB (`make measure`, acquisition threshold table). At 12 dB Es/N0, 16-symbol words leave 2.5 % of bursts above 0.004 cycles per symbol of coarse frequency error. |
