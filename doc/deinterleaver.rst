@@ -284,6 +284,12 @@ The queue can fill while the drain waits for ``m_job_ready`` or
 ``m_cw_tready`` (SOB, codeword, EOB and the next SOB), and the next codeword
 then waits at its last symbol.
 
+The ready of each input kind (SOB, DATA, and EOB together with every other
+kind) is computed a cycle ahead and held in its own register. Between the kind
+inputs and ``s_llr_tready`` there is only the select by ``s_llr_tkind`` and the
+reset gating, because a data input arrives too late in the cycle for more logic
+ahead of a ready (`Synthesis`, section Port budgets).
+
 Stream
 ------
 

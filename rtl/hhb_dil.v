@@ -76,6 +76,8 @@ module hhb_dil (
     end
   end
 
+  wire [1:0] job_pending_next = job_pending_reg + {1'b0, job_push} - {1'b0, sob_take};
+
   always @(posedge clk) begin
     if (rst) begin
       job_wr_ptr_reg  <= 1'b0;
@@ -94,7 +96,7 @@ module hhb_dil (
         job_out_ptr_reg <= !job_out_ptr_reg;
       end
       job_count_reg   <= job_count_reg + {1'b0, job_push} - {1'b0, job_pop};
-      job_pending_reg <= job_pending_reg + {1'b0, job_push} - {1'b0, sob_take};
+      job_pending_reg <= job_pending_next;
     end
   end
 
@@ -129,38 +131,27 @@ module hhb_dil (
 
   reg fill_buf_reg;
   reg [1:0] full_reg;
-  reg bubble_reg;
 
   // event entries in use, counted from the input so that the two stages
   // ahead of the queue are covered
   reg [EV_LEVEL_W-1:0] ev_used_reg;
-  wire ev_room = (ev_used_reg != EV_FULL);
 
   wire is_sob = (s_llr_tkind == `HHB_KIND_SOB);
-  wire is_eob = (s_llr_tkind == `HHB_KIND_EOB);
   wire is_data = (s_llr_tkind == `HHB_KIND_DATA);
+  wire is_eob = (s_llr_tkind == `HHB_KIND_EOB);
 
-  reg ready;
-  wire sym_is_last;
-
-  // a symbol of three or four LLRs takes two write cycles, and the symbol
-  // that completes a codeword waits for an event entry like the markers do
-  always @(*) begin
-    case (fill_reg)
-      FILL_IDLE: ready = is_sob ? (job_pending_reg != 2'd0) && ev_room : 1'b1;
-      FILL_DATA: begin
-        if (is_data) begin
-          ready = !full_reg[fill_buf_reg] && !bubble_reg && (ev_room || !sym_is_last);
-        end else begin
-          ready = ev_room;
-        end
-      end
-      default:   ready = 1'b0;
-    endcase
-  end
+  // the ready of each kind is registered, so only the select by s_llr_tkind
+  // lies between the kind inputs and s_llr_tready. Every other kind is taken
+  // under the same rule as an EOB.
+  reg ready_sob_reg;
+  reg ready_data_reg;
+  reg ready_other_reg;
+  wire ready = is_sob ? ready_sob_reg : is_data ? ready_data_reg : ready_other_reg;
 
   assign s_llr_tready = ready && port_open;
 
+  wire sym_is_last;
+  wire sym_is_last_next;
   wire take = s_llr_tvalid && s_llr_tready;
   assign sob_take = take && (fill_reg == FILL_IDLE) && is_sob;
   wire sym_take = take && (fill_reg == FILL_DATA) && is_data;
@@ -183,7 +174,8 @@ module hhb_dil (
       .sym_last (sym_last_reg),
       .index    (index_bus),
       .lead_bank(lead_bank),
-      .last     (sym_is_last)
+      .last     (sym_is_last),
+      .last_next(sym_is_last_next)
   );
 
   wire [2:0] job_mod = {1'b0, job_in[`HHB_TRK_JOB_MOD]} + 3'd2;
@@ -191,37 +183,45 @@ module hhb_dil (
   wire [COL_W-1:0] job_cols = (job_mod == 3'd2) ? {1'b0, job_depth, 1'b0} :
       (job_mod == 3'd3) ? {1'b0, job_depth, 1'b0} + {2'd0, job_depth} : {job_depth, 2'b00};
 
+  // fill state
+  reg [1:0] fill_next;
+  wire fill_buf_next = fill_buf_reg ^ cw_done;
+  wire bubble_next = sym_take && (mod_reg != 3'd2);
+
+  always @(*) begin
+    fill_next = fill_reg;
+    case (fill_reg)
+      FILL_IDLE: begin
+        if (sob_take) begin
+          fill_next = FILL_SETUP;
+        end
+      end
+      FILL_SETUP: begin
+        if (div_count_reg == 4'd0) begin
+          fill_next = FILL_DATA;
+        end
+      end
+      default: begin
+        if (eob_take) begin
+          fill_next = FILL_IDLE;
+        end
+      end
+    endcase
+  end
+
   always @(posedge clk) begin
     if (rst) begin
       fill_reg <= FILL_IDLE;
       fill_buf_reg <= 1'b0;
       div_count_reg <= 4'd0;
-      bubble_reg <= 1'b0;
     end else begin
-      bubble_reg <= sym_take && (mod_reg != 3'd2);
-      case (fill_reg)
-        FILL_IDLE: begin
-          if (sob_take) begin
-            fill_reg <= FILL_SETUP;
-            div_count_reg <= DIV_STEPS;
-          end
-        end
-        FILL_SETUP: begin
-          if (div_count_reg != 4'd0) begin
-            div_count_reg <= div_count_reg - 4'd1;
-          end else begin
-            fill_reg <= FILL_DATA;
-          end
-        end
-        default: begin
-          if (eob_take) begin
-            fill_reg <= FILL_IDLE;
-          end
-          if (cw_done) begin
-            fill_buf_reg <= !fill_buf_reg;
-          end
-        end
-      endcase
+      fill_reg <= fill_next;
+      fill_buf_reg <= fill_buf_next;
+      if (sob_take) begin
+        div_count_reg <= DIV_STEPS;
+      end else if (fill_reg == FILL_SETUP && div_count_reg != 4'd0) begin
+        div_count_reg <= div_count_reg - 4'd1;
+      end
     end
   end
 
@@ -322,16 +322,23 @@ module hhb_dil (
   wire free_valid;
   wire free_buf;
 
+  reg [1:0] full_next;
+
+  always @(*) begin
+    full_next = full_reg;
+    if (c_event_valid_reg && c_event_reg == EV_CW) begin
+      full_next[c_buf_reg] = 1'b1;
+    end
+    if (free_valid) begin
+      full_next[free_buf] = 1'b0;
+    end
+  end
+
   always @(posedge clk) begin
     if (rst) begin
       full_reg <= 2'b00;
     end else begin
-      if (c_event_valid_reg && c_event_reg == EV_CW) begin
-        full_reg[c_buf_reg] <= 1'b1;
-      end
-      if (free_valid) begin
-        full_reg[free_buf] <= 1'b0;
-      end
+      full_reg <= full_next;
     end
   end
 
@@ -361,12 +368,55 @@ module hhb_dil (
       .level  (ev_level)
   );
 
+  wire [EV_LEVEL_W-1:0] ev_used_next = ev_used_reg + {{(EV_LEVEL_W - 1) {1'b0}}, event_take} -
+      {{(EV_LEVEL_W - 1) {1'b0}}, ev_pop};
+
   always @(posedge clk) begin
     if (rst) begin
       ev_used_reg <= {EV_LEVEL_W{1'b0}};
     end else begin
-      ev_used_reg <= ev_used_reg + {{(EV_LEVEL_W - 1) {1'b0}}, event_take} -
-          {{(EV_LEVEL_W - 1) {1'b0}}, ev_pop};
+      ev_used_reg <= ev_used_next;
+    end
+  end
+
+  // input ready per kind, from the state of the next cycle. A symbol of three
+  // or four LLRs takes two write cycles, and the symbol that completes a
+  // codeword waits for an event entry like the markers do.
+  wire ev_room_next = (ev_used_next != EV_FULL);
+  reg  ready_sob_next;
+  reg  ready_data_next;
+  reg  ready_other_next;
+
+  always @(*) begin
+    case (fill_next)
+      FILL_IDLE: begin
+        ready_sob_next   = (job_pending_next != 2'd0) && ev_room_next;
+        ready_data_next  = 1'b1;
+        ready_other_next = 1'b1;
+      end
+      FILL_DATA: begin
+        ready_sob_next = ev_room_next;
+        ready_data_next = !full_next[fill_buf_next] && !bubble_next &&
+            (ev_room_next || !sym_is_last_next);
+        ready_other_next = ev_room_next;
+      end
+      default: begin
+        ready_sob_next   = 1'b0;
+        ready_data_next  = 1'b0;
+        ready_other_next = 1'b0;
+      end
+    endcase
+  end
+
+  always @(posedge clk) begin
+    if (rst) begin
+      ready_sob_reg   <= 1'b0;
+      ready_data_reg  <= 1'b1;
+      ready_other_reg <= 1'b1;
+    end else begin
+      ready_sob_reg   <= ready_sob_next;
+      ready_data_reg  <= ready_data_next;
+      ready_other_reg <= ready_other_next;
     end
   end
 

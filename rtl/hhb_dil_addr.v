@@ -9,7 +9,8 @@ module hhb_dil_addr (
     input  wire [10:0] sym_last,
     output wire [43:0] index,
     output wire        lead_bank,
-    output wire        last
+    output wire        last,
+    output wire        last_next
 );
 
   localparam integer IDX_W = 11;
@@ -23,6 +24,7 @@ module hhb_dil_addr (
   reg  [IDX_W-1:0] follow_reg;
   reg              parity_reg;
   reg  [SYM_W-1:0] sym_reg;
+  reg              last_reg;
 
   // the m columns of a symbol are either all long or all short
   wire [IDX_W-1:0] length = rows + {{(IDX_W - 1) {1'b0}}, (col_reg < long_cols)};
@@ -30,7 +32,11 @@ module hhb_dil_addr (
   wire [COL_W-1:0] mod_cols = {3'd0, mod_bits};
   wire             row_wrap = (col_reg + mod_cols == cols);
 
-  assign last = (sym_reg == sym_last);
+  // sym_last is written only while clear is high and is never zero, so the
+  // flag is cleared there instead of compared
+  assign last = last_reg;
+  assign last_next = (clear || (step && last_reg)) ? 1'b0 :
+      step ? (sym_reg + 1'b1 == sym_last) : last_reg;
   assign lead_bank = parity_reg;
   assign index[0*IDX_W+:IDX_W] = lead_reg + row_reg;
   assign index[1*IDX_W+:IDX_W] = follow_reg + row_reg;
@@ -38,7 +44,8 @@ module hhb_dil_addr (
   assign index[3*IDX_W+:IDX_W] = follow_reg + length + row_reg;
 
   always @(posedge clk) begin
-    if (clear || (step && last)) begin
+    last_reg <= last_next;
+    if (clear || (step && last_reg)) begin
       col_reg    <= {COL_W{1'b0}};
       row_reg    <= {IDX_W{1'b0}};
       lead_reg   <= {IDX_W{1'b0}};

@@ -51,7 +51,10 @@ module hhb_dil_chk (
     input logic draining,
     input logic [1:0] drain_zsel,
     input logic free_valid,
-    input logic free_buf
+    input logic free_buf,
+    input logic [1:0] fill,
+    input logic bubble,
+    input logic sym_last
 );
 
   localparam int SLOTS = 8;
@@ -67,6 +70,29 @@ module hhb_dil_chk (
   // no transfer while either reset is asserted, nor in the cycle after
   a_quiet_in_reset :
   assert property (@(posedge clk) rst |-> !s_llr_tready && !s_job_ready && !m_job_valid && !m_cw_tvalid);
+
+  // input ready by the rules of the fill state, from the unit's state alone
+  localparam logic [1:0] FILL_IDLE = 2'd0;
+  localparam logic [1:0] FILL_DATA = 2'd2;
+  logic event_free;
+  logic ready_rule;
+  assign event_free = (event_used != 3'd4);
+
+  always_comb begin
+    if (rst) begin
+      ready_rule = 1'b0;
+    end else if (fill == FILL_IDLE) begin
+      ready_rule = (s_llr_tkind == `HHB_KIND_SOB) ? (job_pending != 2'd0) && event_free : 1'b1;
+    end else if (fill == FILL_DATA) begin
+      ready_rule = (s_llr_tkind == `HHB_KIND_DATA) ?
+          !full[fill_buf] && !bubble && (event_free || !sym_last) : event_free;
+    end else begin
+      ready_rule = 1'b0;
+    end
+  end
+
+  a_ready_rule :
+  assert property (@(posedge clk) s_llr_tready == ready_rule);
 
   // handshakes hold until accepted
   a_cw_hold :
@@ -329,5 +355,8 @@ bind hhb_dil hhb_dil_chk u_hhb_dil_chk (
     .draining    (u_drain.state_reg == 2'd3),
     .drain_zsel  (u_drain.ev_zsel),
     .free_valid  (free_valid),
-    .free_buf    (free_buf)
+    .free_buf    (free_buf),
+    .fill        (fill_reg),
+    .bubble      (b_second_reg[0]),
+    .sym_last    (sym_is_last)
 );
