@@ -224,6 +224,12 @@ def main():
             cases.append(case)
 
     passed = failed = 0
+    # a case named in full that this run does not take is a failure, never a silent skip
+    for pattern in patterns:
+        if (not any(c in pattern for c in "*?[") and pattern != "check_codes"
+                and not any(case["name"] == pattern for case in cases)):
+            print("FAIL %s: no such case in this suite%s" % (pattern, "" if args.all else " outside make regress"))
+            failed += 1
     if (any(fnmatch.fnmatch("check_codes", pattern) for pattern in patterns)
             and args.sim is None and args.build is None):
         result = subprocess.run([sys.executable, os.path.join(ROOT, "dv", "tests", "check_codes.py")],
@@ -234,7 +240,7 @@ def main():
             print(result.stdout)
         passed += ok
         failed += not ok
-    elif not cases:
+    elif not cases and not failed:
         print("no case matches %s%s" % (args.case, "" if args.all else " outside make regress"))
         failed += 1
     # every case, build and simulator that runs
