@@ -417,9 +417,20 @@ Resets
 
 ``rst_n`` and ``soft_rst`` have the same effect. The unit drops every job,
 every queued sample and every marker, clears all filter state, and leaves
-``m_smp_tvalid`` and ``m_job_valid`` low. No job is taken during the reset.
-``s_job_ready`` is low from the second cycle of the reset to the first cycle
-after it.
+``m_smp_tvalid`` and ``m_job_valid`` low. ``s_job_ready`` is low from the
+second cycle of the reset to the first cycle after it. No job is taken while
+either reset input is asserted, nor in the cycle after, and ``busy`` is low in
+that cycle.
+
+Most registers are reset from a flop of the two reset inputs, so they leave
+reset one cycle after the inputs are released. The output valids and the job
+readies are reset from the first cycle of a reset, and ``m_smp_tvalid`` and
+``m_job_valid`` are gated by the reset inputs alone. A reset input arrives at
+30 % of the clock period and the valid outputs are due at 35 % (`Synthesis`,
+section Port budgets), which leaves no time for the buffer tree of the unit's
+reset. In the cycle after the reset inputs are released the job ready is
+loaded with its value for an empty unit, so ``s_job_ready`` rises in the same
+cycle as it would if every register were reset by the inputs directly.
 
 Response
 --------

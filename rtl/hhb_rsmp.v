@@ -68,7 +68,19 @@ module hhb_rsmp (
   localparam [2:0] SEQ_ZERO = 3'd4;
   localparam [2:0] SEQ_EOB = 3'd5;
 
-  wire rst = !rst_n || soft_rst;
+  // the registers leave reset one cycle after the reset inputs, from a flop,
+  // and no job is taken until then. The valids are due before the reset tree
+  // of the unit settles, so they are gated by the reset inputs alone and their
+  // registers are cleared from the first reset cycle.
+  reg  rst_reg;
+  wire rst_in = !rst_n || soft_rst;
+  wire rst = rst_reg;
+  wire valid_rst = rst_in || rst_reg;
+  wire port_open = !rst_in && !rst_reg;
+
+  always @(posedge clk) begin
+    rst_reg <= rst_in;
+  end
 
   // input events
   reg job_ready_reg;
@@ -76,7 +88,7 @@ module hhb_rsmp (
   reg active_reg;
   reg [4:0] ratio_reg;
 
-  wire job_take = s_job_valid && take_ready_reg && !rst;
+  wire job_take = s_job_valid && take_ready_reg && port_open;
   wire start = s_smp_sob && s_smp_tvalid;
   wire late = job_take && !s_smp_sob;
   wire switch_burst = start && active_reg;
@@ -343,7 +355,7 @@ module hhb_rsmp (
   wire job_pop = m_job_valid && m_job_ready;
 
   always @(posedge clk) begin
-    if (rst) begin
+    if (valid_rst) begin
       job_valid_reg <= 1'b0;
     end else if (job_take) begin
       job_valid_reg <= 1'b1;
@@ -358,7 +370,7 @@ module hhb_rsmp (
     end
   end
 
-  assign m_job_valid = job_valid_reg && !rst;
+  assign m_job_valid = job_valid_reg && !rst_in;
   assign m_job_data  = job_data_reg;
 
   // ready a cycle ahead, from the state this cycle leaves for the next
@@ -375,9 +387,14 @@ module hhb_rsmp (
   wire shadow_free_next = shadow_idle_next && (shadow_level_next <= SHADOW_ROOM);
 
   // a take needs both readies of the cycle before, as in hhb_ctl
+  // In the cycle after the reset inputs fall the state is still stale, so the
+  // ready of an empty unit is loaded and s_job_ready rises as before.
   always @(posedge clk) begin
-    if (rst) begin
+    if (rst_in) begin
       job_ready_reg  <= 1'b0;
+      take_ready_reg <= 1'b0;
+    end else if (rst_reg) begin
+      job_ready_reg  <= 1'b1;
       take_ready_reg <= 1'b0;
     end else begin
       job_ready_reg <= cfg_room_next && job_free_next && !end_in_place && !flush_step &&
@@ -554,7 +571,7 @@ module hhb_rsmp (
   reg [31:0] out_data_reg;
 
   always @(posedge clk) begin
-    if (rst) begin
+    if (valid_rst) begin
       out_valid_reg <= 1'b0;
     end else begin
       out_valid_reg <= sob_go || (seq_reg == SEQ_EOB) || emit;
@@ -571,7 +588,7 @@ module hhb_rsmp (
     end
   end
 
-  assign m_smp_tvalid = out_valid_reg && !rst;
+  assign m_smp_tvalid = out_valid_reg && !rst_in;
   assign m_smp_tkind  = out_kind_reg;
   assign m_smp_tdata  = out_data_reg;
 
@@ -586,9 +603,10 @@ module hhb_rsmp (
     end
   end
 
-  assign busy = cfg_valid || job_valid_reg || active_reg || flush_step || end_pending_reg ||
-      shadow_step || (data_level != {DATA_LEVEL_W{1'b0}}) ||
+  // the state is stale until the registered reset has cleared it
+  assign busy = !rst_reg && (cfg_valid || job_valid_reg || active_reg || flush_step ||
+      end_pending_reg || shadow_step || (data_level != {DATA_LEVEL_W{1'b0}}) ||
       (shadow_level != {SHADOW_LEVEL_W{1'b0}}) || (seq_reg != SEQ_IDLE) || token_valid_reg ||
-      out_valid_reg;
+      out_valid_reg);
 
 endmodule

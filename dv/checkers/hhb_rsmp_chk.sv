@@ -4,6 +4,7 @@ module hhb_rsmp_chk (
     input logic clk,
     input logic rst_n,
     input logic soft_rst,
+    input logic unit_rst,
     input logic s_smp_tvalid,
     input logic s_smp_sob,
     input logic s_smp_eob,
@@ -48,15 +49,21 @@ module hhb_rsmp_chk (
   localparam logic [2:0] TOKEN_START = 3'd1;
   localparam logic [2:0] TOKEN_EMPTY = 3'd4;
 
+  // the unit's registers leave reset one cycle after the inputs
+  logic input_rst;
   logic rst;
-  assign rst = !rst_n || soft_rst;
+  assign input_rst = !rst_n || soft_rst;
+  assign rst = input_rst || unit_rst;
 
-  // no transfer while either reset is asserted, and the ready that is
-  // announced a cycle ahead is low from the second reset cycle on
+  // no transfer while either reset is asserted, nor in the cycle after, and
+  // the ready that is announced a cycle ahead is low from the second reset
+  // cycle to the first cycle after it
   a_quiet_in_reset :
   assert property (@(posedge clk) rst |-> !job_take && !m_job_valid && !m_smp_tvalid);
   a_ready_low_after_reset :
-  assert property (@(posedge clk) rst |=> !s_job_ready);
+  assert property (@(posedge clk) input_rst |=> !s_job_ready);
+  a_idle_after_reset :
+  assert property (@(posedge clk) unit_rst |-> !busy);
   a_take_needs_ready :
   assert property (@(posedge clk) disable iff (rst) job_take |-> s_job_valid && $past(
       s_job_ready && m_job_ready
@@ -220,6 +227,7 @@ bind hhb_rsmp hhb_rsmp_chk u_hhb_rsmp_chk (
     .clk         (clk),
     .rst_n       (rst_n),
     .soft_rst    (soft_rst),
+    .unit_rst    (rst),
     .s_smp_tvalid(s_smp_tvalid),
     .s_smp_sob   (s_smp_sob),
     .s_smp_eob   (s_smp_eob),
