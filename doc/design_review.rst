@@ -392,9 +392,9 @@ The move of the descriptor queue from flops into one 2P 256x32 macro, and the re
      - passes on these paths
    * - ``make pnr BLOCK=hhb_dil``, second attempt: ``s_llr_tkind`` to ``s_llr_tready`` misses by 0.60 ns after global routing, because the ready logic is combinational from the kind input and was placed about 350 um from the pins.
      - high
-     - Not fixed in this revision. The readies of each beat kind can come from registers, leaving only a select by ``s_llr_tkind`` between the pins.
-     - ``make pnr BLOCK=hhb_dil``
-     - open
+     - The ready of each beat kind comes from a register loaded from the next state of the fill logic, so only the select by ``s_llr_tkind`` and the reset gate sit between the pins. Before placement the path reads 0.746 ns against 0.701 ns, because the netlist is not resized, and the layout has not been run again.
+     - ``make ports SYNTH_TOP=hhb_dil``; checker assertion ``a_ready_rule`` (the registered ready equals the former rule in every cycle) in the deinterleaver unit bench and the top-level cases; ``make pnr BLOCK=hhb_dil`` not run since
+     - passes in simulation; layout open
    * - ``make pnr BLOCK=hhb_ldpc_group``: ``degree_max`` has no register between ``win_parity`` and the output, and ``hd_data`` comes straight from the posterior macros, so the block misses its port budgets by 4.52 ns at the clock tree while its register-to-register paths meet timing.
      - high
      - Not fixed in this revision. Both need a register at the group boundary, or the boundary must move.
@@ -404,4 +404,14 @@ The move of the descriptor queue from flops into one 2P 256x32 macro, and the re
      - low
      - None in the design, because no receiver reads these outputs for a slot that holds no codeword. The netlist shell checks the slot outputs while their slot holds a codeword, and leaves the window outputs to the decoder bench, which compares every output beat.
      - ``make gls BLOCK=hhb_ldpc_group``
+     - passes
+   * - ``rst_n`` and ``soft_rst`` reached ``m_smp_tvalid`` of ``hhb_rsmp`` in 0.86 ns before placement, over the 0.625 ns budget of a reset-to-valid path, because the valids were gated by the net that resets the whole unit.
+     - medium
+     - As in ``hhb_dil``: the registers are reset from a flop of the reset inputs, the valids are gated by the reset inputs alone, no job is taken until that flop falls, and the job ready is loaded for an empty unit in the cycle after reset, so the handshake with ``hhb_ctl`` keeps its timing (`Front end`, section Resets).
+     - ``make ports SYNTH_TOP=hhb_rsmp`` (0.388 ns); checker assertions ``a_quiet_in_reset``, ``a_ready_low_after_reset``, ``a_idle_after_reset``; ``ctl_resets``, ``random_init``, ``random_init_seed7``, ``ldpc_reset_mid_load_soft``, ``short_qpsk`` in both simulators
+     - passes; the same paths of ``hhb_tim``, ``hhb_acq``, ``hhb_trk`` and ``hhb_ldpc`` are open
+   * - The test runner dropped a case that was named in full but belongs to another suite or to ``make regress``, with no message, so a named check could silently not run.
+     - low
+     - A case named in full that the run does not take is reported as a failure.
+     - ``run.py --case`` with a unit-bench case name
      - passes

@@ -141,7 +141,7 @@ produced it. Targets are the requirements' figures.
 | Item | Reason |
 |---|---|
 | Front-end area | The hub takes 497,948 cells against 480,000 (`make synth`) after two reworks. The correlator of `hhb_acq` (114,207 cells alone, 127 transposed taps that pass 1 updates at one sample per clock to keep up at 20 Msym/s), the Farrow power-term multipliers of `hhb_tim` at one interpolant per clock and the decoder's four lane groups hold it up. The correlator's differential products stay at 25 bits, because the burst level that a narrower product would need is first measured in pass 2. |
-| Layout | Only `hhb_out` has finished `make pnr` clean. `hhb_dil` misses setup by 0.60 ns after global routing on its second attempt, on `s_llr_tkind` to `s_llr_tready`, because the ready logic behind a 0.11 pF wire is combinational from the kind input; readies per beat kind from registers would remove it, and that RTL change is not made. `hhb_ldpc_group` was still in global routing at the close and misses its port budgets by 4.52 ns at the clock tree, because `degree_max` has no register between `win_parity` and the output and `hd_data` comes straight from the posterior macros. `hhb_ctl` and `hhb_rsmp` were not laid out in this revision, because two layouts already ran on the shared machine, and `hhb_rsmp` still gates its valids with the net that resets its registers. `hhb_tim` and `hhb_acq` are over the size of one block and not yet split, `hhb_trk`, the rest of the decoder and the top-level assembly are not laid out, so not every cell of the hub build lies in a laid-out block. |
+| Layout | Only `hhb_out` has finished `make pnr` clean. `hhb_dil` misses setup by 0.60 ns after global routing on its second attempt, on `s_llr_tkind` to `s_llr_tready`, because the ready logic behind a 0.11 pF wire was combinational from the kind input. The readies of each beat kind now come from registers, and the layout has not been run again since. `hhb_ldpc_group` was still in global routing at the close and misses its port budgets by 4.52 ns at the clock tree, because `degree_max` has no register between `win_parity` and the output and `hd_data` comes straight from the posterior macros. `hhb_ctl` and `hhb_rsmp` were not laid out in this revision, because two layouts already ran on the shared machine. `hhb_tim` and `hhb_acq` are over the size of one block and not yet split, `hhb_trk`, the rest of the decoder and the top-level assembly are not laid out, so not every cell of the hub build lies in a laid-out block. |
 | `hhb_ctl` layout | The start handshake no longer has a path from a ready input to an output (`make ports`), but `hhb_ctl` has not been laid out again. |
 | `hhb_dil` routing | The router starts with about 8,500 to 11,000 violations, because the macro placer aligns only 7 of the 264 pins of each macro to the routing tracks; the first attempt cleared them all in five passes. |
 | Netlist simulation | `make gls` has run for `hhb_out`, `hhb_dil` and `hhb_ldpc_group` only. Stream data outputs are checked for X only while their valid is high, and the group's slot outputs only while their slot holds a codeword, because data registers are not reset. |
@@ -156,7 +156,7 @@ produced it. Targets are the requirements' figures.
 | Coverage points not reached | Saturation arms (event counters at 2^32, loop integrators, estimator limits) and rare handshakes, and six checker cover properties: two cannot be reached and four are not reached, with reasons in the verification chapter. |
 | Tracking unit's held end of burst | Not reached. `cov_trk_held` reaches the held job output in the soft build, but a held `m_axis` fills the burst buffer or the job queues before a later end of burst reaches the head of the tracking unit's output queue, as the output chapter (section Holding m_axis) predicts. |
 | Bound on holding `m_axis` | The output chapter gives only a hold that never drops a sample and one after which back-to-back bursts always drop one, per rate, derived from the storage sizes. Between them the outcome depends on unit timing that neither the specification nor the model states. |
-| Reset to valid outputs | `rst_n` and `soft_rst` reach the valid outputs of `hhb_rsmp`, `hhb_tim`, `hhb_acq`, `hhb_trk` and `hhb_ldpc` through the gates that hold them low in reset, in 0.64 to 0.99 ns before placement against a budget of 0.625 ns (`make ports`). `hhb_dil` gates its valids with the reset inputs alone and resets its registers from a flop a cycle later; the other units do not yet. |
+| Reset to valid outputs | `rst_n` and `soft_rst` reach the valid outputs of `hhb_tim`, `hhb_acq`, `hhb_trk` and `hhb_ldpc` through the gates that hold them low in reset, in 0.64 to 0.99 ns before placement against a budget of 0.625 ns (`make ports`). `hhb_dil` and `hhb_rsmp` gate their valids with the reset inputs alone and reset their registers from a flop a cycle later (0.388 ns in `hhb_rsmp`); the other units do not yet. |
 | Start refused after an R = 1 burst | A job offered with the first sample after an R = 1 burst that ends by its length is refused while the shadow copy still finishes an earlier burst, because that end is not known a cycle ahead (front-end chapter). No case reaches it. |
 | EVM at 900 ppm (`farrow_above_two`, `farrow_below_one`, known issues) | -33.9 and -32.6 dB, because the loop pulls in from a zero integral over the first 250 to 350 symbols; the double-precision loop gives the same. The requirement's figure is at 200 ppm, where both pass. |
 | Demapper widths | The demapper's narrowed widths rest on a range analysis over every `RING` value and on range checks in the model; no case drives a saturated symbol with `RING` near zero. |
