@@ -1101,7 +1101,10 @@ sample outputs (``m_smp_eob``), which the budgets do not allow for. The
 ready arrives at 70 % of the period and the sample outputs are due at 35 %.
 The start handshake now takes its readies a cycle ahead into registers, and
 ``make ports SYNTH_TOP=hhb_ctl`` finds no path from them to an output
-(`Port budgets`_), but the block has not been laid out again since.
+(`Port budgets`_). A second run of ``make pnr BLOCK=hhb_ctl`` on this
+revision reached a worst setup slack of +0.99 ns and no negative setup slack at
+its floorplan, with the clock still ideal. That run had not passed placement
+when this revision closed, so it has no figures in the table.
 
 The router of ``hhb_dil`` starts with about 11,000 violations, most of them
 Metal2 spacing and shorts, and clears them all in five passes. The macro placer
@@ -1160,10 +1163,10 @@ words, which the shell had counted as X before, so the run had failed.
 Not laid out
 ~~~~~~~~~~~~
 
-``hhb_ctl`` was not laid out again in this revision. Its start handshake now
-takes its readies into registers (`Control`, section Markers and job port), but
-that change landed while ``hhb_ldpc_group`` and ``hhb_dil`` were being laid
-out, and no more than two layouts run at once on the shared machine.
+``hhb_ctl`` was not laid out to the end in this revision. Its start handshake
+now takes its readies into registers (`Control`, section Markers and job port),
+but that change landed while ``hhb_ldpc_group`` and ``hhb_dil`` were being laid
+out, and its run started late.
 ``hhb_rsmp`` has its row in ``blocks.txt`` (a die of 1,350 um by 1,350 um for
 36,044 cells and two 2P 256 x 32 macros) and was not laid out for the same
 reason. Its valid outputs are gated by the net that also resets its registers,

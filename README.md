@@ -141,8 +141,8 @@ produced it. Targets are the requirements' figures.
 | Item | Reason |
 |---|---|
 | Front-end area | The hub takes 497,948 cells against 480,000 (`make synth`) after two reworks. The correlator of `hhb_acq` (114,207 cells alone, 127 transposed taps that pass 1 updates at one sample per clock to keep up at 20 Msym/s), the Farrow power-term multipliers of `hhb_tim` at one interpolant per clock and the decoder's four lane groups hold it up. The correlator's differential products stay at 25 bits, because the burst level that a narrower product would need is first measured in pass 2. |
-| Layout | Only `hhb_out` has finished `make pnr` clean. `hhb_dil` misses setup by 0.60 ns after global routing on its second attempt, on `s_llr_tkind` to `s_llr_tready`, because the ready logic behind a 0.11 pF wire was combinational from the kind input. The readies of each beat kind now come from registers, and the layout has not been run again since. `hhb_ldpc_group` was still in global routing at the close and misses its port budgets by 4.52 ns at the clock tree, because `degree_max` has no register between `win_parity` and the output and `hd_data` comes straight from the posterior macros. `hhb_ctl` and `hhb_rsmp` were not laid out in this revision, because two layouts already ran on the shared machine. `hhb_tim` and `hhb_acq` are over the size of one block and not yet split, `hhb_trk`, the rest of the decoder and the top-level assembly are not laid out, so not every cell of the hub build lies in a laid-out block. |
-| `hhb_ctl` layout | The start handshake no longer has a path from a ready input to an output (`make ports`), but `hhb_ctl` has not been laid out again. |
+| Layout | Only `hhb_out` has finished `make pnr` clean. `hhb_dil` misses setup by 0.60 ns after global routing on its second attempt, on `s_llr_tkind` to `s_llr_tready`, because the ready logic behind a 0.11 pF wire was combinational from the kind input. The readies of each beat kind now come from registers, and the layout has not been run again since. `hhb_ldpc_group` was still in global routing at the close and misses its port budgets by 4.52 ns at the clock tree, because `degree_max` has no register between `win_parity` and the output and `hd_data` comes straight from the posterior macros. `hhb_ctl` reached +0.99 ns of setup slack at its floorplan (was -5.46 ns) in a run that had not passed placement at the close, and `hhb_rsmp` was not laid out, because two layouts already ran on the shared machine. `hhb_tim` and `hhb_acq` are over the size of one block and not yet split, `hhb_trk`, the rest of the decoder and the top-level assembly are not laid out, so not every cell of the hub build lies in a laid-out block. |
+| `hhb_ctl` layout | The start handshake no longer has a path from a ready input to an output (`make ports`), and a run of `make pnr BLOCK=hhb_ctl` met setup at its floorplan (+0.99 ns), but it had not passed placement when this revision closed. |
 | `hhb_dil` routing | The router starts with about 8,500 to 11,000 violations, because the macro placer aligns only 7 of the 264 pins of each macro to the routing tracks; the first attempt cleared them all in five passes. |
 | Netlist simulation | `make gls` has run for `hhb_out`, `hhb_dil` and `hhb_ldpc_group` only. Stream data outputs are checked for X only while their valid is high, and the group's slot outputs only while their slot holds a codeword, because data registers are not reset. |
 | Timing-loop BnTs 0.002, damping 1.0, at 2.5 Msym/s | -10.8 % (`make measure`). A double-precision recovery reads the same as the RTL pair by pair on these bursts, which points at the data of this rate's bursts rather than the loop. Not measured with more pairs. |
