@@ -69,7 +69,9 @@ minutes. Job counts follow `nproc`.
   apart, bursts that end by their own length, a unique-word threshold per
   descriptor (`UW_THR`, zero takes `UW_THRESHOLD`), one shared multiply-divide
   unit for the loop gains with delay-correction tables from the specified
-  loops, events, counters and interrupt, soft reset.
+  loops, events, counters and interrupt, soft reset. Each start is decided from
+  readies that `hhb_rsmp` and `hhb_tim` give a cycle ahead, so no ready input
+  reaches an output.
 - Four-stage CIC (R 1 to 16, 28-bit registers), fine gain, droop FIR and two
   halfbands with only their non-zero taps, the second halfband shared between I
   and Q, with the outgoing burst finished on shadow state at a burst switch.
@@ -85,14 +87,16 @@ minutes. Job counts follow `nproc`.
   shared multipliers.
 - Derotator, pilot-aided decision-directed PLL, max-log demapper for QPSK, 8PSK
   and 16APSK with programmable ring ratio, demapper and angle CORDIC shared
-  over two clocks per symbol, exact symbol count with TRUNC fill.
+  over two clocks per symbol, as are the normalization, loop-gain and
+  derotation multipliers, exact symbol count with TRUNC fill.
 - Row-column deinterleaver (1 to 8 columns per bit) into one double buffer of
   four 1P 256x48 macros, banked by column parity.
 - Layered offset-min-sum decoder on the project's own QC codes (rates 1/2, 2/3,
   3/4, 5/6; Z = 32, 64, 128), four 32-lane groups (`hhb_ldpc_group`) with two
   slots each, message signs and minima in separate deep macros, posteriors and
-  q buffers in macros, exact early stop, completion tracked only over started
-  groups.
+  q buffers and a four-word-per-job store in macros, rotators that shift within
+  each 32-lane group and then select the source group, exact early stop,
+  completion tracked only over started groups.
 - Job records that carry on each link only the fields a later unit or the
   status record reads (376 bits out of `hhb_ctl`, 129 into the decoder).
 - AXI4-Stream output with tag in TUSER, a six-word status record per burst,
