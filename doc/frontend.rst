@@ -100,7 +100,7 @@ the rounding that is shown.
 
 b_R is the boxcar of R ones convolved with itself four times, so the CIC is
 exact. The hardware integrators and combs are 28 bits wide with wrap-around
-arithmetic, which gives the same c[j] because |c[j]| stays below 2^27. The
+arithmetic, which gives the same c[j] because abs(c[j]) stays below 2^27. The
 decimation phase is taken from the first sample of the burst, so CIC output j
 is formed with input sample jR + R - 1 as its newest sample, and halfband
 output i with input 2i + 1 as its newest.
@@ -440,9 +440,9 @@ chain's output and an ideal band-limited decimator, relative to the signal,
 for a root-raised-cosine signal with roll-off 0.2 at Rs = 80e6 / (2 M rf)
 symbols per second and rf from 1 to 2. It has two parts:
 
-- in-band ripple, the raised-cosine weighted mean of |H(f) / H(0) - 1|^2 over
-  |f| < 0.6 Rs,
-- alias, the power that folds onto |f| < 0.6 Rs at the output rate from an
+- in-band ripple, the raised-cosine weighted mean of abs(H(f) / H(0) - 1)^2 over
+  abs(f) < 0.6 Rs,
+- alias, the power that folds onto abs(f) < 0.6 Rs at the output rate from an
   adjacent carrier of the same spectrum centred on every alias frequency
   k 80e6 / M, for k from 1 to M - 1.
 

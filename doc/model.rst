@@ -163,7 +163,7 @@ on-time output r_k the timing error is estimated against the known symbols as
 
 .. code-block:: text
 
-   tau_k = Re(conj(d_k) (r_k - s_k)) / |d_k|^2
+   tau_k = Re(conj(d_k) (r_k - s_k)) / abs(d_k)^2
    d_k   = sum over m != 0 of s_{k-m} g'(m)
 
 after the gain and frequency fit above, where g' is the derivative of the
@@ -172,7 +172,7 @@ of bursts with random data to remove the pattern jitter. The loop model of
 `Control` (section Loop gain calculator) is fitted to the averaged error by
 least squares for every loop delay from 4 to 16 symbols, with the gains and an
 initial offset free, and the best fit is kept. The measured BnTs is the noise bandwidth of the fitted loop, the
-integral of |H(f)|^2 from 0 to 0.5 cycles per symbol. ``measure.measure_bnts()``
+integral of abs(H(f))^2 from 0 to 0.5 cycles per symbol. ``measure.measure_bnts()``
 takes the error terms of ``measure.timing_error()`` from any source.
 
 The command below measures both figures on the bit-accurate model at 20, 2.5

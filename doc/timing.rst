@@ -126,7 +126,7 @@ for odd p (c[p][7 - i] = (-1)^p c[p][i]), so only the newer half
 c[p][4..7] is stored and every branch filter takes the sums or differences of
 the four sample pairs x[m + 1 + i] and x[m - i]. The branches are a minimax
 fit, by iterated weighted least squares with that symmetry imposed, of the
-polynomial response to exp(j 2 pi f mu) over |f| <= 0.3 cycles per buffered
+polynomial response to exp(j 2 pi f mu) over abs(f) <= 0.3 cycles per buffered
 sample (0.6 Rs at rf = 1) and mu from 0 to 1. The worst interpolation error of
 the quantized coefficients over that band is -47.6 dB.
 ``rtl/gen/gen_tim_tables.py`` generates the coefficients, and its function
@@ -156,7 +156,7 @@ branch saturation never acts. The polynomial is summed in the power basis with
 one rounding rather than in Horner form, because the powers of t are formed
 while the branch filters run and the interpolator then takes four clock
 cycles. Against the exact polynomial of the same branch outputs the error is
-at most 0.5 + |v_2| / 2 + 3 |v_3| / 4 output LSB (v_p in real units), from the
+at most 0.5 + abs(v_2) / 2 + 3 abs(v_3) / 4 output LSB (v_p in real units), from the
 output rounding and the floors of the powers of t.
 
 Matched filter
