@@ -127,12 +127,12 @@ produced it. Targets are the requirements' figures.
 | The same with a 64-symbol search window | no overflow | 1,091 interpolants in 1,233 clocks, peak 521 | `make regress` (`throughput_search64`) |
 | `UW_THR` per word length 8, 16, 32, 64, 128, no false detection at 0 and 12 dB Es/N0 in 80 bursts | reported | 0.90, 0.70, 0.55, 0.35, 0.30 (misses in the acquisition chapter) | `make measure` |
 | Front-end chain ripple and alias rejection, every R and HB | contribution below -50 dB | worst -60.8 dB | `make test` (`check_frontend_response.py`) |
-| Bit-exact cases, unit benches, code and table checks | all pass | 9 generated tables match their generators; 61 top-level, decoder-bench and code-check runs pass; 12 timing and acquisition and 4 deinterleaver unit-bench runs pass; `measure_timing.py` 8 pass and 1 known issue | `make test` |
-| Full case list | all pass | 124 top-level, decoder-bench and code-check runs pass and `ver_pll_step_8psk` is the one known issue; 18 timing and acquisition and 4 deinterleaver unit-bench runs and the 9 table checks pass; coverage over 127 runs 99.6 % lines, 98.7 % branches | `make regress` |
-| Line and branch coverage of the RTL, both builds, each point once over instances and runs | 90 % | 99.5 % lines, 98.6 % branches over the 70 runs of `make test`, 18 waivers, every test-plan cover point hit, 6 checker cover properties not hit (listed below) | `make coverage` |
+| Bit-exact cases, unit benches, code and table checks | all pass | 9 generated tables match their generators; 75 top-level, decoder-bench and code-check runs pass; 12 timing and acquisition and 4 deinterleaver unit-bench runs pass; `measure_timing.py` 14 pass, no known issue | `make test` |
+| Full case list | all pass | not run on this revision; on the revision before, 124 top-level, decoder-bench and code-check runs passed with `ver_pll_step_8psk` the one known issue | `make regress` |
+| Line and branch coverage of the RTL, both builds, each point once over instances and runs | 90 % | 99.5 % lines, 98.8 % branches over the 84 runs of `make test`, 18 waivers, every test-plan cover point hit, 5 checker cover properties not hit (listed below) | `make coverage` |
 | Proofs: queue order (k-induction), deinterleaver index walk (bounded, depth 52 at N = 24, 48, 96), decoder completion bound (k-induction) | pass | pass (four jobs) | `make formal` |
-| Mutants, 30 rows | killed or proved equivalent, at most two waived | 25 killed, 3 proved equivalent (M02, M16, M32), 2 waived (M09, M29); M02's proof passed after its net list was corrected, in a run of that row alone | `make mutants` |
-| `.ci/run` restricted to two cores | within 60 min | 57 min 43 s on a loaded machine, before the last merges of this revision | `.ci/run` under `taskset -c 0,1` |
+| Mutants, 30 rows | killed or proved equivalent, at most two waived | 25 killed, 3 proved equivalent (M02, M16, M32), 2 waived (M09, M29) | `make mutants` |
+| `.ci/run` | within 60 min on two cores | passed on a clean clone with an empty HOME in 34 min 8 s on 8 cores shared with two layout runs, 5,063 CPU seconds; not timed on two cores on this revision | `.ci/run` |
 | Hub build, slow corner, 12.5 ns, before placement | 480,000 cells or fewer, no negative slack | 497,948 cells (678,806 at the start, 552,218 after the first rework), 71,164 flops, 94 macros; +1.62 ns, 0 failing endpoints; 14.13 mm2 (macros 5.99 mm2) | `make synth` |
 | Cells per unit (ctl, rsmp, tim, acq, trk, dil, ldpc, out) | reported | 20,321; 36,039; 106,972; 166,228; 47,044; 5,981; 111,443; 3,920 | `make synth` |
 | Layout of `hhb_out`, slow and fast corners | no negative slack, no DRC violation | 6,135 cells, utilization 0.58, setup WNS +0.144 ns, hold WNS +0.118 ns, 0 router DRC, 5 KLayout DRC (global density only, checked at chip level) | `make pnr BLOCK=hhb_out` |
@@ -157,7 +157,7 @@ produced it. Targets are the requirements' figures.
 | AGC bandwidth | The AGC delay correction holds the bandwidth within 3 % up to AGC BnTs 0.03 in the generator's loop model. No make target measures it, and the supported AGC range ends at 0.03. |
 | `make synth` before placement | Timed with an ideal clock and no wires, without hold, fast corner or reset timing. The worst path (+1.62 ns) runs from the job record's word length through the estimator's lag sum in `hhb_acq`. Synthesized alone, `hhb_acq_est` misses its 3.75 ns port budget by 0.61 ns on the same path, so a split of `hhb_acq` must keep the estimator with the register that drives it. |
 | Macro depth | The deinterleaver holds 49,152 bits for a 36,864-bit double buffer, and the output queue of `hhb_rsmp` and the unique-word buffer of `hhb_acq` use 256-word macros half empty, set by the macro shapes. |
-| Coverage points not reached | Saturation arms (event counters at 2^32, loop integrators, estimator limits) and rare handshakes, and six checker cover properties: two cannot be reached and four are not reached, with reasons in the verification chapter. |
+| Coverage points not reached | Saturation arms (event counters at 2^32, loop integrators, estimator limits) and rare handshakes, and five checker cover properties: two cannot be reached and three are not reached, with reasons in the verification chapter. |
 | Tracking unit's held end of burst | Not reached. `cov_trk_held` reaches the held job output in the soft build, but a held `m_axis` fills the burst buffer or the job queues before a later end of burst reaches the head of the tracking unit's output queue, as the output chapter (section Holding m_axis) predicts. |
 | Bound on holding `m_axis` | The output chapter gives only a hold that never drops a sample and one after which back-to-back bursts always drop one, per rate, derived from the storage sizes. Between them the outcome depends on unit timing that neither the specification nor the model states. |
 | Reset to valid outputs | `rst_n` and `soft_rst` reach the valid outputs of `hhb_tim`, `hhb_acq`, `hhb_trk` and `hhb_ldpc` through the gates that hold them low in reset, in 0.64 to 0.99 ns before placement against a budget of 0.625 ns (`make ports`). `hhb_dil` and `hhb_rsmp` gate their valids with the reset inputs alone and reset their registers from a flop a cycle later (0.388 ns in `hhb_rsmp`); the other units do not yet. |
@@ -168,4 +168,4 @@ produced it. Targets are the requirements' figures.
 | Mutants waived | M09 (busy flag after reset, ignored by both callers; its induction proof did not conclude) and M29 (OVF of a dropped sample, which no bit-exact case can hold). |
 | Soft build coverage of the sweeps | The modcod sweeps run in the hub build; the soft build runs the `ver_*` cases, `carrier_offsets`, `trunc_burst` and the older top-level cases. |
 | Icarus speed | Icarus runs the whole top level at a few hundred cycles per second, so `make test` runs `short_qpsk`, `ldpc_short`, `front_short` and `dil_stall` in Icarus, and `make regress` the other Icarus runs. |
-| CI time | `.ci/run` took 57 min 43 s on two cores of a loaded machine (3,030 CPU seconds) against the 45-minute aim and the 60-minute limit, and was not timed on two cores again after the last merges. |
+| CI time | `.ci/run` was timed on 8 cores only on this revision (34 min 8 s, 5,063 CPU seconds, against 3,030 CPU seconds on the revision before). Its two-core time was not measured again; `make test`'s timing measurement now takes 28,000 symbols per BnTs setting, which adds several minutes. |
