@@ -2,7 +2,6 @@
 # lists every path from an input port to an output port without a register
 set out $::env(SYNTH_DIR)
 set top $::env(SYNTH_TOP)
-set libs $::env(PDK_ROOT)/ihp-sg13g2/libs.ref
 
 proc fail {message} {
   puts "ports: $message"
@@ -10,17 +9,7 @@ proc fail {message} {
 }
 
 if {[catch {
-  read_lef $libs/sg13g2_stdcell/lef/sg13g2_tech.lef
-  read_lef $libs/sg13g2_stdcell/lef/sg13g2_stdcell.lef
-  foreach lef [lsort [glob $libs/sg13g2_sram/lef/*.lef]] {
-    read_lef $lef
-  }
-  read_liberty $libs/sg13g2_stdcell/lib/sg13g2_stdcell_slow_1p08V_125C.lib
-  foreach lib [lsort [glob $libs/sg13g2_sram/lib/*_slow_1p08V_125C.lib]] {
-    read_liberty $lib
-  }
-  read_verilog $out/$top.v
-  link_design $top
+  source [file join [file dirname [info script]] read_netlist.tcl]
 } message]} {
   fail "cannot read the netlist of $top: $message"
 }

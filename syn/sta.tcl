@@ -1,19 +1,8 @@
 # usage: openroad -no_splash -exit syn/sta.tcl, with SYNTH_DIR set to the synthesis output
 set out $::env(SYNTH_DIR)
 set top [expr {[info exists ::env(SYNTH_TOP)] ? $::env(SYNTH_TOP) : "hhb_top"}]
-set libs $::env(PDK_ROOT)/ihp-sg13g2/libs.ref
 
-read_lef $libs/sg13g2_stdcell/lef/sg13g2_tech.lef
-read_lef $libs/sg13g2_stdcell/lef/sg13g2_stdcell.lef
-foreach lef [lsort [glob $libs/sg13g2_sram/lef/*.lef]] {
-  read_lef $lef
-}
-read_liberty $libs/sg13g2_stdcell/lib/sg13g2_stdcell_slow_1p08V_125C.lib
-foreach lib [lsort [glob $libs/sg13g2_sram/lib/*_slow_1p08V_125C.lib]] {
-  read_liberty $lib
-}
-read_verilog $out/$top.v
-link_design $top
+source [file join [file dirname [info script]] read_netlist.tcl]
 read_sdc [file join [file dirname [info script]] hhb_top.sdc]
 set soft_reset_driver [get_pins -quiet -of_objects [get_nets -quiet soft_rst] -filter "direction == output"]
 set soft_reset [llength [get_cells -quiet -of_objects $soft_reset_driver -filter "ref_name =~ sg13g2_*df*"]]
