@@ -53,6 +53,8 @@ and is pessimistic. The figures given below come from the full run.
      - clock, port delays and timing exceptions
    * - ``syn/sta.tcl``
      - OpenROAD script (buffering and timing), reads ``SYNTH_DIR``
+   * - ``syn/read_netlist.tcl``
+     - cells, SRAM macros and netlist at the slow corner, for ``sta.tcl`` and ``ports.tcl``
    * - ``syn/summary.py``
      - report checks and summary
    * - ``syn/elab.tcl``
