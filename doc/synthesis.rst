@@ -674,10 +674,10 @@ within 30 % of the period.
      - 8.75 ns
      - 5.0 ns
    * - ``soft_rst``
-     - 10 % (1.25 ns), a flop of ``hhb_ctl``
-     - 20 % (2.5 ns), buffer tree across the die
+     - 20 % (2.5 ns), a flop of ``hhb_ctl``
+     - 10 % (1.25 ns), buffer tree across the die
      - 3.75 ns
-     - 11.25 ns
+     - 10.0 ns
    * - chip boundary, and ``rst_n``
      - 30 % (3.75 ns)
      - included

@@ -16,10 +16,11 @@ set ready_out [expr {0.6 * $clk_period}]
 set block_wire [expr {0.1 * $clk_period}]
 set block_min 0.3
 
-# The soft reset leaves its flop in hhb_ctl within 10 % of the period and its
-# buffer tree across the die takes 20 %, so it arrives with rst_n at 30 %.
-# A block may then pass it on to an output within the output budget.
-set reset_out [expr {0.1 * $clk_period}]
+# The soft reset leaves its flop in hhb_ctl within 20 % of the period, the
+# block's own clock tree included, and its buffer tree across the die takes
+# 10 %, so it arrives with rst_n at 30 %. A block may then pass it on to an
+# output within the output budget.
+set reset_out [expr {0.2 * $clk_period}]
 set reset_in [expr {0.3 * $clk_period}]
 
 set chip_names {}
