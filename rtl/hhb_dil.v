@@ -48,15 +48,20 @@ module hhb_dil (
   // and the ports stay closed until then. A reset input arrives at 30 % of the
   // period and the valids are due at 35 %, so the valids are gated by the reset
   // inputs alone and their registers are cleared from the first reset cycle.
-  reg  rst_reg;
-  wire rst_in = !rst_n || soft_rst;
-  wire rst = rst_reg;
-  wire valid_rst = rst_in || rst_reg;
-  wire port_open = !rst_in && !rst_reg;
+  wire rst_in;
+  wire rst;
+  wire valid_rst;
+  wire port_open;
 
-  always @(posedge clk) begin
-    rst_reg <= rst_in;
-  end
+  hhb_rst_port u_rst (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .soft_rst (soft_rst),
+      .rst_in   (rst_in),
+      .rst      (rst),
+      .valid_rst(valid_rst),
+      .port_open(port_open)
+  );
 
   // two job slots, read at the input SOB and released on m_job
   reg  [JOB_W-1:0] job_slot_reg                          [0:1];

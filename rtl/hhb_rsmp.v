@@ -72,15 +72,20 @@ module hhb_rsmp (
   // and no job is taken until then. The valids are due before the reset tree
   // of the unit settles, so they are gated by the reset inputs alone and their
   // registers are cleared from the first reset cycle.
-  reg  rst_reg;
-  wire rst_in = !rst_n || soft_rst;
-  wire rst = rst_reg;
-  wire valid_rst = rst_in || rst_reg;
-  wire port_open = !rst_in && !rst_reg;
+  wire rst_in;
+  wire rst;
+  wire valid_rst;
+  wire port_open;
 
-  always @(posedge clk) begin
-    rst_reg <= rst_in;
-  end
+  hhb_rst_port u_rst (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .soft_rst (soft_rst),
+      .rst_in   (rst_in),
+      .rst      (rst),
+      .valid_rst(valid_rst),
+      .port_open(port_open)
+  );
 
   // input events
   reg job_ready_reg;
@@ -393,7 +398,7 @@ module hhb_rsmp (
     if (rst_in) begin
       job_ready_reg  <= 1'b0;
       take_ready_reg <= 1'b0;
-    end else if (rst_reg) begin
+    end else if (rst) begin
       job_ready_reg  <= 1'b1;
       take_ready_reg <= 1'b0;
     end else begin
@@ -604,7 +609,7 @@ module hhb_rsmp (
   end
 
   // the state is stale until the registered reset has cleared it
-  assign busy = !rst_reg && (cfg_valid || job_valid_reg || active_reg || flush_step ||
+  assign busy = !rst && (cfg_valid || job_valid_reg || active_reg || flush_step ||
       end_pending_reg || shadow_step || (data_level != {DATA_LEVEL_W{1'b0}}) ||
       (shadow_level != {SHADOW_LEVEL_W{1'b0}}) || (seq_reg != SEQ_IDLE) || token_valid_reg ||
       out_valid_reg);

@@ -29,6 +29,7 @@ rtl/hhb_dil_drain.v
 rtl/hhb_out.v
 rtl/hhb_out_pack_hub.v
 rtl/hhb_out_pack_soft.v
+rtl/hhb_rst_port.v
 rtl/hhb_rsmp.v
 rtl/hhb_rsmp_cic.v
 rtl/hhb_rsmp_booth.v

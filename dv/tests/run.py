@@ -52,7 +52,7 @@ def compile_bench(sim, build, bench, out_dir):
     if bench == "ldpc":
         wrappers = [f for f in file_list(build) if f != "rtl/hhb_top.v" and "/hhb_ldpc" not in f
                     and f.split("/")[-1] in ("hhb_fifo.v", "hhb_ram_1p.v", "hhb_ram_2p.v", "hhb_ram_dp.v",
-                                             "hhb_sram_1p.v", "hhb_sram_2p.v")]
+                                             "hhb_sram_1p.v", "hhb_sram_2p.v", "hhb_rst_port.v")]
         units = sorted(os.path.relpath(p, ROOT)
                        for p in glob.glob(os.path.join(ROOT, "rtl", "hhb_ldpc*.v")))
         sources = wrappers + units + model_files() + tb_files

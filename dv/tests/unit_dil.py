@@ -25,7 +25,7 @@ SIMS = ("icarus", "verilator")
 SUITE = "dil"
 TOP = "hhb_dil_tb"
 SHARED_RTL = ["rtl/hhb_fifo.v", "rtl/hhb_ram_1p.v", "rtl/hhb_ram_2p.v", "rtl/hhb_ram_dp.v",
-              "rtl/hhb_sram_1p.v", "rtl/hhb_sram_2p.v"]
+              "rtl/hhb_sram_1p.v", "rtl/hhb_sram_2p.v", "rtl/hhb_rst_port.v"]
 
 
 def index_map(n, m, depth):

@@ -31,7 +31,7 @@ BENCHES = {
     "acq": ("hhb_acq_tb", "hhb_acq"),
 }
 SHARED_RTL = ["rtl/hhb_fifo.v", "rtl/hhb_ram_1p.v", "rtl/hhb_ram_2p.v", "rtl/hhb_ram_dp.v",
-              "rtl/hhb_sram_1p.v", "rtl/hhb_sram_2p.v"]
+              "rtl/hhb_sram_1p.v", "rtl/hhb_sram_2p.v", "rtl/hhb_rst_port.v"]
 
 
 def rate_split(burst):
