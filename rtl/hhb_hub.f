@@ -51,6 +51,7 @@ rtl/hhb_tim.v
 rtl/hhb_tim_agc.v
 rtl/hhb_tim_buf.v
 rtl/hhb_tim_farrow.v
+rtl/hhb_tim_filter.v
 rtl/hhb_tim_mf.v
 rtl/hhb_tim_seq.v
 rtl/hhb_tim_ted.v

@@ -56,7 +56,24 @@ module hhb_tim (
   localparam integer OUT_DEPTH = 64;
   localparam integer OUT_LEVEL_W = 7;
 
-  wire rst = !rst_n || soft_rst;
+  // the registers leave reset one cycle after the reset inputs, from a flop,
+  // and the ports stay closed until then. A reset input arrives at 30 % of the
+  // period and the valids are due at 35 %, so the valids are gated by the reset
+  // inputs alone and their registers are cleared from the first reset cycle.
+  wire rst_in;
+  wire rst;
+  wire valid_rst;
+  wire port_open;
+
+  hhb_rst_port u_rst (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .soft_rst (soft_rst),
+      .rst_in   (rst_in),
+      .rst      (rst),
+      .valid_rst(valid_rst),
+      .port_open(port_open)
+  );
 
   // burst buffer
   wire rd_en;
@@ -75,7 +92,7 @@ module hhb_tim (
   ) u_buf (
       .clk         (clk),
       .rst         (rst),
-      .s_smp_tvalid(s_smp_tvalid),
+      .s_smp_tvalid(s_smp_tvalid && port_open),
       .s_smp_tdata (s_smp_tdata),
       .s_smp_tkind (s_smp_tkind),
       .rd_en       (rd_en),
@@ -107,7 +124,7 @@ module hhb_tim (
   ) u_job_fifo (
       .clk    (clk),
       .rst    (rst),
-      .s_valid(s_job_valid && !rst),
+      .s_valid(s_job_valid && port_open),
       .s_ready(job_in_ready),
       .s_data (s_job_data),
       .m_valid(job_valid),
@@ -116,7 +133,7 @@ module hhb_tim (
       .level  (job_level)
   );
 
-  assign s_job_ready = job_in_ready && !rst;
+  assign s_job_ready = job_in_ready && port_open;
 
   // read engine
   wire step_valid;
@@ -149,6 +166,7 @@ module hhb_tim (
   ) u_seq (
       .clk         (clk),
       .rst         (rst),
+      .valid_rst   (valid_rst),
       .s_mark_valid(mark_valid),
       .s_mark_ready(mark_ready),
       .s_mark_data (mark_data),
@@ -164,7 +182,7 @@ module hhb_tim (
       .m_job_valid (seq_job_valid),
       .m_job_ready (m_job_ready),
       .m_job_data  (m_job_data),
-      .s_uw_valid  (s_uw_valid),
+      .s_uw_valid  (s_uw_valid && port_open),
       .s_uw_ready  (seq_uw_ready),
       .s_uw_found  (s_uw_found),
       .s_uw_pos    (s_uw_pos),
@@ -189,44 +207,45 @@ module hhb_tim (
       .busy        (seq_busy)
   );
 
-  assign s_uw_ready  = seq_uw_ready && !rst;
-  assign m_job_valid = seq_job_valid && !rst;
+  assign s_uw_ready  = seq_uw_ready && port_open;
+  assign m_job_valid = seq_job_valid && !rst_in;
+
+  // The token's valid and side are decided late in the issue cycle, so they
+  // are registered here and enter the filter one cycle after the window and mu,
+  // which are registers of the read engine. The filter is hardened on its own
+  // and every input then comes from a flop.
+  reg tok_valid_reg;
+  reg [SIDE_W-1:0] tok_side_reg;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      tok_valid_reg <= 1'b0;
+    end else begin
+      tok_valid_reg <= tok_valid;
+    end
+    tok_side_reg <= tok_side;
+  end
 
   // interpolator and matched filter
   wire farrow_valid;
-  wire [31:0] farrow_data;
-  wire [SIDE_W-1:0] farrow_side;
-
-  hhb_tim_farrow #(
-      .SIDE_W(SIDE_W)
-  ) u_farrow (
-      .clk     (clk),
-      .rst     (rst),
-      .s_valid (tok_valid),
-      .s_window(tok_window),
-      .s_mu    (tok_mu),
-      .s_side  (tok_side),
-      .m_valid (farrow_valid),
-      .m_data  (farrow_data),
-      .m_side  (farrow_side)
-  );
-
   wire mf_valid;
   wire [31:0] mf_data;
   wire [SIDE_W-1:0] mf_side;
 
-  hhb_tim_mf #(
+  hhb_tim_filter #(
       .SIDE_W  (SIDE_W),
       .KIND_LSB(SIDE_KIND)
-  ) u_mf (
-      .clk    (clk),
-      .rst    (rst),
-      .s_valid(farrow_valid),
-      .s_data (farrow_data),
-      .s_side (farrow_side),
-      .m_valid(mf_valid),
-      .m_data (mf_data),
-      .m_side (mf_side)
+  ) u_filter (
+      .clk         (clk),
+      .rst         (rst),
+      .s_tok_window(tok_window),
+      .s_tok_mu    (tok_mu),
+      .s_tok_valid (tok_valid_reg),
+      .s_tok_side  (tok_side_reg),
+      .interp_valid(farrow_valid),
+      .m_valid     (mf_valid),
+      .m_data      (mf_data),
+      .m_side      (mf_side)
   );
 
   wire [KIND_W-1:0] mf_kind = mf_side[SIDE_KIND+:KIND_W];
@@ -302,7 +321,7 @@ module hhb_tim (
       .LEVEL_W(OUT_LEVEL_W)
   ) u_out_fifo (
       .clk    (clk),
-      .rst    (rst),
+      .rst    (valid_rst),
       .s_valid(out_push),
       .s_ready(out_in_ready),
       .s_data ({mf_side[SIDE_PASS1], mf_side[SIDE_OVF], mf_kind, beat_data}),
@@ -327,7 +346,7 @@ module hhb_tim (
   wire head_hold = head_end && res_valid_reg;
   wire end_take = m_mf_tvalid && m_mf_tready && head_end;
 
-  assign m_mf_tvalid = out_valid && !head_drop && !head_hold && !rst;
+  assign m_mf_tvalid = out_valid && !head_drop && !head_hold && !rst_in;
   assign m_mf_tdata  = head_end ? {16'd0, out_data[15:0]} : out_data[31:0];
   assign m_mf_tkind  = head_kind;
   assign out_ready   = (m_mf_tvalid && m_mf_tready) || (out_valid && head_drop);
@@ -348,7 +367,7 @@ module hhb_tim (
 
   // burst result record
   always @(posedge clk) begin
-    if (rst) begin
+    if (valid_rst) begin
       res_valid_reg <= 1'b0;
     end else if (end_take) begin
       res_valid_reg <= 1'b1;
@@ -360,10 +379,11 @@ module hhb_tim (
     end
   end
 
-  assign m_res_valid = res_valid_reg && !rst;
+  assign m_res_valid = res_valid_reg && !rst_in;
   assign m_res_data = res_data_reg;
 
-  assign busy = seq_busy || job_valid || out_valid || tok_valid || farrow_valid || mf_valid ||
-      res_valid_reg;
+  // the state is stale until the registered reset has cleared it
+  assign busy = !rst && (seq_busy || job_valid || out_valid || tok_valid || farrow_valid ||
+      mf_valid || res_valid_reg);
 
 endmodule

@@ -9,6 +9,7 @@ module hhb_tim_seq #(
 ) (
     input  wire                       clk,
     input  wire                       rst,
+    input  wire                       valid_rst,
     input  wire                       s_mark_valid,
     output wire                       s_mark_ready,
     input  wire [         MARK_W-1:0] s_mark_data,
@@ -366,7 +367,6 @@ module hhb_tim_seq #(
 
   always @(posedge clk) begin
     if (rst) begin
-      state_reg <= ST_IDLE;
       pass2_reg <= 1'b0;
       free_reg  <= {COUNT_W{1'b0}};
       base_reg  <= {COUNT_W{1'b0}};
@@ -471,6 +471,11 @@ module hhb_tim_seq #(
           state_reg <= ST_IDLE;
         end
       endcase
+    end
+
+    // m_job_valid is decoded from the state, so the state is reset with the valids
+    if (valid_rst) begin
+      state_reg <= ST_IDLE;
     end
   end
 
