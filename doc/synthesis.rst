@@ -631,15 +631,33 @@ The cells below are those of ``make synth`` for the unit.
      - 70,907
      - none
      - the unit
-   * - ``hhb_tim``
-     - 151,451
-     - one 2P 1024 x 32
-     - to be split, the unit is over 100,000 cells
+   * - ``hhb_tim_filter``
+     - 52,640
+     - none
+     - the interpolator and the matched filter of ``hhb_tim`` (`Timing recovery`, section Filter block)
+   * - ``hhb_tim`` without its filter
+     - about 54,300
+     - one 2P 1024 x 32 and the filter block
+     - the rest of the unit, 106,906 cells of ``make synth SYNTH_TOP=hhb_tim`` less the filter
    * - ``hhb_acq``
      - 166,325
      - five
      - to be split, the correlator ``hhb_acq_corr`` (114,207 cells, itself over
        the limit) apart from the rest
+
+``hhb_tim`` is split where the read engine hands its tokens to the
+interpolator. The filter block takes 52,640 cells in ``make synth
+SYNTH_TOP=hhb_tim_filter`` and the rest of the unit about 54,300. If the flow's
+synthesis gives 1.4 cells for each cell of ``make synth``, they take about
+74,000 and 76,000 cells. A boundary after the AGC would give the filter block
+about 92,000 (65,799 cells of the interpolator, the matched filter and the AGC
+in ``make synth`` runs of their own). Every output of
+``hhb_tim_filter`` leaves a flop, and ``make ports SYNTH_TOP=hhb_tim_filter``
+finds no path from an input to an output. An input passes at most the
+interpolator's 17-bit pre-add before its first flop, and mu goes straight into
+a register. The worst path of the block in ``make synth
+SYNTH_TOP=hhb_tim_filter`` lies between registers, with +3.82 ns of slack.
+``hhb_tim`` drives every input of the block from a flop.
 
 Port budgets
 ~~~~~~~~~~~~
@@ -744,27 +762,27 @@ and job port).
      - ``rst_n``, ``soft_rst``
      - ``m_job_valid``
      - 0.625 ns
-     - 0.580 ns
+     - 0.397 ns
    * - ``hhb_tim``
      - ``rst_n``, ``soft_rst``
      - ``m_mf_tvalid``
      - 0.625 ns
-     - 0.687 ns
+     - 0.506 ns
    * - ``hhb_tim``
      - ``rst_n``, ``soft_rst``
      - ``m_res_valid``
      - 0.625 ns
-     - 0.765 ns
+     - 0.355 ns
    * - ``hhb_tim``
      - ``rst_n``, ``soft_rst``
      - ``s_job_ready``
      - 3.750 ns
-     - 0.451 ns
+     - 0.569 ns
    * - ``hhb_tim``
      - ``rst_n``, ``soft_rst``
      - ``s_uw_ready``
      - 3.750 ns
-     - 0.586 ns
+     - 0.717 ns
    * - ``hhb_acq``
      - ``rst_n``, ``soft_rst``
      - ``busy``
@@ -909,8 +927,9 @@ and job port).
 A reset input reaches a valid output where the unit holds its valids low
 during the reset. That path is given the 0.625 ns between the arrival of the
 resets and the due time of a valid, and ``busy`` of ``hhb_acq`` has the same
-budget. The paths to ``m_smp_tvalid`` of ``hhb_rsmp``, to ``m_mf_tvalid`` and
-``m_res_valid`` of ``hhb_tim``, to ``busy``, ``m_job_valid``, ``m_sym_tvalid``
+budget. The valids of ``hhb_tim`` are gated by the reset inputs alone
+(`Timing recovery`, section Resets) and meet it. The paths to ``m_smp_tvalid``
+of ``hhb_rsmp``, to ``busy``, ``m_job_valid``, ``m_sym_tvalid``
 and ``m_uw_valid`` of ``hhb_acq``, to ``m_job_valid`` and ``m_res_valid`` of
 ``hhb_trk``, to ``m_cw_tvalid`` and ``m_job_valid`` of ``hhb_dil`` and to
 ``m_dec_tvalid`` of ``hhb_ldpc`` exceed it before placement.
@@ -1174,11 +1193,17 @@ out, and its run started late.
 reason. Its valid outputs are gated by the net that also resets its registers,
 as those of ``hhb_dil`` were on the first attempt, so it needs the same change
 before its layout. ``hhb_tim``, ``hhb_acq`` and ``hhb_trk`` were not laid out,
-because their area was reworked in this revision. ``hhb_tim`` (106,972 cells)
-and ``hhb_acq`` (166,228 cells, of which the correlator alone takes 114,207)
-are still over the limit of one block and are still to be split or laid out at
-a reduced size. The rest of the decoder (``hhb_ldpc`` with the four group blocks as
-macros) needs the abstract of the group block and was not run. The top-level
-assembly of the blocks (floorplan, block placement and the routes between the
-blocks) was not built, because the blocks it needs are not all laid out.
+because their area was reworked in this revision. ``hhb_tim`` is split into
+``hhb_tim_filter`` and the rest of the unit, which is laid out with the filter
+block as a macro and needs the flow's support for a block inside a block
+(`Partition`_). ``hhb_tim_filter`` has its row in ``blocks.txt``, a die of
+1,320 um by 1,320 um for 666,185 um² of cell area in ``make synth``, which
+fills 0.57 of the core if the flow adds 1.4 times that area. Neither part was
+laid out. ``hhb_acq`` (166,228 cells, of which the correlator alone takes
+114,207) is still over the limit of one block and is still to be split or laid
+out at a reduced size. The rest of the decoder (``hhb_ldpc`` with the four
+group blocks as macros) needs the abstract of the group block and was not run.
+The top-level assembly of the blocks (floorplan, block placement and the routes
+between the blocks) was not built, because the blocks it needs are not all laid
+out.
 Until then, not every cell of the hub build lies in a laid-out block.

@@ -155,7 +155,8 @@ The sum of the coefficient magnitudes of any branch is below 2.8, so the
 branch saturation never acts. The polynomial is summed in the power basis with
 one rounding rather than in Horner form, because the powers of t are formed
 while the branch filters run and the interpolator then takes four clock
-cycles. Against the exact polynomial of the same branch outputs the error is
+cycles. mu is registered before any arithmetic, so t2 is formed in the branch
+stage, t3 in the power-term stage, and v_3 t3 is multiplied in the final sum. Against the exact polynomial of the same branch outputs the error is
 at most 0.5 + abs(v_2) / 2 + 3 abs(v_3) / 4 output LSB (v_p in real units), from the
 output rounding and the floors of the powers of t.
 
@@ -640,11 +641,67 @@ The case prints both figures, which the timing checker collects when the
 plusarg ``tim_figures`` is given. The peak is reached during the first burst,
 and the one-codeword bursts that follow stay below it.
 
+Filter block
+------------
+
+The interpolator and the matched filter form ``hhb_tim_filter``, which is
+hardened as a block of its own and placed in the layout of ``hhb_tim`` as a
+macro (`Synthesis`, section Partition). Its default parameters are those that
+``hhb_tim`` gives it. Every output of the block leaves a flop, and every input
+reaches its first flop through at most the interpolator's pre-add.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Width
+     - Description
+   * - ``clk``, ``rst``
+     - in
+     - 1 each
+     - clock, and the unit's registered reset
+   * - ``s_tok_window``, ``s_tok_mu``
+     - in
+     - 256, 16
+     - interpolator window and mu of a token, from registers of the read engine
+   * - ``s_tok_valid``, ``s_tok_side``
+     - in
+     - 1, 24
+     - valid and side fields of the same token, one clock after its window and mu
+   * - ``interp_valid``
+     - out
+     - 1
+     - interpolator output valid, for ``busy``
+   * - ``m_valid``, ``m_data``, ``m_side``
+     - out
+     - 1, 32, 24
+     - matched-filter output with the token's side fields
+
+The read engine decides a token in the clock it issues it, from the loop step
+and the answer of ``hhb_acq``, so its valid and side fields are registered in
+``hhb_tim`` before they enter the block. The window and mu are registers of the
+read engine and enter directly. The interpolator's delay line for the valid and
+the side fields is one stage shorter than its datapath, so the latencies of
+`Throughput`_ are unchanged.
+
 Resets
 ------
 
-``rst_n`` low or ``soft_rst`` high clears the marker FIFO, the job queues, the
-output FIFO, the read engine and all loop state in one cycle and frees the
-whole buffer, and it empties the record register. ``s_job_ready``,
-``s_uw_ready``, ``m_mf_tvalid`` and ``m_res_valid`` are low while either reset is
-asserted, and input beats are ignored without ``ovf_sample``.
+``rst_n`` and ``soft_rst`` have the same effect. The unit drops every job,
+marker and queued beat, clears all loop state, frees the whole buffer and
+empties the record register. While either is asserted, and in the cycle after,
+``s_job_ready``, ``s_uw_ready``, ``m_job_valid``, ``m_mf_tvalid`` and
+``m_res_valid`` are low, input beats are ignored without ``ovf_sample``, and
+``busy`` is low in the cycle after.
+
+Most registers are reset from a flop of the two reset inputs, so they leave
+reset one cycle after the inputs are released, and the readies stay low in
+that cycle. The read engine's state, the output FIFO and the record register
+hold the sources of the valid outputs and are reset from the first cycle of a
+reset, and ``m_job_valid``, ``m_mf_tvalid`` and ``m_res_valid`` are gated by the
+reset inputs alone. A reset input arrives at 30 % of the clock period and the
+valid outputs are due at 35 % (`Synthesis`, section Port budgets), which leaves
+no time for the buffer tree of the unit's reset.
+``hhb_tim_filter`` takes the registered reset, which reaches none of its
+outputs.

@@ -2,6 +2,7 @@ module hhb_tim_chk (
     input logic                  clk,
     input logic                  rst_n,
     input logic                  soft_rst,
+    input logic                  unit_rst,
     input logic                  s_smp_tvalid,
     input logic [           2:0] s_smp_tkind,
     input logic                  s_job_ready,
@@ -45,8 +46,9 @@ module hhb_tim_chk (
   localparam logic [2:0] KIND_SOR = 3'd3;
   localparam logic [2:0] KIND_EOP = 3'd5;
 
+  // the unit's registers leave reset one cycle after the inputs
   logic rst;
-  assign rst = !rst_n || soft_rst;
+  assign rst = !rst_n || soft_rst || unit_rst;
 
   default clocking cb @(posedge clk);
   endclocking
@@ -64,9 +66,11 @@ module hhb_tim_chk (
   res_stable :
   assert property (m_res_valid && !m_res_ready |=> m_res_valid && $stable(m_res_data));
 
-  // nothing is offered or accepted in reset
+  // nothing is offered or accepted while either reset is asserted, nor in the cycle after
   reset_quiet :
   assert property (@(posedge clk) disable iff (1'b0) rst |-> !m_mf_tvalid && !m_job_valid && !s_job_ready && !s_uw_ready && !m_res_valid);
+  reset_idle :
+  assert property (@(posedge clk) disable iff (1'b0) unit_rst |-> !busy);
 
   // markers carry the tag alone, and the stream kinds are legal
   marker_data :
@@ -270,6 +274,7 @@ bind hhb_tim hhb_tim_chk u_hhb_tim_chk (
     .clk                (clk),
     .rst_n              (rst_n),
     .soft_rst           (soft_rst),
+    .unit_rst           (rst),
     .s_smp_tvalid       (s_smp_tvalid),
     .s_smp_tkind        (s_smp_tkind),
     .s_job_ready        (s_job_ready),
