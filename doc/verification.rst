@@ -1703,7 +1703,7 @@ M29 are waived.
      - tim
      - control
      - ``front_short:verilator:tim``
-     - killed, stream mismatch
+     - killed, bound checker (``job_tag_match``)
    * - M16
      - ctl
      - data
