@@ -1893,7 +1893,7 @@ Verilator), against the interval at which 16APSK codewords arrive at
 
 ``throughput`` passes. Pass 2 of its fastest burst requests 699 interpolants
 in 791 clocks and the burst buffer peaks at 390 of 1,024 samples; with the
-widest search window (``throughput_search64``) the peak is 521 samples (``make regress``).
+widest search window (``throughput_search64``) the peak is 523 samples (``make regress``).
 ``ver_pll_step_8psk`` loses its codeword after the frequency step, as the
 tracking chapter states for 8PSK at rate 3/4.
 

@@ -124,7 +124,7 @@ produced it. Targets are the requirements' figures.
 | Decoder cycles per codeword, 16APSK 5/6, every codeword at 16 iterations (Z = 32, 64, 128) | at most 768, 1,536, 3,072 | 538, 1,066, 2,075 | `make test` (`ldpc_rate56_*`) |
 | Holding `m_axis` low with back-to-back bursts (20, 2.5, 0.3125 Msym/s) | no sample lost inside the bound of the output chapter; OVF and record flags as specified past it | 1,024, 8,192 and 32,768 clocks held without loss; past the bound at 20 and 2.5 Msym/s sticky OVF, OVF records as specified, later bursts bit exact | `make test` (`bp_hold_*_20`, `bp_hold_inside_2_5`), `make regress` (`bp_hold_inside_0_3125`, `bp_hold_past_2_5`) |
 | Back-to-back one-codeword 16APSK bursts at 20 Msym/s, 128-symbol unique word, 8-symbol guard | no overflow | pass 2 at 699 interpolants in 791 clocks, buffer peak 390 of 1,024 samples | `make test` (`throughput`) |
-| The same with a 64-symbol search window | no overflow | 1,091 interpolants in 1,233 clocks, peak 521 | `make regress` (`throughput_search64`) |
+| The same with a 64-symbol search window | no overflow | 1,091 interpolants in 1,233 clocks, peak 523 | `make regress` (`throughput_search64`) |
 | `UW_THR` per word length 8, 16, 32, 64, 128, no false detection at 0 and 12 dB Es/N0 in 80 bursts | reported | 0.90, 0.70, 0.55, 0.35, 0.30 (misses in the acquisition chapter) | `make measure` |
 | Front-end chain ripple and alias rejection, every R and HB | contribution below -50 dB | worst -60.8 dB | `make test` (`check_frontend_response.py`) |
 | Bit-exact cases, unit benches, code and table checks | all pass | 9 generated tables match their generators; 75 top-level, decoder-bench and code-check runs pass; 12 timing and acquisition and 4 deinterleaver unit-bench runs pass; `measure_timing.py` 14 pass, no known issue | `make test` |
