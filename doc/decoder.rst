@@ -321,9 +321,20 @@ the same slot of all four groups. Lane l of the codeword is lane l mod 32 of
 group base + l / 32. The groups of one codeword hold identical sequencer state
 and run in lock step. A group whose slot holds no codeword takes part in no
 decision and is never waited on. A group is the module ``hhb_ldpc_group``, so
-that the layout hardens it once for its four instances. The window
-controller, the two rotators and the stop decisions over the groups stay in
-``hhb_ldpc_core``.
+that the layout hardens it once for its four instances. The window controller
+and the two rotators stay in ``hhb_ldpc_core``.
+
+Every output of a group is driven by a register, so that it meets the output
+budget between blocks (`Synthesis`, section Port budgets). The slot flags
+``ok``, ``slot_idle`` and ``slot_done`` are registered from the next values of
+the states they report, so they change in the same cycle as the states. A group
+registers the largest degree of its layers at the start of a window, and the
+window controller takes it in count 1, where no window can end. The hard
+decisions of a posterior read are registered in the group in the cycle after
+the read. Each group combines the stop flags of its slots with those of the
+other three groups itself, according to the slot's ``ZSEL``, so the flags pass
+between the groups as wires. A slot is claimed one cycle after the first beat
+of its codeword is accepted, together with the write of that beat.
 
 A codeword is loaded into the first free allocation in the order slot 0 of
 groups 0, 1, 2, 3, then slot 1 of groups 0, 1, 2, 3 (pairs 0-1 and 2-3 at Z =
@@ -363,12 +374,14 @@ which occupy at least 26 input beats each.
 Retirement takes the head entry, waits for the head codeword's slot to finish
 in its base group, reads the hard decisions of one column per issued beat,
 issues the CWE and frees the slot. Every beat passes through a beat register
-into a two-entry output queue, which drives ``m_dec_tvalid``, ``m_dec_tdata``
-and ``m_dec_tkind``. A beat is issued only while the beat register and the
-output queue together hold at most one beat, so the beat finds room one cycle
-later whatever ``m_dec_tready`` does. ``m_dec_tready`` only pops the output
-queue and reaches no memory enable or address. While the output is ready,
-retirement issues two beats in every three cycles.
+and a push register into a three-entry output queue, which drives
+``m_dec_tvalid``, ``m_dec_tdata`` and ``m_dec_tkind``. The hard decisions of a
+column join their beat in the push register, two cycles after the read is
+issued. A beat is issued only while the two registers and the output queue
+together hold at most two beats, so the beat finds room two cycles later
+whatever ``m_dec_tready`` does. ``m_dec_tready`` only pops the output queue and
+reaches no memory enable or address. While the output is ready, retirement
+issues three beats in every four cycles.
 
 Windows
 ~~~~~~~
@@ -437,9 +450,9 @@ one access: a load write, a search read, an update write or a retirement read,
 because its search and its update fall in different windows and a slot being
 loaded or retired does not decode. Two single-port arrays per group therefore
 carry the same traffic as one dual-port array of 48 words, with the same
-number of macros. Retirement reads each column once and takes the word from
-the macro output in the next cycle, so it does not depend on the macro holding
-its output.
+number of macros. Retirement reads each column once and registers the hard
+decisions of the word in the next cycle, so it does not depend on the macro
+holding its output.
 
 The check-message record of a layer and lane is split by its access pattern.
 The message sign of every edge, S XOR t_e, is one bit per lane and edge. It is
@@ -538,9 +551,9 @@ slot's half while the update reads the other's.
      - under 4,096 bits
    * - output queue
      - ``u_out``
-     - 2 x 131
+     - 3 x 131
      - 1
-     - 262
+     - 393
      - flops
      - under 4,096 bits
 
@@ -561,7 +574,7 @@ limit 4,216 cycles with its final check pass. Loading lasts at most 228, 324
 and 516 cycles at Z = 32, 64 and 128 (`Deinterleaver`, section Storage). The
 wait for the first window of the right parity (at most 62 cycles) and
 retirement add less than 100 cycles. Retirement issues the 21 beats of a rate
-5/6 codeword at two beats in three cycles while the output is ready, and it
+5/6 codeword at three beats in four cycles while the output is ready, and it
 frees the slot with the CWE within 31 cycles of the codeword's finish.
 
 .. list-table::
@@ -603,25 +616,35 @@ duplicated.
 The bound is counted in windows, at most 2 J (I + 1) + 2 of them, each no
 longer than the longest layer plus the pipeline. ``dv/formal/hhb_ldpc.sby``
 proves it by k-induction on one sequencer and the window controller at a small
-size: 4 layers of one edge each, 2 cycles of pipeline, two slots and limits of
+size: 4 layers of one edge each, 3 cycles of pipeline, two slots and limits of
 1 or 2 iterations, with the lane array's parity and change flags left free.
-The same proof shows that a slot without a codeword is never sequenced and that
-the minima record read in a window is never the one written in it.
+The same proof shows that a slot without a codeword is never sequenced, that
+the minima record read in a window is never the one written in it, and that
+the registered flags ``ok``, ``slot_idle`` and ``slot_done`` always equal the
+conditions on the slot's current state.
 
 Resets
 ------
 
 ``rst_n`` and ``soft_rst`` have the same effect. Every slot becomes free, and
-the job queues, the retirement queue, the beat register and the output queue
-are emptied. ``s_cw_tready``, ``s_job_ready``, ``m_dec_tvalid`` and
-``m_job_valid`` are low in every cycle in which ``rst_n`` is low or
-``soft_rst`` is high, so no transfer takes place at any port while the unit is
-in reset. The bound checker asserts this. The contents of the memories are not
-cleared, because a slot is always loaded in full before it is read, the first
-iteration replaces the check messages it reads by zero, and a job is read only
-after all its words are written.
+the job queues, the retirement queue, the beat and push registers and the
+output queue are emptied. While either is asserted, and in the cycle after,
+``s_cw_tready``, ``s_job_ready``, ``m_dec_tvalid`` and ``m_job_valid`` are
+low, so no transfer takes place at any port. The bound checker asserts this.
+The contents of the memories are not cleared, because a slot is always loaded
+in full before it is read, the first iteration replaces the check messages it
+reads by zero, and a job is read only after all its words are written.
 
-Datapath registers are not reset either. The lane registers of the groups, the
-rotators, the load register, the contents of the beat register and the burst
-results are written before they are read, the burst results by the burst's
-SOB. The state machines, valid flags and queue pointers are reset.
+Most registers, the lane groups included, are reset from a flop of the two
+reset inputs, so they leave reset one cycle after the inputs are released,
+and ``s_cw_tready`` and ``s_job_ready`` stay low in that cycle. The retirement
+state, the beat and push registers and the output queue are reset from the
+first cycle of a reset, and ``m_dec_tvalid`` and ``m_job_valid`` are gated by
+the reset inputs alone. A reset input arrives at 30 % of the clock period and
+the valid outputs are due at 35 % (`Synthesis`, section Port budgets), which
+leaves no time for the buffer tree of the decoder's reset.
+
+Datapath registers are not reset. The lane registers of the groups, the
+rotators, the load register, the contents of the beat and push registers and
+the burst results are written before they are read, the burst results by the
+burst's SOB. The state machines, valid flags and queue pointers are reset.

@@ -990,12 +990,11 @@ reports every X on an output of the block after the first clock edge with
 ``m_cw_tvalid``) are checked while their valid is high, because data
 registers are not reset. A run that reports an X fails.
 
-The decoder group has data outputs without a valid. ``slot_mode`` and
-``hd_data`` have one slice per slot, and a slice is checked while the group's
-``slot_idle`` (for ``slot_mode``) or ``slot_done`` (for ``hd_data``) says that
-the slot holds a codeword. Before the first codeword of a slot, these slices
-carry the unreset slot parameters and unwritten macro words, and the decoder
-reads them only for a slot that is decoding or done. ``min_shift``,
+The decoder group has data outputs without a valid. ``hd_data`` has one
+slice per slot, and a slice is checked while the group's ``slot_done`` says
+that the slot holds a decoded codeword. Before the first codeword of a slot,
+the slice carries unwritten macro words, and the decoder reads it only for a
+slot that is done. ``min_shift``,
 ``upd_shift``, ``post_data`` and ``upd_out`` are not checked by the shell. They
 feed the rotators on every cycle, but their values are taken only inside the
 windows that the group's sequencer opens for a decoding slot, and those windows
@@ -1145,15 +1144,20 @@ is idle, which is 0 but evaluates to X from an unknown start. The lane counter
 is now reset, and ``make gls BLOCK=hhb_dil`` on the netlist of the second
 attempt passes ``dil_stall`` bit for bit, with no X on any output after reset.
 
-``hhb_ldpc_group`` was still in global routing when this revision closed. At
-its clock tree it misses setup by 4.52 ns (total -188.89 ns) on port paths,
-while its worst path between registers has +0.19 ns. ``degree_max`` is computed
+The first layout of ``hhb_ldpc_group`` did not finish global routing. At its
+clock tree it missed setup by 4.52 ns (total -188.89 ns) on port paths, while
+its worst path between registers had +0.19 ns. ``degree_max`` was computed
 without a register from ``win_parity`` and the other window inputs, which
-arrive at 5.625 ns, and is due at 4.375 ns. ``hd_data`` comes straight from the
-posterior macros, whose clock-to-output is 5.3 ns at the slow corner. No layout
-can meet these two budgets. Both outputs need a register at the group's
-boundary, or the boundary must move so that both paths stay inside one block,
-which is a change of the decoder that this revision does not make.
+arrive at 5.625 ns, and was due at 4.375 ns. ``hd_data`` came straight from the
+posterior macros, whose clock-to-output is 5.3 ns at the slow corner. Every
+output of the group is now driven by a register (`Decoder`, section Lane groups
+and slots), and ``make ports SYNTH_TOP=hhb_ldpc_group`` finds no path from an
+input port to an output port. The global router of that run was still removing
+overflow after 86 extra iterations. The 20 macros and their halos took 1.85 mm2
+of the 3.10 mm2 core of the 1800 x 1800 um die, and the congestion was
+horizontal, in the channels between the macros, which are 700 to 785 um wide
+and 64 to 137 um high. The die of the block is therefore 2300 x 2300 um in
+``syn/pnr/blocks.txt``.
 
 ``make gls BLOCK=hhb_ldpc_group`` on the synthesized netlist of that run passes
 ``ldpc_short`` bit for bit in 36 minutes, with no X on a control output after

@@ -1880,15 +1880,15 @@ Verilator), against the interval at which 16APSK codewords arrive at
      - Arrival interval
    * - 32
      - 64
-     - 538.2
+     - 537.6
      - 768
    * - 64
      - 32
-     - 1,066.4
+     - 1,058.4
      - 1,536
    * - 128
      - 16
-     - 2,075.4
+     - 2,075.1
      - 3,072
 
 ``throughput`` passes. Pass 2 of its fastest burst requests 699 interpolants

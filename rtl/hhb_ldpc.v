@@ -46,7 +46,7 @@ module hhb_ldpc (
   localparam integer JOBQ_ADDR_W = 4;
   localparam integer JOBQ_WORD_ADDR_W = 2;
   localparam integer OUT_W = `HHB_KIND_W + `HHB_DEC_BEAT_W;
-  localparam integer OUT_DEPTH = 2;
+  localparam integer OUT_DEPTH = 3;
   localparam integer OUT_LEVEL_W = 2;
   // the job store keeps the fields passed on, the results are added on the way out
   localparam integer JOB_KEEP_W = `HHB_DIL_JOB_ONWARD_W;
@@ -57,7 +57,23 @@ module hhb_ldpc (
   localparam [1:0] RS_CWE = 2'd2;
   localparam [1:0] RS_JOB = 2'd3;
 
-  wire rst = !rst_n || soft_rst;
+  // the registers leave reset one cycle after the reset inputs, from a flop, and the
+  // input ports stay closed until then. The valids are gated by the reset inputs alone,
+  // and the registers behind them are cleared from the first reset cycle.
+  wire rst_in;
+  wire rst;
+  wire valid_rst;
+  wire port_open;
+
+  hhb_rst_port u_rst (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .soft_rst (soft_rst),
+      .rst_in   (rst_in),
+      .rst      (rst),
+      .valid_rst(valid_rst),
+      .port_open(port_open)
+  );
 
   // job queues
   wire job_in_room;
@@ -97,7 +113,7 @@ module hhb_ldpc (
   ) u_job_in (
       .clk    (clk),
       .rst    (rst),
-      .s_valid(s_job_valid && !rst),
+      .s_valid(s_job_valid && port_open),
       .s_ready(job_in_room),
       .s_data (s_job_data),
       .m_valid(job_in_valid),
@@ -186,9 +202,8 @@ module hhb_ldpc (
     end
   end
 
-  // no port takes or offers a transfer while its logic is held in reset
-  assign s_cw_tready = in_ready && !rst;
-  assign s_job_ready = job_in_room && !rst;
+  assign s_cw_tready = in_ready && port_open;
+  assign s_job_ready = job_in_room && port_open;
 
   wire in_accept = s_cw_tvalid && s_cw_tready;
   wire accept_sob = in_accept && !loading_reg && in_sob;
@@ -255,6 +270,7 @@ module hhb_ldpc (
   reg [GROUPS*GROUP_LANES*P_W-1:0] wr_data_reg;
   reg wr_valid_reg;
   reg wr_last_reg;
+  reg load_begin_reg;
   reg wr_slot_reg;
   reg [GROUPS-1:0] wr_mask_reg;
   reg [COL_W-1:0] wr_col_reg;
@@ -277,11 +293,13 @@ module hhb_ldpc (
 
   always @(posedge clk) begin
     if (rst) begin
-      wr_valid_reg <= 1'b0;
-      wr_last_reg  <= 1'b0;
+      wr_valid_reg   <= 1'b0;
+      wr_last_reg    <= 1'b0;
+      load_begin_reg <= 1'b0;
     end else begin
-      wr_valid_reg <= accept_beat;
-      wr_last_reg  <= accept_last;
+      wr_valid_reg   <= accept_beat;
+      wr_last_reg    <= accept_last;
+      load_begin_reg <= accept_first;
     end
   end
 
@@ -313,6 +331,8 @@ module hhb_ldpc (
   wire [1:0] rq_zsel = rq_data[6:5];
   wire [1:0] rq_rate = rq_data[8:7];
 
+  // a slot is claimed together with the first column write, one cycle after the first beat,
+  // so the group inputs come from flops
   hhb_ldpc_core #(
       .GROUPS     (GROUPS),
       .SLOTS      (SLOTS),
@@ -324,9 +344,9 @@ module hhb_ldpc (
   ) u_core (
       .clk          (clk),
       .rst          (rst),
-      .load_start   (accept_first),
-      .load_mask    (alloc_mask),
-      .load_slot    (alloc_slot),
+      .load_start   (load_begin_reg),
+      .load_mask    (load_mask_reg),
+      .load_slot    (load_slot_reg),
       .load_rate    (cur_rate_reg),
       .load_zsel    (cur_zsel_reg),
       .load_max_iter(cur_max_iter_reg),
@@ -380,10 +400,14 @@ module hhb_ldpc (
       .m_data   (job_held_data),
       .not_empty(job_held_busy)
   );
-  // retirement in load order
+  // retirement in load order, an issued beat passes the beat register and the push
+  // register, where a column read meets its hard decisions from the group registers
   reg beat_valid_reg;
   reg [DEC_W-1:0] beat_data_reg;
   reg [KIND_W-1:0] beat_kind_reg;
+  reg push_valid_reg;
+  reg [DEC_W-1:0] push_data_reg;
+  reg [KIND_W-1:0] push_kind_reg;
   reg [7:0] fail_reg;
   reg [ITER_W-1:0] iter_max_reg;
   reg [15:0] iter_total_reg;
@@ -399,11 +423,12 @@ module hhb_ldpc (
   wire [OUT_W-1:0] out_data;
   wire [OUT_LEVEL_W-1:0] out_level;
 
-  // a beat is issued only when the queue keeps a place for it and the one ahead, so the
-  // macro read enable never depends on m_dec_tready
-  wire out_room = (out_level == {OUT_LEVEL_W{1'b0}}) ||
-      ((out_level == {{(OUT_LEVEL_W - 1) {1'b0}}, 1'b1}) && !beat_valid_reg);
-  wire out_empty = (out_level == {OUT_LEVEL_W{1'b0}}) && !beat_valid_reg;
+  // a beat is issued only when the queue keeps a place for it and the two beats ahead, so
+  // the macro read enable never depends on m_dec_tready
+  wire [OUT_LEVEL_W:0] out_used = {1'b0, out_level} +
+      {{OUT_LEVEL_W{1'b0}}, beat_valid_reg} + {{OUT_LEVEL_W{1'b0}}, push_valid_reg};
+  wire out_room = (out_used < OUT_DEPTH[OUT_LEVEL_W:0]);
+  wire out_empty = (out_used == {(OUT_LEVEL_W + 1) {1'b0}});
 
   wire [2:0] head_entry = {rq_base, rq_slot};
   wire head_done = slot_done[head_entry];
@@ -442,12 +467,12 @@ module hhb_ldpc (
   wire ret_data = (ret_state_reg == RS_DATA) && out_room;
   wire ret_last = (ret_col_reg == ret_last_col_reg);
 
-  // one read per issued column, the data enter the output queue in the next cycle
+  // one read per issued column, the data enter the output queue two cycles later
   assign hd_en  = ret_data;
   assign hd_col = ret_col_reg;
   wire ret_cwe = (ret_state_reg == RS_CWE) && out_room;
-  wire job_out = (ret_state_reg == RS_JOB) && out_empty && !rst;
-  assign job_held_pop = job_out && m_job_ready;
+  wire job_offer = (ret_state_reg == RS_JOB) && out_empty;
+  assign job_held_pop = m_job_valid && m_job_ready;
 
   assign ret_free = ret_cwe;
 
@@ -461,14 +486,20 @@ module hhb_ldpc (
   end
   assign rq_pop = ret_sob || ret_eob || ret_cwe;
 
+  // m_job_valid and m_dec_tvalid follow these registers, so they are cleared from the first
+  // reset cycle
   always @(posedge clk) begin
-    if (rst) begin
+    if (valid_rst) begin
       ret_state_reg  <= RS_HEAD;
       ret_col_reg    <= {COL_W{1'b0}};
       beat_valid_reg <= 1'b0;
       beat_kind_reg  <= `HHB_KIND_DATA;
+      push_valid_reg <= 1'b0;
+      push_kind_reg  <= `HHB_KIND_DATA;
     end else begin
       beat_valid_reg <= ret_sob || ret_eob || ret_data || ret_cwe;
+      push_valid_reg <= beat_valid_reg;
+      push_kind_reg  <= beat_kind_reg;
       case (ret_state_reg)
         RS_HEAD: begin
           if (ret_sob) begin
@@ -529,10 +560,13 @@ module hhb_ldpc (
     end
   end
 
-  // a column read lands here one cycle after its issue
-  assign out_push = beat_valid_reg;
+  always @(posedge clk) begin
+    push_data_reg <= beat_data_reg;
+  end
+
+  assign out_push = push_valid_reg;
   assign out_push_data = {
-    beat_kind_reg, (beat_kind_reg == `HHB_KIND_DATA) ? head_bits : beat_data_reg
+    push_kind_reg, (push_kind_reg == `HHB_KIND_DATA) ? head_bits : push_data_reg
   };
 
   hhb_fifo #(
@@ -541,7 +575,7 @@ module hhb_ldpc (
       .LEVEL_W(OUT_LEVEL_W)
   ) u_out (
       .clk    (clk),
-      .rst    (rst),
+      .rst    (valid_rst),
       .s_valid(out_push),
       .s_ready(out_ready),
       .s_data (out_push_data),
@@ -551,7 +585,7 @@ module hhb_ldpc (
       .level  (out_level)
   );
 
-  assign m_dec_tvalid = out_valid && !rst;
+  assign m_dec_tvalid = out_valid && !rst_in;
   assign m_dec_tdata  = out_data[DEC_W-1:0];
   assign m_dec_tkind  = out_data[OUT_W-1:DEC_W];
 
@@ -564,7 +598,7 @@ module hhb_ldpc (
     job_result[`HHB_DEC_JOB_ITER_TOTAL] = iter_total_reg;
   end
 
-  assign m_job_valid = job_out;
+  assign m_job_valid = job_offer && !rst_in;
   assign m_job_data = job_result;
 
   assign busy = (job_in_level != 2'd0) || job_held_busy ||

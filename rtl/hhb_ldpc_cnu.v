@@ -24,13 +24,15 @@ module hhb_ldpc_cnu #(
     input  wire [           3:0] mn_word,
     output wire [MIN_WORD_W-1:0] mn_wr_data,
     output wire                  parity_zero,
+    output wire                  parity_zero_next,
     input  wire                  upd_issue,
     input  wire [    EDGE_W-1:0] upd_edge,
     input  wire                  upd_slot,
     output wire [ LANES*P_W-1:0] upd_data,
     output wire [     LANES-1:0] upd_sign,
     output wire                  upd_sign_valid,
-    output wire                  changed_any
+    output wire                  changed_any,
+    output wire                  changed_any_next
 );
 
   localparam integer MAG_W = P_W - 1;
@@ -68,6 +70,7 @@ module hhb_ldpc_cnu #(
   reg [LANES-1:0] d_h_reg;
 
   wire [LANES-1:0] parity_lanes;
+  wire [LANES-1:0] parity_lanes_next;
 
   // update path
   reg u_valid_reg;
@@ -159,14 +162,20 @@ module hhb_ldpc_cnu #(
       wire [MAG_W-1:0] mag = q_neg ? (~q_lane[MAG_W-1:0] + 1'b1) : q_lane[MAG_W-1:0];
       wire first = (d_edge_reg == {EDGE_W{1'b0}});
 
+      assign parity_lanes_next[lane] = !d_valid_reg ? parity_reg :
+          first ? d_h_reg[lane] : (parity_reg ^ d_h_reg[lane]);
+
+      always @(posedge clk) begin
+        parity_reg <= parity_lanes_next[lane];
+      end
+
       always @(posedge clk) begin
         if (d_valid_reg) begin
           if (first) begin
-            min1_reg   <= mag;
-            min2_reg   <= MAG_MAX;
-            idx_reg    <= {EDGE_W{1'b0}};
-            sign_reg   <= q_neg;
-            parity_reg <= d_h_reg[lane];
+            min1_reg <= mag;
+            min2_reg <= MAG_MAX;
+            idx_reg  <= {EDGE_W{1'b0}};
+            sign_reg <= q_neg;
           end else begin
             if (mag < min1_reg) begin
               min1_reg <= mag;
@@ -175,8 +184,7 @@ module hhb_ldpc_cnu #(
             end else if (mag < min2_reg) begin
               min2_reg <= mag;
             end
-            sign_reg   <= sign_reg ^ q_neg;
-            parity_reg <= parity_reg ^ d_h_reg[lane];
+            sign_reg <= sign_reg ^ q_neg;
           end
         end
       end
@@ -250,6 +258,8 @@ module hhb_ldpc_cnu #(
   end
 
   assign parity_zero = ~|parity_lanes;
+  assign parity_zero_next = ~|parity_lanes_next;
+  assign changed_any_next = !win_start && (changed_reg || out_changed_reg);
   assign upd_data = out_data_reg;
   assign changed_any = changed_reg;
   assign upd_sign = upd_sign_reg;

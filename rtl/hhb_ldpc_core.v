@@ -72,8 +72,6 @@ module hhb_ldpc_core #(
   wire [GROUPS*SHIFT_W-1:0] seq_upd_shift;
   wire [GROUPS*2-1:0] seq_upd_mode;
   wire [GROUPS*SLOTS-1:0] seq_ok;
-  wire [GROUPS*SLOTS-1:0] comb_ok;
-  wire [GROUPS*SLOTS*2-1:0] seq_slot_mode;
   wire [LANES*P_W-1:0] rot_in;
   wire [LANES*P_W-1:0] rot_out;
   wire [LANES*P_W-1:0] inv_in;
@@ -120,25 +118,14 @@ module hhb_ldpc_core #(
       .m_data (inv_out)
   );
 
-  // stop decisions over the groups of each codeword
   genvar group;
-  genvar slot;
-  generate
-    for (group = 0; group < GROUPS; group = group + 1) begin : g_comb
-      for (slot = 0; slot < SLOTS; slot = slot + 1) begin : g_slot
-        localparam integer PAIR = (group / 2) * 2;
-        wire [1:0] mode = seq_slot_mode[(group*SLOTS+slot)*2+:2];
-        wire ok_pair = seq_ok[PAIR*SLOTS+slot] && seq_ok[(PAIR+1)*SLOTS+slot];
-        wire ok_all = seq_ok[0*SLOTS+slot] && seq_ok[1*SLOTS+slot] && seq_ok[2*SLOTS+slot] &&
-            seq_ok[3*SLOTS+slot];
-        assign comb_ok[group*SLOTS+slot] = (mode == 2'd0) ? seq_ok[group*SLOTS+slot] :
-            (mode == 2'd1) ? ok_pair : ok_all;
-      end
-    end
-  endgenerate
-
   generate
     for (group = 0; group < GROUPS; group = group + 1) begin : g_group
+      // the groups combine their stop decisions themselves, so the flags pass here as wires
+      wire [3*SLOTS-1:0] peer_ok = {
+        seq_ok[(group^3)*SLOTS+:SLOTS], seq_ok[(group^2)*SLOTS+:SLOTS], seq_ok[(group^1)*SLOTS+:SLOTS]
+      };
+
       hhb_ldpc_group #(
           .SLOTS      (SLOTS),
           .GROUP_LANES(GROUP_LANES),
@@ -175,9 +162,8 @@ module hhb_ldpc_core #(
           .hd_col       (hd_col),
           .rot_data     (rot_out[group*GROUP_W+:GROUP_W]),
           .inv_data     (inv_out[group*GROUP_W+:GROUP_W]),
-          .comb_ok      (comb_ok[group*SLOTS+:SLOTS]),
+          .peer_ok      (peer_ok),
           .ok           (seq_ok[group*SLOTS+:SLOTS]),
-          .slot_mode    (seq_slot_mode[group*SLOTS*2+:SLOTS*2]),
           .degree_max   (degree_max[group*EDGE_W+:EDGE_W]),
           .min_shift    (seq_min_shift[group*SHIFT_W+:SHIFT_W]),
           .min_mode     (seq_min_mode[group*2+:2]),

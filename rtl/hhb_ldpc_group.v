@@ -34,9 +34,8 @@ module hhb_ldpc_group #(
     input  wire [            COL_W-1:0] hd_col,
     input  wire [  GROUP_LANES*P_W-1:0] rot_data,
     input  wire [  GROUP_LANES*P_W-1:0] inv_data,
-    input  wire [            SLOTS-1:0] comb_ok,
+    input  wire [          3*SLOTS-1:0] peer_ok,
     output wire [            SLOTS-1:0] ok,
-    output wire [          SLOTS*2-1:0] slot_mode,
     output wire [           EDGE_W-1:0] degree_max,
     output wire [          SHIFT_W-1:0] min_shift,
     output wire [                  1:0] min_mode,
@@ -74,7 +73,11 @@ module hhb_ldpc_group #(
   genvar lane;
 
   wire parity_zero;
+  wire parity_zero_next;
   wire changed_any;
+  wire changed_any_next;
+  wire [SLOTS*2-1:0] slot_mode;
+  wire [SLOTS-1:0] comb_ok;
   wire [SIGN_ADDR_W-1:0] min_sign_addr;
   wire [SIGN_ADDR_W-1:0] upd_sign_addr;
   wire [GROUP_LANES-1:0] sign_rd_data;
@@ -164,8 +167,10 @@ module hhb_ldpc_group #(
       .load_offset   (load_offset),
       .free_start    (free_start),
       .free_slot     (free_slot),
-      .parity_zero   (parity_zero),
-      .changed_any   (changed_any),
+      .parity_zero     (parity_zero),
+      .parity_zero_next(parity_zero_next),
+      .changed_any     (changed_any),
+      .changed_any_next(changed_any_next),
       .ok            (ok),
       .comb_ok       (comb_ok),
       .degree_max    (degree_max),
@@ -223,10 +228,26 @@ module hhb_ldpc_group #(
 
       assign post_rd_data[slot_index*GROUP_W+:GROUP_W] = rd_word;
 
-      // hard decisions for retirement
+      // hard decisions for retirement, registered because the macro's clock-to-output
+      // alone exceeds the output budget
+      reg [GROUP_LANES-1:0] hd_reg;
+
       for (lane = 0; lane < GROUP_LANES; lane = lane + 1) begin : g_hd
-        assign hd_data[slot_index*GROUP_LANES+lane] = rd_word[lane*P_W+P_W-1];
+        always @(posedge clk) begin
+          hd_reg[lane] <= rd_word[lane*P_W+P_W-1];
+        end
       end
+
+      assign hd_data[slot_index*GROUP_LANES+:GROUP_LANES] = hd_reg;
+
+      // stop decision over the groups of the codeword, peers 0, 1 and 2 being the groups
+      // whose index differs in bit 0, bit 1 and both
+      wire [1:0] mode = slot_mode[slot_index*2+:2];
+      wire own_ok = ok[slot_index];
+      wire pair_ok = own_ok && peer_ok[0*SLOTS+slot_index];
+      wire all_ok = pair_ok && peer_ok[1*SLOTS+slot_index] && peer_ok[2*SLOTS+slot_index];
+
+      assign comb_ok[slot_index] = (mode == 2'd0) ? own_ok : (mode == 2'd1) ? pair_ok : all_ok;
     end
   endgenerate
 
@@ -259,13 +280,15 @@ module hhb_ldpc_group #(
       .mn_word       (mn_word),
       .mn_wr_data    (mn_wr_data),
       .parity_zero   (parity_zero),
+      .parity_zero_next(parity_zero_next),
       .upd_issue     (upd_issue),
       .upd_edge      (upd_issue_edge),
       .upd_slot      (~win_parity),
       .upd_data      (upd_data),
       .upd_sign      (upd_sign),
       .upd_sign_valid(upd_sign_valid),
-      .changed_any   (changed_any)
+      .changed_any   (changed_any),
+      .changed_any_next(changed_any_next)
   );
 
   // message signs, one word per slot and edge, read in the search and written in the update

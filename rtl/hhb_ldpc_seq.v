@@ -27,7 +27,9 @@ module hhb_ldpc_seq #(
     input  wire                   free_start,
     input  wire                   free_slot,
     input  wire                   parity_zero,
+    input  wire                   parity_zero_next,
     input  wire                   changed_any,
+    input  wire                   changed_any_next,
     output wire [            1:0] ok,
     input  wire [            1:0] comb_ok,
     output wire [     EDGE_W-1:0] degree_max,
@@ -85,6 +87,7 @@ module hhb_ldpc_seq #(
   reg [EDGE_W-1:0] deg_upd_reg;
   reg [MIN_ADDR_W-1:0] mn_rd_base_reg;
   reg [MIN_ADDR_W-1:0] mn_wr_base_reg;
+  reg [EDGE_W-1:0] degree_max_reg;
 
   wire min_slot = win_parity;
   wire upd_slot = ~win_parity;
@@ -164,7 +167,18 @@ module hhb_ldpc_seq #(
 
   wire [EDGE_W-1:0] deg_min_now = act_min_now ? min_rom_degree : {EDGE_W{1'b0}};
   wire [EDGE_W-1:0] deg_upd_now = act_upd_now ? upd_rom_degree : {EDGE_W{1'b0}};
-  assign degree_max = (deg_min_now > deg_upd_now) ? deg_min_now : deg_upd_now;
+  wire [EDGE_W-1:0] deg_max_now = (deg_min_now > deg_upd_now) ? deg_min_now : deg_upd_now;
+
+  // the window controller takes the degree in count 1, so it leaves a register
+  always @(posedge clk) begin
+    if (rst) begin
+      degree_max_reg <= {EDGE_W{1'b0}};
+    end else if (win_start) begin
+      degree_max_reg <= deg_max_now;
+    end
+  end
+
+  assign degree_max = degree_max_reg;
 
   always @(posedge clk) begin
     if (rst) begin
@@ -244,15 +258,80 @@ module hhb_ldpc_seq #(
       reg slot_parity_ok_reg;
       reg slot_changed_reg;
       reg slot_pass_reg;
+      reg slot_ok_reg;
+      reg slot_idle_reg;
+      reg slot_done_reg;
+
+      reg [2:0] state_next;
+      reg [LAYER_W-1:0] layer_next;
+      reg [BASE_W-1:0] edge_base_next;
+      reg [ITER_W-1:0] iter_next;
+      reg pending_next;
+      reg parity_ok_next;
+      reg changed_next;
+      reg pass_next;
 
       wire is_min = (min_slot == slot);
       wire searched = win_end && is_min && act_min_reg;
       wire updated = win_end && !is_min && act_upd_reg;
       wire at_last = (slot_layer_reg == last_layer(slot_rate_reg));
-      wire [ITER_W-1:0] iter_next = slot_iter_reg + 1'b1;
+      wire [ITER_W-1:0] iter_inc = slot_iter_reg + 1'b1;
 
-      assign ok[slot] = (slot_state_reg == ST_CHECK) ? (slot_parity_ok_reg && parity_zero) :
-          (slot_parity_ok_reg && !slot_changed_reg && !changed_any);
+      always @(*) begin
+        state_next     = slot_state_reg;
+        layer_next     = slot_layer_reg;
+        edge_base_next = slot_edge_base_reg;
+        iter_next      = slot_iter_reg;
+        pending_next   = slot_pending_reg;
+        parity_ok_next = slot_parity_ok_reg;
+        changed_next   = slot_changed_reg;
+        pass_next      = slot_pass_reg;
+        if (load_start && (load_slot == slot)) begin
+          state_next     = ST_LOAD;
+          layer_next     = {LAYER_W{1'b0}};
+          edge_base_next = {BASE_W{1'b0}};
+          iter_next      = {ITER_W{1'b0}};
+          pending_next   = 1'b0;
+          parity_ok_next = 1'b1;
+          changed_next   = 1'b0;
+          pass_next      = 1'b0;
+        end else if (load_done && (done_slot == slot)) begin
+          state_next = ST_DECODE;
+        end else if (free_start && (free_slot == slot)) begin
+          state_next = ST_IDLE;
+        end else if (searched && (slot_state_reg == ST_DECODE)) begin
+          pending_next   = 1'b1;
+          parity_ok_next = slot_parity_ok_reg && parity_zero;
+        end else if (searched) begin
+          // final check pass, reads only
+          parity_ok_next = slot_parity_ok_reg && parity_zero;
+          if (at_last) begin
+            state_next = ST_DONE;
+            pass_next  = comb_ok[slot];
+          end else begin
+            layer_next = slot_layer_reg + 1'b1;
+          end
+        end else if (updated) begin
+          pending_next = 1'b0;
+          if (at_last) begin
+            iter_next      = iter_inc;
+            layer_next     = {LAYER_W{1'b0}};
+            edge_base_next = {BASE_W{1'b0}};
+            parity_ok_next = 1'b1;
+            changed_next   = 1'b0;
+            if (comb_ok[slot]) begin
+              state_next = ST_DONE;
+              pass_next  = 1'b1;
+            end else if (iter_inc >= slot_max_iter_reg) begin
+              state_next = ST_CHECK;
+            end
+          end else begin
+            layer_next     = slot_layer_reg + 1'b1;
+            edge_base_next = slot_edge_base_reg + {{(BASE_W - EDGE_W) {1'b0}}, deg_upd_reg};
+            changed_next   = slot_changed_reg || changed_any;
+          end
+        end
+      end
 
       always @(posedge clk) begin
         if (rst) begin
@@ -264,52 +343,42 @@ module hhb_ldpc_seq #(
           slot_parity_ok_reg <= 1'b1;
           slot_changed_reg   <= 1'b0;
           slot_pass_reg      <= 1'b0;
-        end else if (load_start && (load_slot == slot)) begin
-          slot_state_reg     <= ST_LOAD;
-          slot_layer_reg     <= {LAYER_W{1'b0}};
-          slot_edge_base_reg <= {BASE_W{1'b0}};
-          slot_iter_reg      <= {ITER_W{1'b0}};
-          slot_pending_reg   <= 1'b0;
-          slot_parity_ok_reg <= 1'b1;
-          slot_changed_reg   <= 1'b0;
-          slot_pass_reg      <= 1'b0;
-        end else if (load_done && (done_slot == slot)) begin
-          slot_state_reg <= ST_DECODE;
-        end else if (free_start && (free_slot == slot)) begin
-          slot_state_reg <= ST_IDLE;
-        end else if (searched && (slot_state_reg == ST_DECODE)) begin
-          slot_pending_reg   <= 1'b1;
-          slot_parity_ok_reg <= slot_parity_ok_reg && parity_zero;
-        end else if (searched) begin
-          // final check pass, reads only
-          slot_parity_ok_reg <= slot_parity_ok_reg && parity_zero;
-          if (at_last) begin
-            slot_state_reg <= ST_DONE;
-            slot_pass_reg  <= comb_ok[slot];
-          end else begin
-            slot_layer_reg <= slot_layer_reg + 1'b1;
-          end
-        end else if (updated) begin
-          slot_pending_reg <= 1'b0;
-          if (at_last) begin
-            slot_iter_reg      <= iter_next;
-            slot_layer_reg     <= {LAYER_W{1'b0}};
-            slot_edge_base_reg <= {BASE_W{1'b0}};
-            slot_parity_ok_reg <= 1'b1;
-            slot_changed_reg   <= 1'b0;
-            if (comb_ok[slot]) begin
-              slot_state_reg <= ST_DONE;
-              slot_pass_reg  <= 1'b1;
-            end else if (iter_next >= slot_max_iter_reg) begin
-              slot_state_reg <= ST_CHECK;
-            end
-          end else begin
-            slot_layer_reg     <= slot_layer_reg + 1'b1;
-            slot_edge_base_reg <= slot_edge_base_reg + {{(BASE_W - EDGE_W) {1'b0}}, deg_upd_reg};
-            slot_changed_reg   <= slot_changed_reg || changed_any;
-          end
+        end else begin
+          slot_state_reg     <= state_next;
+          slot_layer_reg     <= layer_next;
+          slot_edge_base_reg <= edge_base_next;
+          slot_iter_reg      <= iter_next;
+          slot_pending_reg   <= pending_next;
+          slot_parity_ok_reg <= parity_ok_next;
+          slot_changed_reg   <= changed_next;
+          slot_pass_reg      <= pass_next;
         end
       end
+
+      // status flags and the stop condition leave flops at the group boundary, so each is
+      // taken from the next values of its sources and always equals the condition on the
+      // current ones
+      always @(posedge clk) begin
+        if (rst) begin
+          slot_idle_reg <= 1'b1;
+          slot_done_reg <= 1'b0;
+        end else begin
+          slot_idle_reg <= (state_next == ST_IDLE);
+          slot_done_reg <= (state_next == ST_DONE);
+        end
+      end
+
+      always @(posedge clk) begin
+        if (rst) begin
+          slot_ok_reg <= 1'b1;
+        end else if (state_next == ST_CHECK) begin
+          slot_ok_reg <= parity_ok_next && parity_zero_next;
+        end else begin
+          slot_ok_reg <= parity_ok_next && !changed_next && !changed_any_next;
+        end
+      end
+
+      assign ok[slot] = slot_ok_reg;
 
       // codeword parameters
       always @(posedge clk) begin
@@ -330,8 +399,8 @@ module hhb_ldpc_seq #(
       assign pending_reg[slot] = slot_pending_reg;
       assign edge_base_reg[slot] = slot_edge_base_reg;
 
-      assign slot_idle[slot] = (slot_state_reg == ST_IDLE);
-      assign slot_done[slot] = (slot_state_reg == ST_DONE);
+      assign slot_idle[slot] = slot_idle_reg;
+      assign slot_done[slot] = slot_done_reg;
       assign slot_mode[slot*2+:2] = slot_zsel_reg;
       assign slot_iter[slot*ITER_W+:ITER_W] = slot_iter_reg;
       assign slot_pass[slot] = slot_pass_reg;

@@ -25,7 +25,8 @@ module hhb_ldpc_win #(
   assign win_start = (count_reg == {COUNT_W{1'b0}});
   assign rec_load  = (count_reg == {{(COUNT_W - 1) {1'b0}}, 1'b1});
 
-  // each group's last cycle is kept apart, so the end needs no maximum
+  // each group's last cycle is kept apart, so the end needs no maximum. The degrees come
+  // from group registers in count 1, where no window can end while WIN_EXTRA is 3 or more.
   genvar group;
   generate
     for (group = 0; group < GROUPS; group = group + 1) begin : g_group
@@ -34,7 +35,7 @@ module hhb_ldpc_win #(
       always @(posedge clk) begin
         if (rst) begin
           last_reg[group*COUNT_W+:COUNT_W] <= LAST_EXTRA;
-        end else if (win_start) begin
+        end else if (rec_load) begin
           last_reg[group*COUNT_W+:COUNT_W] <= degree + LAST_EXTRA;
         end
       end

@@ -10,6 +10,7 @@ module hhb_ldpc_chk #(
     input logic clk,
     input logic rst_n,
     input logic soft_rst,
+    input logic unit_rst,
     input logic s_cw_tvalid,
     input logic s_cw_tready,
     input logic [`HHB_CW_BEAT_W-1:0] s_cw_tdata,
@@ -52,8 +53,9 @@ module hhb_ldpc_chk #(
   localparam int ENTRIES = GROUPS * SLOTS;
   localparam int QUEUE = 64;
 
+  // the unit's registers leave reset one cycle after the inputs
   logic rst;
-  assign rst = !rst_n || soft_rst;
+  assign rst = !rst_n || soft_rst || unit_rst;
 
   function automatic int layers(input logic [1:0] rate);
     case (rate)
@@ -95,7 +97,7 @@ module hhb_ldpc_chk #(
       s_job_data
   ));
 
-  // no port takes or offers a transfer while either reset is active
+  // no transfer while either reset is asserted, nor in the cycle after
   a_reset_closed :
   assert property (@(posedge clk)
       rst |-> !s_cw_tready && !s_job_ready && !m_dec_tvalid && !m_job_valid);
@@ -405,6 +407,7 @@ bind hhb_ldpc hhb_ldpc_chk u_hhb_ldpc_chk (
     .clk             (clk),
     .rst_n           (rst_n),
     .soft_rst        (soft_rst),
+    .unit_rst        (rst),
     .s_cw_tvalid     (s_cw_tvalid),
     .s_cw_tready     (s_cw_tready),
     .s_cw_tdata      (s_cw_tdata),

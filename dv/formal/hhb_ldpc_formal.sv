@@ -8,14 +8,14 @@ module hhb_ldpc_formal (
     input logic       done_slot,
     input logic       free_start,
     input logic       free_slot,
-    input logic       parity_zero,
-    input logic       changed_any
+    input logic       parity_zero_next,
+    input logic       changed_any_next
 );
 
   localparam int SLOTS = 2;
   localparam int LAYERS = 4;
   localparam int ITER_LIMIT = 2;
-  localparam int EXTRA = 2;
+  localparam int EXTRA = 3;
   localparam int WINDOW = EXTRA + 1;
   localparam logic [1:0] RATE = 2'd3;
   localparam int AGE_W = 7;
@@ -44,6 +44,15 @@ module hhb_ldpc_formal (
   logic [7:0] mn_rd_addr;
   logic mn_wr_en;
   logic [7:0] mn_wr_addr;
+
+  // the lane array's flags are free, registered as the lane array registers them
+  logic parity_zero;
+  logic changed_any;
+
+  always_ff @(posedge clk) begin
+    parity_zero <= parity_zero_next;
+    changed_any <= !rst && changed_any_next;
+  end
 
   hhb_ldpc_win #(
       .GROUPS(1),
@@ -79,8 +88,10 @@ module hhb_ldpc_formal (
       .load_offset   (4'd0),
       .free_start    (free_start),
       .free_slot     (free_slot),
-      .parity_zero   (parity_zero),
-      .changed_any   (changed_any),
+      .parity_zero     (parity_zero),
+      .parity_zero_next(parity_zero_next),
+      .changed_any     (changed_any),
+      .changed_any_next(changed_any_next),
       .ok            (ok),
       .comb_ok       (ok),
       .degree_max    (degree_max),
@@ -137,6 +148,7 @@ module hhb_ldpc_formal (
   // windows never outgrow the pipeline of one layer
   always @(posedge clk) begin
     if (!rst) begin
+      assert (degree_max <= 5'(WINDOW - EXTRA));
       assert (u_win.last_reg >= 6'(EXTRA - 1) && u_win.last_reg <= 6'(WINDOW - 1));
       assert (win_start || win_count <= u_win.last_reg);
       assert (win_count < 6'(WINDOW));
@@ -182,6 +194,20 @@ module hhb_ldpc_formal (
       assign check_progress = AGE_W'(2 * LAYERS * int'(iter) + 2 * int'(layer));
       assign own_window = (win_parity == k);
       assign acting = own_window ? u_seq.act_min_reg : u_seq.act_upd_reg;
+
+      // the stop flag leaves a flop and equals the condition on the slot's current state
+      logic ok_now;
+      assign ok_now = (state[k] == ST_CHECK) ?
+          (u_seq.g_slot[k].slot_parity_ok_reg && parity_zero) :
+          (u_seq.g_slot[k].slot_parity_ok_reg && !u_seq.g_slot[k].slot_changed_reg && !changed_any);
+
+      always @(posedge clk) begin
+        if (!rst) begin
+          assert (ok[k] == ok_now);
+          assert (slot_idle[k] == (state[k] == ST_IDLE));
+          assert (slot_done[k] == (state[k] == ST_DONE));
+        end
+      end
 
       // cycles and window ends since the load finished
       always_ff @(posedge clk) begin

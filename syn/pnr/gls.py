@@ -31,7 +31,6 @@ WALL_FACTOR = 6
 # is not on the block's ports
 SLOT_CHECKS = {
     "hhb_ldpc_group": {
-        "slot_mode": ("2", "!slot_idle[slot]"),
         "hd_data": ("GROUP_LANES", "slot_done[slot]"),
     },
 }

@@ -121,7 +121,7 @@ produced it. Targets are the requirements' figures.
 | Timing-loop BnTs, bit-accurate model, 2,000 ppm rate step, 32 and 600 LSB rms | within 10 % | -8.1, -8.3, -7.2 % and -7.9, -8.1, -6.9 % | `make measure` |
 | Required Es/N0 at FER 1e-2, QPSK 1/2, Z = 128, RTL against floating-point model, 2,000 bursts per point | within 0.3 dB | 1.73 dB against 1.71 dB, 0.02 dB (measured in an earlier revision; the decoder changes since, the group module and the narrower job record, leave every decoder case bit exact) | `make fer` |
 | The same at 200 bursts per point | within 0.3 dB | 1.75 dB against 1.68 dB, 0.07 dB | `make test` (`fer.py --bursts 200`) |
-| Decoder cycles per codeword, 16APSK 5/6, every codeword at 16 iterations (Z = 32, 64, 128) | at most 768, 1,536, 3,072 | 538, 1,066, 2,075 | `make test` (`ldpc_rate56_*`) |
+| Decoder cycles per codeword, 16APSK 5/6, every codeword at 16 iterations (Z = 32, 64, 128) | at most 768, 1,536, 3,072 | 538, 1,058, 2,075 | `make test` (`ldpc_rate56_*`) |
 | Holding `m_axis` low with back-to-back bursts (20, 2.5, 0.3125 Msym/s) | no sample lost inside the bound of the output chapter; OVF and record flags as specified past it | 1,024, 8,192 and 32,768 clocks held without loss; past the bound at 20 and 2.5 Msym/s sticky OVF, OVF records as specified, later bursts bit exact | `make test` (`bp_hold_*_20`, `bp_hold_inside_2_5`), `make regress` (`bp_hold_inside_0_3125`, `bp_hold_past_2_5`) |
 | Back-to-back one-codeword 16APSK bursts at 20 Msym/s, 128-symbol unique word, 8-symbol guard | no overflow | pass 2 at 699 interpolants in 791 clocks, buffer peak 390 of 1,024 samples | `make test` (`throughput`) |
 | The same with a 64-symbol search window | no overflow | 1,091 interpolants in 1,233 clocks, peak 521 | `make regress` (`throughput_search64`) |
