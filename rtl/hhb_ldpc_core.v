@@ -123,7 +123,9 @@ module hhb_ldpc_core #(
     for (group = 0; group < GROUPS; group = group + 1) begin : g_group
       // the groups combine their stop decisions themselves, so the flags pass here as wires
       wire [3*SLOTS-1:0] peer_ok = {
-        seq_ok[(group^3)*SLOTS+:SLOTS], seq_ok[(group^2)*SLOTS+:SLOTS], seq_ok[(group^1)*SLOTS+:SLOTS]
+        seq_ok[(group^3)*SLOTS+:SLOTS],
+        seq_ok[(group^2)*SLOTS+:SLOTS],
+        seq_ok[(group^1)*SLOTS+:SLOTS]
       };
 
       hhb_ldpc_group #(
