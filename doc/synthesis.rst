@@ -859,27 +859,27 @@ and job port).
      - ``rst_n``, ``soft_rst``
      - ``m_dec_tvalid``
      - 0.625 ns
-     - 0.769 ns
+     - 0.396 ns
    * - ``hhb_ldpc``
      - ``rst_n``, ``soft_rst``
      - ``m_job_valid``
      - 0.625 ns
-     - 0.542 ns
+     - 0.447 ns
    * - ``hhb_ldpc``
      - ``s_cw_tkind``
      - ``s_cw_tready``
      - 1.875 ns
-     - 1.030 ns
+     - 0.818 ns
    * - ``hhb_ldpc``
      - ``rst_n``, ``soft_rst``
      - ``s_cw_tready``
      - 3.750 ns
-     - 0.500 ns
+     - 0.617 ns
    * - ``hhb_ldpc``
      - ``rst_n``, ``soft_rst``
      - ``s_job_ready``
      - 3.750 ns
-     - 0.365 ns
+     - 0.503 ns
    * - ``hhb_out``
      - ``soft_rst``
      - ``s_dec_tready``
@@ -912,8 +912,9 @@ resets and the due time of a valid, and ``busy`` of ``hhb_acq`` has the same
 budget. The paths to ``m_smp_tvalid`` of ``hhb_rsmp``, to ``m_mf_tvalid`` and
 ``m_res_valid`` of ``hhb_tim``, to ``busy``, ``m_job_valid``, ``m_sym_tvalid``
 and ``m_uw_valid`` of ``hhb_acq``, to ``m_job_valid`` and ``m_res_valid`` of
-``hhb_trk``, to ``m_cw_tvalid`` and ``m_job_valid`` of ``hhb_dil`` and to
-``m_dec_tvalid`` of ``hhb_ldpc`` exceed it before placement.
+``hhb_trk`` and to ``m_cw_tvalid`` and ``m_job_valid`` of ``hhb_dil`` exceed it
+before placement. The decoder gates its valids with the reset inputs alone
+(`Decoder`, section Resets), and its two paths fit the budget.
 
 Flow settings
 ~~~~~~~~~~~~~
