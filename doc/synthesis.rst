@@ -1145,8 +1145,8 @@ is idle, which is 0 but evaluates to X from an unknown start. The lane counter
 is now reset, and ``make gls BLOCK=hhb_dil`` on the netlist of the second
 attempt passes ``dil_stall`` bit for bit, with no X on any output after reset.
 
-The first layout of ``hhb_ldpc_group`` did not finish global routing. At its
-clock tree it missed setup by 4.52 ns (total -188.89 ns) on port paths, while
+The first layout of ``hhb_ldpc_group`` (``make pnr BLOCK=hhb_ldpc_group``) did
+not finish global routing. At its clock tree it missed setup by 4.52 ns (total -188.89 ns) on port paths, while
 its worst path between registers had +0.19 ns. ``degree_max`` was computed
 without a register from ``win_parity`` and the other window inputs, which
 arrive at 5.625 ns, and was due at 4.375 ns. ``hd_data`` came straight from the
