@@ -1146,19 +1146,19 @@ is now reset, and ``make gls BLOCK=hhb_dil`` on the netlist of the second
 attempt passes ``dil_stall`` bit for bit, with no X on any output after reset.
 
 The first layout of ``hhb_ldpc_group`` (``make pnr BLOCK=hhb_ldpc_group``) did
-not finish global routing. At its clock tree it missed setup by 4.52 ns (total -188.89 ns) on port paths, while
-its worst path between registers had +0.19 ns. ``degree_max`` was computed
-without a register from ``win_parity`` and the other window inputs, which
-arrive at 5.625 ns, and was due at 4.375 ns. ``hd_data`` came straight from the
-posterior macros, whose clock-to-output is 5.3 ns at the slow corner. Every
-output of the group is now driven by a register (`Decoder`, section Lane groups
-and slots), and ``make ports SYNTH_TOP=hhb_ldpc_group`` finds no path from an
-input port to an output port. The global router of that run was still removing
-overflow after 86 extra iterations. The 20 macros and their halos took 1.85 mm2
-of the 3.10 mm2 core of the 1800 x 1800 um die, and the congestion was
-horizontal, in the channels between the macros, which are 700 to 785 um wide
-and 64 to 137 um high. The die of the block is therefore 2300 x 2300 um in
-``syn/pnr/blocks.txt``.
+not finish global routing. At its clock tree it missed setup by 4.52 ns (total
+-188.89 ns) on port paths, while its worst path between registers had +0.19 ns.
+``degree_max`` was computed without a register from ``win_parity`` and the
+other window inputs, which arrive at 5.625 ns, and was due at 4.375 ns.
+``hd_data`` came straight from the posterior macros, whose clock-to-output is
+5.3 ns at the slow corner. Every output of the group is now driven by a
+register (`Decoder`, section Lane groups and slots), and ``make ports
+SYNTH_TOP=hhb_ldpc_group`` finds no path from an input port to an output port.
+The global router of that run was still removing overflow after 86 extra
+iterations. The 20 macros and their halos took 1.85 mm2 of the 3.10 mm2 core of
+the 1800 x 1800 um die, and the congestion was horizontal, in the channels
+between the macros, which are 700 to 785 um wide and 64 to 137 um high. The die
+of the block is therefore 2300 x 2300 um in ``syn/pnr/blocks.txt``.
 
 ``make gls BLOCK=hhb_ldpc_group`` on the synthesized netlist of that run passes
 ``ldpc_short`` bit for bit in 36 minutes, with no X on a control output after
