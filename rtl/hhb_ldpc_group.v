@@ -34,9 +34,8 @@ module hhb_ldpc_group #(
     input  wire [            COL_W-1:0] hd_col,
     input  wire [  GROUP_LANES*P_W-1:0] rot_data,
     input  wire [  GROUP_LANES*P_W-1:0] inv_data,
-    input  wire [            SLOTS-1:0] comb_ok,
+    input  wire [          3*SLOTS-1:0] peer_ok,
     output wire [            SLOTS-1:0] ok,
-    output wire [          SLOTS*2-1:0] slot_mode,
     output wire [           EDGE_W-1:0] degree_max,
     output wire [          SHIFT_W-1:0] min_shift,
     output wire [                  1:0] min_mode,
@@ -74,7 +73,11 @@ module hhb_ldpc_group #(
   genvar lane;
 
   wire parity_zero;
+  wire parity_zero_next;
   wire changed_any;
+  wire changed_any_next;
+  wire [SLOTS*2-1:0] slot_mode;
+  wire [SLOTS-1:0] comb_ok;
   wire [SIGN_ADDR_W-1:0] min_sign_addr;
   wire [SIGN_ADDR_W-1:0] upd_sign_addr;
   wire [GROUP_LANES-1:0] sign_rd_data;
@@ -148,52 +151,54 @@ module hhb_ldpc_group #(
       .MIN_ADDR_W (MIN_ADDR_W),
       .MIN_WORDS  (MIN_WORDS)
   ) u_seq (
-      .clk           (clk),
-      .rst           (rst),
-      .win_start     (win_start),
-      .win_end       (win_end),
-      .win_parity    (win_parity),
-      .win_count     (win_count),
-      .load_start    (load_start),
-      .load_done     (wr_last),
-      .done_slot     (wr_slot),
-      .load_slot     (load_slot),
-      .load_rate     (load_rate),
-      .load_zsel     (load_zsel),
-      .load_max_iter (load_max_iter),
-      .load_offset   (load_offset),
-      .free_start    (free_start),
-      .free_slot     (free_slot),
-      .parity_zero   (parity_zero),
-      .changed_any   (changed_any),
-      .ok            (ok),
-      .comb_ok       (comb_ok),
-      .degree_max    (degree_max),
-      .min_valid     (min_valid),
-      .min_edge      (min_edge),
-      .min_col       (min_col),
-      .min_shift     (min_shift),
-      .min_mode      (min_mode),
-      .upd_issue     (upd_issue),
-      .upd_issue_edge(upd_issue_edge),
-      .upd_valid     (upd_valid),
-      .upd_col       (upd_col),
-      .upd_shift     (upd_shift),
-      .upd_mode      (upd_mode),
-      .min_sign_addr (min_sign_addr),
-      .upd_sign_addr (upd_sign_addr),
-      .mn_rd_en      (mn_rd_en),
-      .mn_rd_addr    (mn_rd_addr),
-      .mn_wr_en      (mn_wr_en),
-      .mn_wr_addr    (mn_wr_addr),
-      .mn_word       (mn_word),
-      .first_iter    (first_iter),
-      .min_offset    (min_offset),
-      .slot_idle     (slot_idle),
-      .slot_done     (slot_done),
-      .slot_mode     (slot_mode),
-      .slot_iter     (slot_iter),
-      .slot_pass     (slot_pass)
+      .clk             (clk),
+      .rst             (rst),
+      .win_start       (win_start),
+      .win_end         (win_end),
+      .win_parity      (win_parity),
+      .win_count       (win_count),
+      .load_start      (load_start),
+      .load_done       (wr_last),
+      .done_slot       (wr_slot),
+      .load_slot       (load_slot),
+      .load_rate       (load_rate),
+      .load_zsel       (load_zsel),
+      .load_max_iter   (load_max_iter),
+      .load_offset     (load_offset),
+      .free_start      (free_start),
+      .free_slot       (free_slot),
+      .parity_zero     (parity_zero),
+      .parity_zero_next(parity_zero_next),
+      .changed_any     (changed_any),
+      .changed_any_next(changed_any_next),
+      .ok              (ok),
+      .comb_ok         (comb_ok),
+      .degree_max      (degree_max),
+      .min_valid       (min_valid),
+      .min_edge        (min_edge),
+      .min_col         (min_col),
+      .min_shift       (min_shift),
+      .min_mode        (min_mode),
+      .upd_issue       (upd_issue),
+      .upd_issue_edge  (upd_issue_edge),
+      .upd_valid       (upd_valid),
+      .upd_col         (upd_col),
+      .upd_shift       (upd_shift),
+      .upd_mode        (upd_mode),
+      .min_sign_addr   (min_sign_addr),
+      .upd_sign_addr   (upd_sign_addr),
+      .mn_rd_en        (mn_rd_en),
+      .mn_rd_addr      (mn_rd_addr),
+      .mn_wr_en        (mn_wr_en),
+      .mn_wr_addr      (mn_wr_addr),
+      .mn_word         (mn_word),
+      .first_iter      (first_iter),
+      .min_offset      (min_offset),
+      .slot_idle       (slot_idle),
+      .slot_done       (slot_done),
+      .slot_mode       (slot_mode),
+      .slot_iter       (slot_iter),
+      .slot_pass       (slot_pass)
   );
 
   generate
@@ -223,10 +228,26 @@ module hhb_ldpc_group #(
 
       assign post_rd_data[slot_index*GROUP_W+:GROUP_W] = rd_word;
 
-      // hard decisions for retirement
+      // hard decisions for retirement, registered because the macro's clock-to-output
+      // alone exceeds the output budget
+      reg [GROUP_LANES-1:0] hd_reg;
+
       for (lane = 0; lane < GROUP_LANES; lane = lane + 1) begin : g_hd
-        assign hd_data[slot_index*GROUP_LANES+lane] = rd_word[lane*P_W+P_W-1];
+        always @(posedge clk) begin
+          hd_reg[lane] <= rd_word[lane*P_W+P_W-1];
+        end
       end
+
+      assign hd_data[slot_index*GROUP_LANES+:GROUP_LANES] = hd_reg;
+
+      // stop decision over the groups of the codeword, peers 0, 1 and 2 being the groups
+      // whose index differs in bit 0, bit 1 and both
+      wire [1:0] mode = slot_mode[slot_index*2+:2];
+      wire own_ok = ok[slot_index];
+      wire pair_ok = own_ok && peer_ok[0*SLOTS+slot_index];
+      wire all_ok = pair_ok && peer_ok[1*SLOTS+slot_index] && peer_ok[2*SLOTS+slot_index];
+
+      assign comb_ok[slot_index] = (mode == 2'd0) ? own_ok : (mode == 2'd1) ? pair_ok : all_ok;
     end
   endgenerate
 
@@ -241,31 +262,33 @@ module hhb_ldpc_group #(
       .MIN_WORD_W(MIN_WORD_W),
       .MIN_WORDS (MIN_WORDS)
   ) u_cnu (
-      .clk           (clk),
-      .rst           (rst),
-      .win_start     (win_start),
-      .win_end       (win_end),
-      .rec_load      (rec_load),
-      .first_iter    (first_iter),
-      .offset        (min_offset),
-      .min_valid     (min_valid_pipe[3]),
-      .msg_edge      (edge_d_reg),
-      .min_edge      (edge_e_reg),
-      .min_slot      (win_parity),
-      .min_data      (rot_data),
-      .sign_rd_data  (sign_rd_data),
-      .mn_rd_valid   (mn_rd_valid_reg),
-      .mn_rd_data    (mn_rd_data),
-      .mn_word       (mn_word),
-      .mn_wr_data    (mn_wr_data),
-      .parity_zero   (parity_zero),
-      .upd_issue     (upd_issue),
-      .upd_edge      (upd_issue_edge),
-      .upd_slot      (~win_parity),
-      .upd_data      (upd_data),
-      .upd_sign      (upd_sign),
-      .upd_sign_valid(upd_sign_valid),
-      .changed_any   (changed_any)
+      .clk             (clk),
+      .rst             (rst),
+      .win_start       (win_start),
+      .win_end         (win_end),
+      .rec_load        (rec_load),
+      .first_iter      (first_iter),
+      .offset          (min_offset),
+      .min_valid       (min_valid_pipe[3]),
+      .msg_edge        (edge_d_reg),
+      .min_edge        (edge_e_reg),
+      .min_slot        (win_parity),
+      .min_data        (rot_data),
+      .sign_rd_data    (sign_rd_data),
+      .mn_rd_valid     (mn_rd_valid_reg),
+      .mn_rd_data      (mn_rd_data),
+      .mn_word         (mn_word),
+      .mn_wr_data      (mn_wr_data),
+      .parity_zero     (parity_zero),
+      .parity_zero_next(parity_zero_next),
+      .upd_issue       (upd_issue),
+      .upd_edge        (upd_issue_edge),
+      .upd_slot        (~win_parity),
+      .upd_data        (upd_data),
+      .upd_sign        (upd_sign),
+      .upd_sign_valid  (upd_sign_valid),
+      .changed_any     (changed_any),
+      .changed_any_next(changed_any_next)
   );
 
   // message signs, one word per slot and edge, read in the search and written in the update
