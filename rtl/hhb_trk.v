@@ -33,7 +33,8 @@ module hhb_trk (
   localparam integer JOB_DEPTH = 2;
   localparam integer JOB_LEVEL_W = 2;
   localparam integer OUT_DEPTH = 32;
-  localparam integer OUT_LEVEL_W = 6;
+  localparam integer QUEUE_DEPTH = OUT_DEPTH - 1;
+  localparam integer QUEUE_LEVEL_W = 5;
   localparam integer OUT_W = KIND_W + LLR_BEAT_W;
   localparam integer CREDIT_W = 6;
   localparam integer INFO_W = KIND_W + 2;
@@ -45,19 +46,37 @@ module hhb_trk (
   localparam integer INFO_PILOT = 1;
   localparam integer INFO_KIND_LSB = 2;
 
-  wire                   rst = !rst_n || soft_rst;
+  // The registers leave reset one cycle after the reset inputs, from a flop,
+  // and the input ports stay closed until then. A reset input arrives at 30 %
+  // of the period and the valids are due at 35 %, so the valids are gated by
+  // the reset inputs alone and their registers are cleared from the first
+  // reset cycle.
+  wire rst_in;
+  wire rst;
+  wire valid_rst;
+  wire port_open;
+
+  hhb_rst_port u_rst (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .soft_rst (soft_rst),
+      .rst_in   (rst_in),
+      .rst      (rst),
+      .valid_rst(valid_rst),
+      .port_open(port_open)
+  );
 
   // job queue
-  wire                   job_valid;
-  wire                   job_fifo_ready;
-  wire [      JOB_W-1:0] job_head;
-  wire                   job_pop;
+  wire                     job_valid;
+  wire                     job_fifo_ready;
+  wire [        JOB_W-1:0] job_head;
+  wire                     job_pop;
 
   // queue levels and the output queue ready are observed by the checker only
   /* verilator lint_off UNUSEDSIGNAL */
-  wire [JOB_LEVEL_W-1:0] job_level;
-  wire                   out_fifo_ready;
-  wire [OUT_LEVEL_W-1:0] out_level;
+  wire [  JOB_LEVEL_W-1:0] job_level;
+  wire                     out_fifo_ready;
+  wire [QUEUE_LEVEL_W-1:0] out_level;
   /* verilator lint_on UNUSEDSIGNAL */
 
   hhb_fifo #(
@@ -67,7 +86,7 @@ module hhb_trk (
   ) u_job_fifo (
       .clk    (clk),
       .rst    (rst),
-      .s_valid(s_job_valid && !rst),
+      .s_valid(s_job_valid && port_open),
       .s_ready(job_fifo_ready),
       .s_data (s_job_data),
       .m_valid(job_valid),
@@ -76,7 +95,7 @@ module hhb_trk (
       .level  (job_level)
   );
 
-  assign s_job_ready = job_fifo_ready && !rst;
+  assign s_job_ready = job_fifo_ready && port_open;
 
   // job of the burst in progress, whose ring ratio was read at the queue head
   /* verilator lint_off UNUSEDSIGNAL */
@@ -95,6 +114,8 @@ module hhb_trk (
   // input control
   wire eob_pending;
   wire credit_ok;
+  wire credit_ok_next;
+  wire admit_next;
   wire setup_done;
   wire burst_start;
   wire trunc;
@@ -106,31 +127,34 @@ module hhb_trk (
   wire ctrl_active;
 
   hhb_trk_ctrl u_ctrl (
-      .clk         (clk),
-      .rst         (rst),
-      .s_sym_tvalid(s_sym_tvalid),
-      .s_sym_tready(s_sym_tready),
-      .s_sym_tdata (s_sym_tdata),
-      .s_sym_tkind (s_sym_tkind),
-      .job_valid   (job_valid),
-      .eob_pending (eob_pending),
-      .credit_ok   (credit_ok),
-      .setup_done  (setup_done),
-      .mod         (work_mod),
-      .zsel        (work_job_reg[`HHB_ACQ_JOB_ZSEL]),
-      .ncw         (work_job_reg[`HHB_ACQ_JOB_NCW]),
-      .pilot_np    (work_job_reg[`HHB_ACQ_JOB_PILOT_NP]),
-      .pilot_lp    (work_job_reg[`HHB_ACQ_JOB_PILOT_LP]),
-      .empty       (work_empty),
-      .job_pop     (job_pop),
-      .burst_start (burst_start),
-      .trunc       (trunc),
-      .p_valid     (p_valid),
-      .p_kind      (p_kind),
-      .p_pilot     (p_pilot),
-      .p_fill      (p_fill),
-      .p_data      (p_data),
-      .active      (ctrl_active)
+      .clk           (clk),
+      .rst           (rst),
+      .port_open     (port_open),
+      .s_sym_tvalid  (s_sym_tvalid),
+      .s_sym_tready  (s_sym_tready),
+      .s_sym_tdata   (s_sym_tdata),
+      .s_sym_tkind   (s_sym_tkind),
+      .job_valid     (job_valid),
+      .eob_pending   (eob_pending),
+      .credit_ok     (credit_ok),
+      .credit_ok_next(credit_ok_next),
+      .setup_done    (setup_done),
+      .mod           (work_mod),
+      .zsel          (work_job_reg[`HHB_ACQ_JOB_ZSEL]),
+      .ncw           (work_job_reg[`HHB_ACQ_JOB_NCW]),
+      .pilot_np      (work_job_reg[`HHB_ACQ_JOB_PILOT_NP]),
+      .pilot_lp      (work_job_reg[`HHB_ACQ_JOB_PILOT_LP]),
+      .empty         (work_empty),
+      .job_pop       (job_pop),
+      .burst_start   (burst_start),
+      .trunc         (trunc),
+      .admit_next    (admit_next),
+      .p_valid       (p_valid),
+      .p_kind        (p_kind),
+      .p_pilot       (p_pilot),
+      .p_fill        (p_fill),
+      .p_data        (p_data),
+      .active        (ctrl_active)
   );
 
   // ring radii of the burst
@@ -279,32 +303,56 @@ module hhb_trk (
     endcase
   end
 
-  wire             out_valid;
+  // The oldest beat waits in a register at the port and the rest in the
+  // queue behind it, so the llr port is driven from flops. A beat goes straight
+  // to the port register when the queue is empty, which keeps the latency of a
+  // plain queue.
+  reg              beat_valid_reg;
+  reg  [OUT_W-1:0] beat_reg;
   wire             out_pop;
-  wire [OUT_W-1:0] out_head;
+  wire             queue_valid;
+  wire [OUT_W-1:0] queue_head;
+  wire             beat_load = !beat_valid_reg || out_pop;
+  wire             queue_pop = beat_load && queue_valid;
+  wire             queue_push = out_push && !(beat_load && !queue_valid);
 
   hhb_fifo #(
       .WIDTH  (OUT_W),
-      .DEPTH  (OUT_DEPTH),
-      .LEVEL_W(OUT_LEVEL_W)
+      .DEPTH  (QUEUE_DEPTH),
+      .LEVEL_W(QUEUE_LEVEL_W)
   ) u_out_fifo (
       .clk    (clk),
       .rst    (rst),
-      .s_valid(out_push),
+      .s_valid(queue_push),
       .s_ready(out_fifo_ready),
       .s_data (out_entry),
-      .m_valid(out_valid),
-      .m_ready(out_pop),
-      .m_data (out_head),
+      .m_valid(queue_valid),
+      .m_ready(queue_pop),
+      .m_data (queue_head),
       .level  (out_level)
   );
+
+  wire [OUT_W-1:0] beat_fill = queue_valid ? queue_head : out_entry;
+  wire beat_valid_next = beat_load ? (queue_valid || out_push) : beat_valid_reg;
+
+  always @(posedge clk) begin
+    if (beat_load) begin
+      beat_reg <= beat_fill;
+    end
+    if (valid_rst) begin
+      beat_valid_reg <= 1'b0;
+    end else begin
+      beat_valid_reg <= beat_valid_next;
+    end
+  end
 
   // admission credit covers the datapath and the output queue
   reg [CREDIT_W-1:0] credit_reg;
 
   wire admit = p_valid;
-  wire [CREDIT_W-1:0] credit_next = credit_reg + {{(CREDIT_W - 1) {1'b0}}, admit} -
-      {{(CREDIT_W - 1) {1'b0}}, discard} - {{(CREDIT_W - 1) {1'b0}}, out_pop};
+  wire [CREDIT_W-1:0] credit_base = credit_reg + {{(CREDIT_W - 1) {1'b0}}, admit} -
+      {{(CREDIT_W - 1) {1'b0}}, discard};
+  wire [CREDIT_W-1:0] credit_next = credit_base - {{(CREDIT_W - 1) {1'b0}}, out_pop};
 
   always @(posedge clk) begin
     if (rst) begin
@@ -314,29 +362,57 @@ module hhb_trk (
     end
   end
 
-  // one admission is already registered in p_valid when credit_ok is used
-  assign credit_ok = (credit_reg + {{(CREDIT_W - 1) {1'b0}}, admit}) < OUT_DEPTH[CREDIT_W-1:0];
+  // An admission needs credit_reg + p_valid below OUT_DEPTH. The flag is
+  // registered from the next credit with the late out_pop as the last select,
+  // so the symbol inputs reach s_sym_tready and the counters through no adder.
+  reg  credit_ok_reg;
+
+  wire base_below_last = (credit_base < OUT_DEPTH[CREDIT_W-1:0] - 1'b1);
+  wire base_below_full = (credit_base < OUT_DEPTH[CREDIT_W-1:0]);
+  wire base_below_over = (credit_base < OUT_DEPTH[CREDIT_W-1:0] + 1'b1);
+  wire credit_ok_pop = admit_next ? base_below_full : base_below_over;
+  wire credit_ok_hold = admit_next ? base_below_last : base_below_full;
+
+  assign credit_ok_next = out_pop ? credit_ok_pop : credit_ok_hold;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      credit_ok_reg <= 1'b1;
+    end else begin
+      credit_ok_reg <= credit_ok_next;
+    end
+  end
+
+  assign credit_ok = credit_ok_reg;
 
   // llr port, outgoing job and burst result
-  reg               m_job_valid_reg;
-  reg               eob_pending_reg;
-  reg               res_valid_reg;
-  reg  [ RES_W-1:0] res_data_reg;
+  reg m_job_valid_reg;
+  reg eob_pending_reg;
+  reg res_valid_reg;
+  reg [RES_W-1:0] res_data_reg;
+  reg llr_valid_reg;
 
-  wire [KIND_W-1:0] head_kind = out_head[OUT_W-1:LLR_BEAT_W];
-  wire              head_sob = (head_kind == `HHB_KIND_SOB);
-  wire              head_eob = (head_kind == `HHB_KIND_EOB);
+  wire [KIND_W-1:0] head_kind = beat_reg[OUT_W-1:LLR_BEAT_W];
+  wire head_eob = (head_kind == `HHB_KIND_EOB);
+  wire eob_leaves = out_pop && head_eob;
+  wire job_valid_next = burst_start || (m_job_valid_reg && !m_job_ready);
+  wire res_valid_next = eob_leaves || (res_valid_reg && !m_res_ready);
 
   // The job leaves ahead of its SOB because the deinterleaver takes its job at
   // the SOB. Passing it with the EOB would deadlock against that. The EOB waits
   // for the previous result to be taken, so its own result has a free register.
-  assign m_llr_tvalid = out_valid && !(head_sob && m_job_valid_reg) &&
-      !(head_eob && res_valid_reg) && !rst;
-  assign m_llr_tdata = out_head[LLR_BEAT_W-1:0];
+  // The valid is registered from the next state of all three registers, so
+  // only the reset inputs gate it.
+  wire [KIND_W-1:0] beat_kind_next = beat_load ? beat_fill[OUT_W-1:LLR_BEAT_W] : head_kind;
+  wire llr_valid_next = beat_valid_next &&
+      !((beat_kind_next == `HHB_KIND_SOB) && job_valid_next) &&
+      !((beat_kind_next == `HHB_KIND_EOB) && res_valid_next);
+
+  assign m_llr_tvalid = llr_valid_reg && !rst_in;
+  assign m_llr_tdata = beat_reg[LLR_BEAT_W-1:0];
   assign m_llr_tkind = head_kind;
   assign out_pop = m_llr_tvalid && m_llr_tready;
 
-  wire eob_leaves = out_pop && head_eob;
   wire eob_admit = p_valid && (p_kind == `HHB_KIND_EOB);
 
   // the job register stays unchanged until the next job is popped, which
@@ -349,35 +425,34 @@ module hhb_trk (
       res_data_reg <= {trunc, freq_track};
     end
     if (rst) begin
-      m_job_valid_reg <= 1'b0;
       eob_pending_reg <= 1'b0;
-      res_valid_reg   <= 1'b0;
-    end else begin
-      if (burst_start) begin
-        m_job_valid_reg <= 1'b1;
-      end else if (m_job_ready) begin
-        m_job_valid_reg <= 1'b0;
-      end
-      if (eob_admit) begin
-        eob_pending_reg <= 1'b1;
-      end else if (eob_leaves) begin
-        eob_pending_reg <= 1'b0;
-      end
-      if (eob_leaves) begin
-        res_valid_reg <= 1'b1;
-      end else if (m_res_ready) begin
-        res_valid_reg <= 1'b0;
-      end
+    end else if (eob_admit) begin
+      eob_pending_reg <= 1'b1;
+    end else if (eob_leaves) begin
+      eob_pending_reg <= 1'b0;
     end
   end
 
-  assign m_job_valid = m_job_valid_reg && !rst;
+  always @(posedge clk) begin
+    if (valid_rst) begin
+      m_job_valid_reg <= 1'b0;
+      res_valid_reg   <= 1'b0;
+      llr_valid_reg   <= 1'b0;
+    end else begin
+      m_job_valid_reg <= job_valid_next;
+      res_valid_reg   <= res_valid_next;
+      llr_valid_reg   <= llr_valid_next;
+    end
+  end
+
+  assign m_job_valid = m_job_valid_reg && !rst_in;
   assign m_job_data = started_job;
   assign eob_pending = eob_pending_reg || eob_admit;
-  assign m_res_valid = res_valid_reg && !rst;
+  assign m_res_valid = res_valid_reg && !rst_in;
   assign m_res_data = res_data_reg;
 
-  assign busy = job_valid || ctrl_active || eob_pending_reg || m_job_valid_reg || res_valid_reg ||
-      (credit_reg != {CREDIT_W{1'b0}}) || p_valid;
+  // the state is stale until the registered reset has cleared it
+  assign busy = !rst && (job_valid || ctrl_active || eob_pending_reg || m_job_valid_reg ||
+      res_valid_reg || (credit_reg != {CREDIT_W{1'b0}}) || p_valid);
 
 endmodule

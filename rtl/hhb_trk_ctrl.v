@@ -3,6 +3,7 @@
 module hhb_trk_ctrl (
     input  wire                   clk,
     input  wire                   rst,
+    input  wire                   port_open,
     input  wire                   s_sym_tvalid,
     output wire                   s_sym_tready,
     input  wire [  `HHB_IQ_W-1:0] s_sym_tdata,
@@ -10,6 +11,7 @@ module hhb_trk_ctrl (
     input  wire                   job_valid,
     input  wire                   eob_pending,
     input  wire                   credit_ok,
+    input  wire                   credit_ok_next,
     input  wire                   setup_done,
     input  wire [            1:0] mod,
     input  wire [            1:0] zsel,
@@ -20,6 +22,7 @@ module hhb_trk_ctrl (
     output wire                   job_pop,
     output wire                   burst_start,
     output wire                   trunc,
+    output wire                   admit_next,
     output wire                   p_valid,
     output wire [`HHB_KIND_W-1:0] p_kind,
     output wire                   p_pilot,
@@ -45,6 +48,7 @@ module hhb_trk_ctrl (
   localparam [SYM_W-1:0] CW_SYMBOLS_16APSK = 11'd192;
 
   reg [       2:0] state_reg;
+  reg [       2:0] state_next;
   reg [ SYM_W-1:0] sym_count_reg;
   reg [       7:0] cw_count_reg;
   reg [      11:0] np_count_reg;
@@ -52,6 +56,10 @@ module hhb_trk_ctrl (
   reg              in_pilot_reg;
   reg              gap_reg;
   reg              trunc_reg;
+  reg              ready_sob_reg;
+  reg              ready_data_reg;
+  reg              ready_eob_reg;
+  reg              ready_other_reg;
 
   reg              p_valid_reg;
   reg [KIND_W-1:0] p_kind_reg;
@@ -70,9 +78,12 @@ module hhb_trk_ctrl (
     cw_symbols = cw_symbols << zsel;
   end
 
-  wire in_sob = s_sym_tvalid && (s_sym_tkind == `HHB_KIND_SOB);
-  wire in_eob = s_sym_tvalid && (s_sym_tkind == `HHB_KIND_EOB);
-  wire in_data = s_sym_tvalid && (s_sym_tkind == `HHB_KIND_DATA);
+  wire is_sob = (s_sym_tkind == `HHB_KIND_SOB);
+  wire is_eob = (s_sym_tkind == `HHB_KIND_EOB);
+  wire is_data = (s_sym_tkind == `HHB_KIND_DATA);
+  wire in_sob = s_sym_tvalid && is_sob;
+  wire in_eob = s_sym_tvalid && is_eob;
+  wire in_data = s_sym_tvalid && is_data;
 
   wire last_in_cw = (sym_count_reg == cw_symbols - 1'b1);
   wire last_cw = (cw_count_reg == ncw - 1'b1);
@@ -88,11 +99,65 @@ module hhb_trk_ctrl (
   wire take_eob = (state_reg == ST_TAIL) && in_eob && credit_ok;
   wire take_data = (take_symbol && !in_pilot_reg) || take_fill;
 
-  // beats outside a burst and after the last data symbol are dropped
-  wire drop = s_sym_tvalid && (((state_reg == ST_IDLE) && !in_sob) ||
-      ((state_reg == ST_RUN) && !in_data && !in_eob) || ((state_reg == ST_TAIL) && !in_eob));
+  always @(*) begin
+    state_next = state_reg;
+    case (state_reg)
+      ST_IDLE: begin
+        if (take_job) begin
+          state_next = ST_SETUP;
+        end
+      end
+      ST_SETUP: begin
+        if (take_sob) begin
+          state_next = empty ? ST_TAIL : ST_RUN;
+        end
+      end
+      ST_RUN: begin
+        if (in_eob) begin
+          state_next = ST_FILL;
+        end
+      end
+      ST_FILL: begin
+        // the codeword count below ends the zero beats
+      end
+      default: begin
+        if (take_eob) begin
+          state_next = ST_IDLE;
+        end
+      end
+    endcase
+    if (take_data && last_data) begin
+      state_next = ST_TAIL;
+    end
+  end
 
-  assign s_sym_tready = !rst && (take_sob || take_symbol || take_eob || drop);
+  // The ready of each beat kind is registered from the next state, so only the
+  // select by s_sym_tkind lies between the kind inputs and s_sym_tready. Beats
+  // outside a burst and after the last data symbol are dropped.
+  wire idle_next = (state_next == ST_IDLE);
+  wire run_next = (state_next == ST_RUN);
+  wire tail_next = (state_next == ST_TAIL);
+
+  always @(posedge clk) begin
+    if (rst) begin
+      ready_sob_reg   <= 1'b0;
+      ready_data_reg  <= 1'b1;
+      ready_eob_reg   <= 1'b1;
+      ready_other_reg <= 1'b1;
+    end else begin
+      ready_sob_reg   <= run_next || tail_next;
+      ready_data_reg  <= (run_next && credit_ok_next && !take_symbol) || idle_next || tail_next;
+      ready_eob_reg   <= idle_next || (tail_next && credit_ok_next);
+      ready_other_reg <= idle_next || run_next || tail_next;
+    end
+  end
+
+  // in ST_SETUP the SOB that started the job is still offered, so its take
+  // reads no kind
+  wire kind_ready = is_data ? ready_data_reg : is_sob ? ready_sob_reg :
+      is_eob ? ready_eob_reg : ready_other_reg;
+
+  assign s_sym_tready = port_open && (take_sob || (s_sym_tvalid && kind_ready));
 
   always @(posedge clk) begin
     if (rst) begin
@@ -105,13 +170,9 @@ module hhb_trk_ctrl (
       gap_reg       <= 1'b0;
       trunc_reg     <= 1'b0;
     end else begin
-      gap_reg <= take_symbol;
+      state_reg <= state_next;
+      gap_reg   <= take_symbol;
       case (state_reg)
-        ST_IDLE: begin
-          if (take_job) begin
-            state_reg <= ST_SETUP;
-          end
-        end
         ST_SETUP: begin
           if (take_sob) begin
             sym_count_reg <= {SYM_W{1'b0}};
@@ -120,7 +181,6 @@ module hhb_trk_ctrl (
             lp_count_reg  <= 4'd0;
             in_pilot_reg  <= 1'b0;
             trunc_reg     <= 1'b0;
-            state_reg     <= empty ? ST_TAIL : ST_RUN;
           end
         end
         ST_RUN: begin
@@ -138,16 +198,9 @@ module hhb_trk_ctrl (
             end
           end else if (in_eob) begin
             trunc_reg <= 1'b1;
-            state_reg <= ST_FILL;
           end
-        end
-        ST_FILL: begin
-          // the codeword count below ends the zero beats
         end
         default: begin
-          if (take_eob) begin
-            state_reg <= ST_IDLE;
-          end
         end
       endcase
 
@@ -158,9 +211,6 @@ module hhb_trk_ctrl (
           cw_count_reg  <= cw_count_reg + 1'b1;
         end else begin
           sym_count_reg <= sym_count_reg + 1'b1;
-        end
-        if (last_data) begin
-          state_reg <= ST_TAIL;
         end
       end
     end
@@ -174,13 +224,14 @@ module hhb_trk_ctrl (
     if (rst) begin
       p_valid_reg <= 1'b0;
     end else begin
-      p_valid_reg <= take_sob || take_symbol || take_fill || take_eob;
+      p_valid_reg <= admit_next;
     end
   end
 
   assign job_pop     = take_job;
   assign burst_start = take_sob;
   assign trunc       = trunc_reg;
+  assign admit_next  = take_sob || take_symbol || take_fill || take_eob;
   assign p_valid     = p_valid_reg;
   assign p_kind      = p_kind_reg;
   assign p_pilot     = p_pilot_reg;

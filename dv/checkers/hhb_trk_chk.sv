@@ -4,6 +4,7 @@ module hhb_trk_chk (
     input wire                       clk,
     input wire                       rst_n,
     input wire                       soft_rst,
+    input wire                       unit_rst,
     input wire                       s_sym_tvalid,
     input wire                       s_sym_tready,
     input wire [      `HHB_IQ_W-1:0] s_sym_tdata,
@@ -29,11 +30,16 @@ module hhb_trk_chk (
     input wire [ `HHB_ACQ_JOB_W-1:0] work_job,
     /* verilator lint_on UNUSEDSIGNAL */
     input wire                       out_push,
+    input wire                       beat_valid,
     input wire                       out_fifo_ready,
     input wire [                5:0] credit,
+    input wire                       credit_ok,
+    input wire                       admit,
     input wire                       take_symbol,
     input wire                       take_sob,
     input wire                       take_fill,
+    input wire                       take_eob,
+    input wire [                2:0] ctrl_state,
     input wire [               55:0] pll_integ,
     input wire                       eob_held,
     input wire                       pll_ahead,
@@ -50,8 +56,12 @@ module hhb_trk_chk (
   localparam [5:0] CREDIT_MAX = 6'd32;
   localparam [5:0] LLR_MOST_NEGATIVE = 6'b100000;
   localparam integer RES_TRUNC = 16;
+  localparam [2:0] CTRL_IDLE = 3'd0;
+  localparam [2:0] CTRL_RUN = 3'd2;
+  localparam [2:0] CTRL_TAIL = 3'd4;
 
-  wire rst = !rst_n || soft_rst;
+  // the unit's registers leave reset one cycle after the inputs
+  wire rst = !rst_n || soft_rst || unit_rst;
 
   wire llr_take = m_llr_tvalid && m_llr_tready;
   wire res_take = m_res_valid && m_res_ready;
@@ -184,6 +194,7 @@ module hhb_trk_chk (
   ))
   else $error("m_res record changed before it was taken");
 
+  // no transfer while either reset is asserted, nor in the cycle after
   assert property (@(posedge clk)
     rst |-> !s_sym_tready && !s_job_ready && !m_llr_tvalid && !m_job_valid && !m_res_valid)
   else $error("handshake active during reset");
@@ -252,6 +263,16 @@ module hhb_trk_chk (
   else $error("empty burst record differs from FREQ_COARSE with TRUNC 0");
 
   // input side
+  // beats outside a burst and after the last data symbol are dropped
+  wire sym_drop = s_sym_tvalid && (
+      (ctrl_state == CTRL_IDLE && s_sym_tkind != `HHB_KIND_SOB) ||
+      (ctrl_state == CTRL_RUN && s_sym_tkind != `HHB_KIND_DATA && s_sym_tkind != `HHB_KIND_EOB) ||
+      (ctrl_state == CTRL_TAIL && s_sym_tkind != `HHB_KIND_EOB));
+
+  assert property (@(posedge clk) disable iff (rst)
+    s_sym_tready == (take_sob || take_symbol || take_eob || sym_drop))
+  else $error("s_sym_tready differs from the admissions and drops of the symbol sequence");
+
   assert property (@(posedge clk) disable iff (rst) take_symbol |=> !take_symbol)
   else $error("two symbols in consecutive clocks");
 
@@ -286,12 +307,22 @@ module hhb_trk_chk (
     take_sob |-> s_sym_tdata[15:0] == work_job[`HHB_ACQ_JOB_TAG])
   else $error("SOB tag differs from the head job");
 
+  // the registered valid follows the port register and the hold of SOB and EOB
+  assert property (@(posedge clk) disable iff (rst)
+    m_llr_tvalid == (beat_valid && !(is_sob && m_job_valid) && !(is_eob && m_res_valid)))
+  else $error("m_llr_tvalid differs from the port register and the SOB and EOB holds");
+
   // output queue and admission credit
   assert property (@(posedge clk) disable iff (rst) out_push |-> out_fifo_ready)
   else $error("output queue overflow");
 
   assert property (@(posedge clk) disable iff (rst) credit <= CREDIT_MAX)
   else $error("admission credit above the output queue depth");
+
+  // one admission is already registered in p_valid when the credit is used
+  assert property (@(posedge clk) disable iff (rst)
+    credit_ok == (({1'b0, credit} + {6'd0, admit}) < {1'b0, CREDIT_MAX}))
+  else $error("registered credit flag differs from the credit");
 
   // a pending nco update never coexists with a younger loop symbol
   assert property (@(posedge clk) disable iff (rst) pll_ahead |-> !pll_a_loop && !pll_b_loop && !pll_c_loop)
@@ -318,6 +349,7 @@ bind hhb_trk hhb_trk_chk u_trk_chk (
     .clk           (clk),
     .rst_n         (rst_n),
     .soft_rst      (soft_rst),
+    .unit_rst      (rst),
     .s_sym_tvalid  (s_sym_tvalid),
     .s_sym_tready  (s_sym_tready),
     .s_sym_tdata   (s_sym_tdata),
@@ -340,13 +372,18 @@ bind hhb_trk hhb_trk_chk u_trk_chk (
     .job_pop       (job_pop),
     .work_job      (work_job_reg),
     .out_push      (out_push),
+    .beat_valid    (beat_valid_reg),
     .out_fifo_ready(out_fifo_ready),
     .credit        (credit_reg),
+    .credit_ok     (credit_ok),
+    .admit         (admit),
     .take_symbol   (u_ctrl.take_symbol),
     .take_sob      (u_ctrl.take_sob),
     .take_fill     (u_ctrl.take_fill),
+    .take_eob      (u_ctrl.take_eob),
+    .ctrl_state    (u_ctrl.state_reg),
     .pll_integ     ({u_pll.integ_high_reg, u_pll.integ_low_reg}),
-    .eob_held      (out_valid && head_eob && res_valid_reg),
+    .eob_held      (beat_valid_reg && head_eob && res_valid_reg),
     .pll_ahead     (u_pll.ahead_reg),
     .pll_a_loop    (u_pll.a_loop_reg),
     .pll_b_loop    (u_pll.b_loop_reg),
