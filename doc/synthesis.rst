@@ -804,32 +804,32 @@ and job port).
      - ``rst_n``, ``soft_rst``
      - ``m_job_valid``
      - 0.625 ns
-     - 0.992 ns
+     - 0.384 ns
    * - ``hhb_trk``
      - ``rst_n``, ``soft_rst``
      - ``m_llr_tvalid``
      - 0.625 ns
-     - 0.603 ns
+     - 0.404 ns
    * - ``hhb_trk``
      - ``rst_n``, ``soft_rst``
      - ``m_res_valid``
      - 0.625 ns
-     - 0.671 ns
+     - 0.374 ns
    * - ``hhb_trk``
      - ``rst_n``, ``soft_rst``
      - ``s_job_ready``
      - 3.750 ns
-     - 0.474 ns
+     - 0.521 ns
    * - ``hhb_trk``
      - ``s_sym_tkind``, ``s_sym_tvalid``
      - ``s_sym_tready``
      - 1.875 ns
-     - 1.199 ns
+     - 0.927 ns
    * - ``hhb_trk``
      - ``rst_n``, ``soft_rst``
      - ``s_sym_tready``
      - 3.750 ns
-     - 0.824 ns
+     - 0.495 ns
    * - ``hhb_dil``
      - ``rst_n``, ``soft_rst``
      - ``m_cw_tvalid``
@@ -911,9 +911,9 @@ during the reset. That path is given the 0.625 ns between the arrival of the
 resets and the due time of a valid, and ``busy`` of ``hhb_acq`` has the same
 budget. The paths to ``m_smp_tvalid`` of ``hhb_rsmp``, to ``m_mf_tvalid`` and
 ``m_res_valid`` of ``hhb_tim``, to ``busy``, ``m_job_valid``, ``m_sym_tvalid``
-and ``m_uw_valid`` of ``hhb_acq``, to ``m_job_valid`` and ``m_res_valid`` of
-``hhb_trk``, to ``m_cw_tvalid`` and ``m_job_valid`` of ``hhb_dil`` and to
-``m_dec_tvalid`` of ``hhb_ldpc`` exceed it before placement.
+and ``m_uw_valid`` of ``hhb_acq``, to ``m_cw_tvalid`` and ``m_job_valid`` of
+``hhb_dil`` and to ``m_dec_tvalid`` of ``hhb_ldpc`` exceed it before
+placement.
 
 Flow settings
 ~~~~~~~~~~~~~

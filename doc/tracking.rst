@@ -565,6 +565,21 @@ while the datapath and the 32-entry output queue together hold fewer than 32
 beats, so backpressure on ``m_llr`` stops the input without changing any value.
 Output values depend only on the input symbols and the job.
 
+The oldest beat of the output queue is held in a register that drives
+``m_llr_tdata`` and ``m_llr_tkind``, and a beat that finds the queue empty is
+loaded into it directly, so the register adds no clock. ``m_llr_tvalid`` is
+registered as well, from the next state of that register and of the job and
+result registers, which hold back an SOB while its job is offered and an EOB
+while the previous record is held.
+
+The ready of each input kind (SOB, DATA, EOB, and every other kind together)
+is computed a cycle ahead and held in its own register, and so is the credit
+test above. Between the symbol inputs and ``s_sym_tready`` there is only the
+select by ``s_sym_tkind``, the gating by ``s_sym_tvalid`` and the reset gating,
+because a data input arrives too late in the cycle for more logic ahead of a
+ready (`Synthesis`, section Port budgets). The SOB that starts a burst is
+still offered when its ring values are ready, so its take reads no input.
+
 The demapper takes two clocks per symbol. Its ring scaling, projections,
 metrics, minima and noise scaling are built once for eight labels and two
 bits, and each symbol passes through them twice, with labels 0 to 7 and bits
@@ -613,8 +628,17 @@ symbols, so a marker or zero beat in between leaves them unchanged.
 Resets
 ------
 
-``rst_n`` low or ``soft_rst`` high empties the job queue, the output queue, the
-outgoing job register, the result register and the datapath in one cycle and
-returns the unit to idle. While either is asserted ``s_sym_tready``,
-``s_job_ready``, ``m_llr_tvalid``, ``m_job_valid`` and ``m_res_valid`` are
-low.
+``rst_n`` and ``soft_rst`` have the same effect. The unit empties the job
+queue, the output queue, the outgoing job register, the result register and the
+datapath and returns to idle. While either is asserted, and in the cycle after,
+``s_sym_tready``, ``s_job_ready``, ``m_llr_tvalid``, ``m_job_valid`` and
+``m_res_valid`` are low, and ``busy`` is low from the second cycle of a reset.
+
+Most registers are reset from a flop of the two reset inputs, so they leave
+reset one cycle after the inputs are released, and ``s_sym_tready`` and
+``s_job_ready`` stay low in that cycle. The registers behind the three valid
+outputs and the output register are reset from the first cycle of a reset, and
+``m_llr_tvalid``, ``m_job_valid`` and ``m_res_valid`` are gated by the reset
+inputs alone. A reset input arrives at 30 % of the clock period and the valid
+outputs are due at 35 % (`Synthesis`, section Port budgets), which leaves no
+time for the buffer tree that the reset of about 5,000 flops needs.
