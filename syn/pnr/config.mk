@@ -19,6 +19,10 @@ export VERILOG_FILES = $(addprefix $(REPO_DIR)/,$(filter-out +%,$(shell cat $(RE
 export VERILOG_INCLUDE_DIRS = $(REPO_DIR)/rtl $(REPO_DIR)/rtl/gen
 export SYNTH_HDL_FRONTEND = slang
 export SYNTH_ARGS = -noabc
+# constant tables (the sine tables of hhb_trk_pll, 7,680 bits each) are read-only
+# memories that synthesis turns into logic; writable stores over 4,096 bits are
+# refused by make elab before they get here
+export SYNTH_MEMORY_MAX_BITS = 8192
 export SDC_FILE = $(PNR_DIR)/block.sdc
 
 # die, with the core 20 um inside for the power ring
