@@ -21,7 +21,7 @@ export SYNTH_HDL_FRONTEND = slang
 export SYNTH_ARGS = -noabc
 # constant tables (the sine tables of hhb_trk_pll, 7,680 bits each) are read-only
 # memories that synthesis turns into logic; writable stores over 4,096 bits are
-# refused by make elab before they get here
+# refused by make synth
 export SYNTH_MEMORY_MAX_BITS = 8192
 export SDC_FILE = $(PNR_DIR)/block.sdc
 
