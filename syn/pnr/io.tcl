@@ -5,9 +5,13 @@ set reset_group {}
 foreach port $reset_ports {
   lappend reset_group [get_full_name $port]
 }
-foreach port [all_outputs] {
-  if {[llength [find_timing_paths -from $reset_ports -to $port]] > 0} {
-    lappend reset_group [get_full_name $port]
+
+# a block inside a unit takes its reset from a register and has no such path
+if {[llength $reset_ports] > 0} {
+  foreach port [all_outputs] {
+    if {[llength [find_timing_paths -from $reset_ports -to $port]] > 0} {
+      lappend reset_group [get_full_name $port]
+    }
   }
 }
 if {[llength $reset_group] > [llength $reset_ports]} {
