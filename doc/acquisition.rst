@@ -172,8 +172,10 @@ and the window energy at sample n are
 
 so C(n) places the last unique-word symbol on sample n. The correlator is built
 in transposed form with 127 taps spaced two samples apart, and E2 is a moving
-sum over a delay line of the pair powers. With L = 1 there are no taps, C and E2
-are zero, and the burst is never found.
+sum over a delay line of the pair powers. The real and the imaginary part have
+one tap chain each (``hhb_acq_corr_taps``), and each chain is laid out as a
+separate block (`Synthesis`, section Partition). With L = 1 there are no taps,
+C and E2 are zero, and the burst is never found.
 
 The taps are neither reset nor cleared at the start of a burst. The tap of s_1
 starts the sum and takes no partial sum from the taps behind it, so C(n) holds

@@ -24,7 +24,6 @@ module hhb_acq_corr #(
   localparam integer POWER_W = 24;
   localparam integer PAIR_W = 25;
   localparam integer CORR_W = 31;
-  localparam integer DIFF_MAX = 1 << (DIFF_W - 2);
   localparam integer ENERGY_W = 32;
   localparam integer ROUND_SHIFT = 8;
   localparam integer DELAY_DEPTH = 256;
@@ -155,74 +154,40 @@ module hhb_acq_corr #(
     end
   end
 
-  // transposed correlator, two registers per tap for the one-symbol spacing
-  // The taps are neither reset nor cleared. The tap of the first word symbol
-  // drops the partial sum from behind it, so the output holds only samples of
-  // this burst once that tap has been written, and the taps beyond it are never read.
-  wire signed [CORR_W-1:0] chain_re[0:TAPS];
-  wire signed [CORR_W-1:0] chain_im[0:TAPS];
+  // tap chains, one per component
+  wire signed [CORR_W-1:0] corr_re;
+  wire signed [CORR_W-1:0] corr_im;
 
-  assign chain_re[TAPS] = {CORR_W{1'b0}};
-  assign chain_im[TAPS] = {CORR_W{1'b0}};
+  hhb_acq_corr_taps #(
+      .TAPS(TAPS)
+  ) u_taps_re (
+      .clk        (clk),
+      .in_valid   (valid3_reg),
+      .tap_sign   (tap_sign),
+      .tap_first  (tap_first),
+      .in_term    (diff_re_reg),
+      .in_term_neg(neg_re_reg),
+      .out_corr   (corr_re)
+  );
 
-  genvar tap;
-  generate
-    for (tap = 0; tap < TAPS; tap = tap + 1) begin : g_tap
-      // the sum grows by one product per tap towards the output
-      localparam integer TAP_W = $clog2((TAPS - tap) * DIFF_MAX + 1) + 1;
-
-      reg signed [TAP_W-1:0] near_re_reg;
-      reg signed [TAP_W-1:0] near_im_reg;
-      reg signed [TAP_W-1:0] far_re_reg;
-      reg signed [TAP_W-1:0] far_im_reg;
-
-      wire signed [TAP_W-1:0] diff_re_tap = {
-        {(TAP_W - DIFF_W + 1) {diff_re_reg[DIFF_W-1]}}, diff_re_reg[DIFF_W-2:0]
-      };
-      wire signed [TAP_W-1:0] diff_im_tap = {
-        {(TAP_W - DIFF_W + 1) {diff_im_reg[DIFF_W-1]}}, diff_im_reg[DIFF_W-2:0]
-      };
-      wire signed [TAP_W-1:0] neg_re_tap = {
-        {(TAP_W - DIFF_W + 1) {neg_re_reg[DIFF_W-1]}}, neg_re_reg[DIFF_W-2:0]
-      };
-      wire signed [TAP_W-1:0] neg_im_tap = {
-        {(TAP_W - DIFF_W + 1) {neg_im_reg[DIFF_W-1]}}, neg_im_reg[DIFF_W-2:0]
-      };
-      wire signed [TAP_W-1:0] term_re = tap_sign[tap] ? neg_re_tap : diff_re_tap;
-      wire signed [TAP_W-1:0] term_im = tap_sign[tap] ? neg_im_tap : diff_im_tap;
-      wire signed [TAP_W-1:0] partial_re = tap_first[tap] ? {TAP_W{1'b0}} :
-          chain_re[tap+1][TAP_W-1:0];
-      wire signed [TAP_W-1:0] partial_im = tap_first[tap] ? {TAP_W{1'b0}} :
-          chain_im[tap+1][TAP_W-1:0];
-
-      always @(posedge clk) begin
-        if (valid3_reg) begin
-          near_re_reg <= partial_re + term_re;
-          near_im_reg <= partial_im + term_im;
-          far_re_reg  <= near_re_reg;
-          far_im_reg  <= near_im_reg;
-        end
-      end
-
-      if (TAP_W < CORR_W) begin : g_extend
-        assign chain_re[tap] = {{(CORR_W - TAP_W) {far_re_reg[TAP_W-1]}}, far_re_reg};
-        assign chain_im[tap] = {{(CORR_W - TAP_W) {far_im_reg[TAP_W-1]}}, far_im_reg};
-      end else begin : g_full
-        assign chain_re[tap] = far_re_reg;
-        assign chain_im[tap] = far_im_reg;
-      end
-    end
-  endgenerate
-
-  wire signed [ CORR_W-1:0] corr_re = g_tap[0].near_re_reg;
-  wire signed [ CORR_W-1:0] corr_im = g_tap[0].near_im_reg;
+  hhb_acq_corr_taps #(
+      .TAPS(TAPS)
+  ) u_taps_im (
+      .clk        (clk),
+      .in_valid   (valid3_reg),
+      .tap_sign   (tap_sign),
+      .tap_first  (tap_first),
+      .in_term    (diff_im_reg),
+      .in_term_neg(neg_im_reg),
+      .out_corr   (corr_im)
+  );
 
   // pair power P(n) + P(n-2)
-  reg                       valid4_reg;
-  reg         [       15:0] index4_reg;
-  reg         [ PAIR_W-1:0] pair_reg;
-  reg         [POWER_W-1:0] power1_reg;
-  reg         [POWER_W-1:0] power2_reg;
+  reg               valid4_reg;
+  reg [       15:0] index4_reg;
+  reg [ PAIR_W-1:0] pair_reg;
+  reg [POWER_W-1:0] power1_reg;
+  reg [POWER_W-1:0] power2_reg;
 
   always @(posedge clk) begin
     if (rst || clear) begin

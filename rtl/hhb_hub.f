@@ -9,6 +9,7 @@ rtl/hhb_sram_2p.v
 rtl/hhb_acq.v
 rtl/hhb_acq_cordic.v
 rtl/hhb_acq_corr.v
+rtl/hhb_acq_corr_taps.v
 rtl/hhb_acq_div.v
 rtl/hhb_acq_est.v
 rtl/hhb_acq_mag.v
