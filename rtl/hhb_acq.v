@@ -53,7 +53,24 @@ module hhb_acq (
   localparam [1:0] OUT_SOB = 2'd1;
   localparam [1:0] OUT_BODY = 2'd2;
 
-  wire reset = !rst_n || soft_rst;
+  // registers reset from a flop of the reset inputs
+  // The valid outputs are due before the unit's reset tree settles, so they are
+  // gated by the reset inputs alone, and the state behind them is cleared from
+  // the first reset cycle.
+  wire rst_in;
+  wire rst;
+  wire valid_rst;
+  wire port_open;
+
+  hhb_rst_port u_rst (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .soft_rst (soft_rst),
+      .rst_in   (rst_in),
+      .rst      (rst),
+      .valid_rst(valid_rst),
+      .port_open(port_open)
+  );
 
   // job taken from hhb_tim, with the correlator taps derived on load
   reg job_valid_reg;
@@ -146,8 +163,8 @@ module hhb_acq (
     endcase
   end
 
-  assign s_mf_tready = mf_ready && !reset;
-  assign s_job_ready = !job_valid_reg && !reset;
+  assign s_mf_tready = mf_ready && port_open;
+  assign s_job_ready = !job_valid_reg && port_open;
 
   wire mf_take = s_mf_tvalid && s_mf_tready;
   wire burst_start = (in_state_reg == IN_IDLE) && mf_take && is_sob;
@@ -157,7 +174,7 @@ module hhb_acq (
   wire estimate_start = (word_sample && word_last) || (pass2_eob && (in_lead || in_word));
 
   always @(posedge clk) begin
-    if (reset) begin
+    if (rst) begin
       word_gap_reg <= 1'b0;
     end else begin
       word_gap_reg <= word_sample;
@@ -177,7 +194,7 @@ module hhb_acq (
   wire job_push = close_job || replay_job;
 
   always @(posedge clk) begin
-    if (reset) begin
+    if (rst) begin
       in_state_reg       <= IN_IDLE;
       answer_due_reg     <= 1'b0;
       eob_pending_reg    <= 1'b0;
@@ -252,7 +269,7 @@ module hhb_acq (
 
   // job register and the fields this unit writes
   always @(posedge clk) begin
-    if (reset) begin
+    if (rst) begin
       job_valid_reg <= 1'b0;
     end else if (job_take) begin
       job_valid_reg <= 1'b1;
@@ -303,7 +320,7 @@ module hhb_acq (
       .TAPS(TAPS)
   ) u_corr (
       .clk        (clk),
-      .rst        (reset),
+      .rst        (rst),
       .clear      (burst_start),
       .tap_sign   (tap_sign_reg),
       .tap_first  (tap_first_reg),
@@ -320,7 +337,7 @@ module hhb_acq (
 
   hhb_acq_peak u_peak (
       .clk        (clk),
-      .rst        (reset),
+      .rst        (valid_rst),
       .clear      (burst_start),
       .threshold  (uw_threshold_reg),
       .first_index({8'd0, pair_delay_reg}),
@@ -341,7 +358,7 @@ module hhb_acq (
       .busy       (peak_busy)
   );
 
-  assign m_uw_valid = peak_uw_valid && !reset;
+  assign m_uw_valid = peak_uw_valid && !rst_in;
   assign m_uw_found = peak_found;
   assign m_uw_pos   = peak_position;
   assign m_uw_frac  = peak_fraction;
@@ -349,7 +366,7 @@ module hhb_acq (
   // pass 2
   hhb_acq_est u_est (
       .clk     (clk),
-      .rst     (reset),
+      .rst     (rst),
       .clear   (burst_start),
       .uw_bits (uw_reg),
       .uw_last (uw_last),
@@ -366,7 +383,8 @@ module hhb_acq (
   );
 
   // symbols after the unique word, and one end entry per burst
-  wire fifo_s_valid = close_eob || ((in_state_reg == IN_PASS2) && s_mf_tvalid && to_fifo && !reset);
+  wire fifo_s_valid = close_eob ||
+      ((in_state_reg == IN_PASS2) && s_mf_tvalid && to_fifo && port_open);
   wire [ENTRY_W-1:0] fifo_s_data = (close_eob || is_eob) ? {1'b1, {IQ_W{1'b0}}} :
       {1'b0, s_mf_tdata};
   wire fifo_m_valid;
@@ -380,7 +398,7 @@ module hhb_acq (
       .ADDR_W(SYM_ADDR_W)
   ) u_sym_fifo (
       .clk    (clk),
-      .rst    (reset),
+      .rst    (valid_rst),
       .s_valid(fifo_s_valid),
       .s_ready(fifo_s_ready),
       .s_data (fifo_s_data),
@@ -402,7 +420,7 @@ module hhb_acq (
       .LEVEL_W(JOB_QUEUE_LEVEL_W)
   ) u_job_queue (
       .clk    (clk),
-      .rst    (reset),
+      .rst    (valid_rst),
       .s_valid(job_push),
       .s_ready(jobq_s_ready),
       .s_data (job_reg),
@@ -420,25 +438,27 @@ module hhb_acq (
   wire             head_is_eob = fifo_m_data[IQ_W];
   wire [ IQ_W-1:0] marker_data = {{(IQ_W - TAG_W) {1'b0}}, out_tag_reg};
 
-  assign m_job_valid = (out_state_reg == OUT_JOB) && jobq_m_valid && !reset;
-  assign m_job_data = jobq_m_data;
-  assign jobq_m_ready = (out_state_reg == OUT_JOB) && m_job_ready && !reset;
+  wire             job_offer = (out_state_reg == OUT_JOB) && jobq_m_valid;
 
-  assign m_sym_tvalid = !reset && ((out_state_reg == OUT_SOB) || (out_body && fifo_m_valid));
+  assign m_job_valid = job_offer && !rst_in;
+  assign m_job_data = jobq_m_data;
+  assign jobq_m_ready = (out_state_reg == OUT_JOB) && m_job_ready && port_open;
+
+  assign m_sym_tvalid = !rst_in && ((out_state_reg == OUT_SOB) || (out_body && fifo_m_valid));
   assign m_sym_tkind = (out_state_reg == OUT_SOB) ? `HHB_KIND_SOB :
       (head_is_eob ? `HHB_KIND_EOB : `HHB_KIND_DATA);
   assign m_sym_tdata = (out_state_reg == OUT_SOB || head_is_eob) ? marker_data :
       fifo_m_data[IQ_W-1:0];
-  assign fifo_m_ready = out_body && m_sym_tready && !reset;
+  assign fifo_m_ready = out_body && m_sym_tready && port_open;
 
   always @(posedge clk) begin
-    if (reset) begin
+    if (valid_rst) begin
       out_state_reg <= OUT_JOB;
       out_tag_reg   <= {TAG_W{1'b0}};
     end else begin
       case (out_state_reg)
         OUT_JOB: begin
-          if (m_job_valid && m_job_ready) begin
+          if (job_offer && m_job_ready) begin
             out_state_reg <= OUT_SOB;
             out_tag_reg   <= jobq_m_data[`HHB_ACQ_JOB_TAG];
           end
@@ -457,8 +477,9 @@ module hhb_acq (
     end
   end
 
-  assign busy = job_valid_reg || (in_state_reg != IN_IDLE) || est_busy || corr_busy ||
-      peak_busy || m_uw_valid || (jobq_level != {JOB_QUEUE_LEVEL_W{1'b0}}) || !fifo_empty ||
-      (out_state_reg != OUT_JOB);
+  // the state is stale until the registered reset has cleared it
+  assign busy = !rst && (job_valid_reg || (in_state_reg != IN_IDLE) || est_busy || corr_busy ||
+      peak_busy || peak_uw_valid || (jobq_level != {JOB_QUEUE_LEVEL_W{1'b0}}) || !fifo_empty ||
+      (out_state_reg != OUT_JOB));
 
 endmodule

@@ -7,6 +7,7 @@ module hhb_acq_chk #(
     input logic clk,
     input logic rst_n,
     input logic soft_rst,
+    input logic unit_rst,
     input logic s_mf_tvalid,
     input logic s_mf_tready,
     input logic [`HHB_IQ_W-1:0] s_mf_tdata,
@@ -40,13 +41,16 @@ module hhb_acq_chk #(
     input logic [9:0] fifo_stored
 );
 
+  // the unit's registers leave reset one cycle after the inputs
   logic rst;
-  assign rst = !rst_n || soft_rst;
+  assign rst = !rst_n || soft_rst || unit_rst;
 
-  // no transfer while either reset is asserted
+  // no valid and no ready while either reset is asserted, nor in the cycle after
   a_quiet_in_reset :
   assert property (@(posedge clk)
       rst |-> !s_mf_tready && !s_job_ready && !m_job_valid && !m_uw_valid && !m_sym_tvalid);
+  a_idle_after_reset :
+  assert property (@(posedge clk) unit_rst |-> !busy);
 
   // handshakes hold until accepted
   property p_held(valid, ready, data);
@@ -237,6 +241,7 @@ bind hhb_acq hhb_acq_chk u_hhb_acq_chk (
     .clk             (clk),
     .rst_n           (rst_n),
     .soft_rst        (soft_rst),
+    .unit_rst        (rst),
     .s_mf_tvalid     (s_mf_tvalid),
     .s_mf_tready     (s_mf_tready),
     .s_mf_tdata      (s_mf_tdata),
