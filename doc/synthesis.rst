@@ -635,11 +635,30 @@ The cells below are those of ``make synth`` for the unit.
      - 151,451
      - one 2P 1024 x 32
      - to be split, the unit is over 100,000 cells
-   * - ``hhb_acq``
-     - 166,325
-     - five
-     - to be split, the correlator ``hhb_acq_corr`` (114,207 cells, itself over
-       the limit) apart from the rest
+   * - ``hhb_acq_corr_taps``, two instances
+     - 52,894 each
+     - none
+     - the tap chain of one component of the correlator (`Acquisition`, section
+       Pass 1, correlator)
+   * - ``hhb_acq`` without its tap chains
+     - about 63,600
+     - two 2P 256 x 32, one each of 2P 256 x 8, 2P 512 x 32 and 2P 512 x 8, and
+       the two tap-chain blocks
+     - the rest of the unit, 169,405 cells of ``make synth SYNTH_TOP=hhb_acq``
+       less the two tap chains
+
+``hhb_acq`` is split at its correlator, whose real and imaginary tap chains are
+two instances of one block. A chain takes the differential product of its
+component and the negated product, the enable of that pipeline stage, and the
+tap signs and first-tap flags of the job, all from registers of ``hhb_acq``.
+Its output ``out_corr`` is the register of the first tap, so every path across
+the boundary starts and ends at a flop. The estimator stays in the rest of the
+unit with the register that drives its word length, because ``hhb_acq_est``
+alone misses its output budget by 0.61 ns on that path. ``make synth
+SYNTH_TOP=hhb_acq_corr_taps`` gives a worst slack of +3.66 ns, from ``in_term``
+into a tap register, with the inputs arriving at 3.75 ns. With the inputs at
+5.625 ns, as the block budget has them, +1.78 ns is left before placement, and
+``make ports`` finds no path from an input to an output of the block.
 
 Port budgets
 ~~~~~~~~~~~~
@@ -767,39 +786,34 @@ and job port).
      - 0.586 ns
    * - ``hhb_acq``
      - ``rst_n``, ``soft_rst``
-     - ``busy``
-     - 0.625 ns
-     - 0.923 ns
-   * - ``hhb_acq``
-     - ``rst_n``, ``soft_rst``
      - ``m_job_valid``
      - 0.625 ns
-     - 0.652 ns
+     - 0.404 ns
    * - ``hhb_acq``
      - ``rst_n``, ``soft_rst``
      - ``m_sym_tvalid``
      - 0.625 ns
-     - 0.635 ns
+     - 0.420 ns
    * - ``hhb_acq``
      - ``rst_n``, ``soft_rst``
      - ``m_uw_valid``
      - 0.625 ns
-     - 0.766 ns
+     - 0.404 ns
    * - ``hhb_acq``
      - ``rst_n``, ``soft_rst``
      - ``s_job_ready``
      - 3.750 ns
-     - 0.341 ns
+     - 0.719 ns
    * - ``hhb_acq``
      - ``s_mf_tkind``
      - ``s_mf_tready``
      - 1.875 ns
-     - 1.221 ns
+     - 1.103 ns
    * - ``hhb_acq``
      - ``rst_n``, ``soft_rst``
      - ``s_mf_tready``
      - 3.750 ns
-     - 0.541 ns
+     - 0.831 ns
    * - ``hhb_trk``
      - ``rst_n``, ``soft_rst``
      - ``m_job_valid``
@@ -908,12 +922,13 @@ and job port).
 
 A reset input reaches a valid output where the unit holds its valids low
 during the reset. That path is given the 0.625 ns between the arrival of the
-resets and the due time of a valid, and ``busy`` of ``hhb_acq`` has the same
-budget. The paths to ``m_smp_tvalid`` of ``hhb_rsmp``, to ``m_mf_tvalid`` and
-``m_res_valid`` of ``hhb_tim``, to ``busy``, ``m_job_valid``, ``m_sym_tvalid``
-and ``m_uw_valid`` of ``hhb_acq``, to ``m_job_valid`` and ``m_res_valid`` of
+resets and the due time of a valid, and a ``busy`` output has the same budget.
+The paths to ``m_smp_tvalid`` of ``hhb_rsmp``, to ``m_mf_tvalid`` and
+``m_res_valid`` of ``hhb_tim``, to ``m_job_valid`` and ``m_res_valid`` of
 ``hhb_trk``, to ``m_cw_tvalid`` and ``m_job_valid`` of ``hhb_dil`` and to
-``m_dec_tvalid`` of ``hhb_ldpc`` exceed it before placement.
+``m_dec_tvalid`` of ``hhb_ldpc`` exceed it before placement. ``hhb_acq`` gates
+its valids with the reset inputs alone and its ``busy`` with the registered
+reset (`Acquisition`, section Resets), so no reset input reaches ``busy``.
 
 Flow settings
 ~~~~~~~~~~~~~
@@ -1175,9 +1190,12 @@ reason. Its valid outputs are gated by the net that also resets its registers,
 as those of ``hhb_dil`` were on the first attempt, so it needs the same change
 before its layout. ``hhb_tim``, ``hhb_acq`` and ``hhb_trk`` were not laid out,
 because their area was reworked in this revision. ``hhb_tim`` (106,972 cells)
-and ``hhb_acq`` (166,228 cells, of which the correlator alone takes 114,207)
-are still over the limit of one block and are still to be split or laid out at
-a reduced size. The rest of the decoder (``hhb_ldpc`` with the four group blocks as
+is still over the limit of one block and is still to be split or laid out at a
+reduced size. ``hhb_acq`` is split into its two tap chains and the rest
+(section Partition). The tap-chain block has its row in ``blocks.txt``, a die
+of 1,460 um by 1,460 um for about 58 % utilization at 1.4 times the cell area
+of ``make synth``, and was not laid out. The rest of ``hhb_acq`` needs the
+abstract of that block. The rest of the decoder (``hhb_ldpc`` with the four group blocks as
 macros) needs the abstract of the group block and was not run. The top-level
 assembly of the blocks (floorplan, block placement and the routes between the
 blocks) was not built, because the blocks it needs are not all laid out.
