@@ -639,11 +639,30 @@ The cells below are those of ``make synth`` for the unit.
      - about 54,300
      - one 2P 1024 x 32 and the filter block
      - the rest of the unit, 106,906 cells of ``make synth SYNTH_TOP=hhb_tim`` less the filter
-   * - ``hhb_acq``
-     - 166,325
-     - five
-     - to be split, the correlator ``hhb_acq_corr`` (114,207 cells, itself over
-       the limit) apart from the rest
+   * - ``hhb_acq_corr_taps``, two instances
+     - 52,894 each
+     - none
+     - the tap chain of one component of the correlator (`Acquisition`, section
+       Pass 1, correlator)
+   * - ``hhb_acq`` without its tap chains
+     - about 63,600
+     - two 2P 256 x 32, one each of 2P 256 x 8, 2P 512 x 32 and 2P 512 x 8, and
+       the two tap-chain blocks
+     - the rest of the unit, 169,405 cells of ``make synth SYNTH_TOP=hhb_acq``
+       less the two tap chains
+
+``hhb_acq`` is split at its correlator, whose real and imaginary tap chains are
+two instances of one block. A chain takes the differential product of its
+component and the negated product, the enable of that pipeline stage, and the
+tap signs and first-tap flags of the job, all from registers of ``hhb_acq``.
+Its output ``out_corr`` is the register of the first tap, so every path across
+the boundary starts and ends at a flop. The estimator stays in the rest of the
+unit with the register that drives its word length, because ``hhb_acq_est``
+alone misses its output budget by 0.61 ns on that path. ``make synth
+SYNTH_TOP=hhb_acq_corr_taps`` gives a worst slack of +3.66 ns, from ``in_term``
+into a tap register, with the inputs arriving at 3.75 ns. With the inputs at
+5.625 ns, as the block budget has them, +1.78 ns is left before placement, and
+``make ports`` finds no path from an input to an output of the block.
 
 ``hhb_tim`` is split where the read engine hands its tokens to the
 interpolator. The filter block takes 52,640 cells in ``make synth
@@ -785,39 +804,34 @@ and job port).
      - 0.717 ns
    * - ``hhb_acq``
      - ``rst_n``, ``soft_rst``
-     - ``busy``
-     - 0.625 ns
-     - 0.923 ns
-   * - ``hhb_acq``
-     - ``rst_n``, ``soft_rst``
      - ``m_job_valid``
      - 0.625 ns
-     - 0.652 ns
+     - 0.404 ns
    * - ``hhb_acq``
      - ``rst_n``, ``soft_rst``
      - ``m_sym_tvalid``
      - 0.625 ns
-     - 0.635 ns
+     - 0.420 ns
    * - ``hhb_acq``
      - ``rst_n``, ``soft_rst``
      - ``m_uw_valid``
      - 0.625 ns
-     - 0.766 ns
+     - 0.404 ns
    * - ``hhb_acq``
      - ``rst_n``, ``soft_rst``
      - ``s_job_ready``
      - 3.750 ns
-     - 0.341 ns
+     - 0.719 ns
    * - ``hhb_acq``
      - ``s_mf_tkind``
      - ``s_mf_tready``
      - 1.875 ns
-     - 1.221 ns
+     - 1.103 ns
    * - ``hhb_acq``
      - ``rst_n``, ``soft_rst``
      - ``s_mf_tready``
      - 3.750 ns
-     - 0.541 ns
+     - 0.831 ns
    * - ``hhb_trk``
      - ``rst_n``, ``soft_rst``
      - ``m_job_valid``
@@ -926,12 +940,12 @@ and job port).
 
 A reset input reaches a valid output where the unit holds its valids low
 during the reset. That path is given the 0.625 ns between the arrival of the
-resets and the due time of a valid, and ``busy`` of ``hhb_acq`` has the same
-budget. The valids of ``hhb_dil``, ``hhb_rsmp``, ``hhb_tim``, ``hhb_trk`` and
-the decoder are gated by the reset inputs alone (`Deinterleaver`, `Front end`,
-`Timing recovery`, `Tracking and demapping` and `Decoder`, each in its section Resets). The
-paths to ``busy``, ``m_job_valid``, ``m_sym_tvalid`` and ``m_uw_valid`` of
-``hhb_acq`` exceed the budget before placement.
+resets and the due time of a valid, and a ``busy`` output has the same budget.
+The valids of ``hhb_dil``, ``hhb_rsmp``, ``hhb_tim``, ``hhb_acq``, ``hhb_trk``
+and the decoder are gated by the reset inputs alone, and ``busy`` of
+``hhb_acq`` by the registered reset, so no reset input reaches it
+(`Deinterleaver`, `Front end`, `Timing recovery`, `Acquisition`, `Tracking and
+demapping` and `Decoder`, each in its section Resets).
 
 Flow settings
 ~~~~~~~~~~~~~
@@ -1197,16 +1211,10 @@ reason. Its valid outputs are gated by the net that also resets its registers,
 as those of ``hhb_dil`` were on the first attempt, so it needs the same change
 before its layout. ``hhb_tim``, ``hhb_acq`` and ``hhb_trk`` were not laid out,
 because their area was reworked in this revision. ``hhb_tim`` is split into
-``hhb_tim_filter`` and the rest of the unit, which is laid out with the filter
-block as a macro and needs the flow's support for a block inside a block
-(`Partition`_). ``hhb_tim_filter`` has its row in ``blocks.txt``, a die of
-1,320 um by 1,320 um for 666,185 um² of cell area in ``make synth``, which
-fills 0.57 of the core if the flow adds 1.4 times that area. Neither part was
-laid out. ``hhb_acq`` (166,228 cells, of which the correlator alone takes
-114,207) is still over the limit of one block and is still to be split or laid
-out at a reduced size. The rest of the decoder (``hhb_ldpc`` with the four
-group blocks as macros) needs the abstract of the group block and was not run.
-The top-level assembly of the blocks (floorplan, block placement and the routes
-between the blocks) was not built, because the blocks it needs are not all laid
-out.
+``hhb_tim_filter`` and the rest of the unit, and ``hhb_acq`` into its two tap
+chains and the rest (`Partition`_). The rests of both units, and of the
+decoder, are laid out with their sub-blocks as macros and need the flow's
+support for a block inside a block. The top-level assembly of the blocks
+(floorplan, block placement and the routes between the blocks) was not built,
+because the blocks it needs are not all laid out.
 Until then, not every cell of the hub build lies in a laid-out block.
