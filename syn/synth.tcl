@@ -44,6 +44,7 @@ synth -top $top -flatten -noabc -run :fine
 # stores left as memories must be small enough for flops, tables become logic
 set report [open $out/memories.txt w]
 set oversized 0
+set count 0
 foreach cell [split [string trim [tee -q -s result.string select -list t:\$mem_v2]] "\n"] {
   if {$cell eq ""} continue
   set module [lindex [split $cell /] 0]
@@ -53,10 +54,12 @@ foreach cell [split [string trim [tee -q -s result.string select -list t:\$mem_v
   set bits [expr {$size * $width}]
   set kind [expr {[rtlil::get_param -uint $module $name WR_PORTS] ? "ram" : "rom"}]
   puts $report "$kind $cell $size x $width $bits"
+  incr count
   if {$kind eq "ram" && $bits > $flop_bits} {
     set oversized 1
   }
 }
+puts $report "memories $count"
 close $report
 if {$oversized} {
   error "memories over $flop_bits bits left for flops, see $out/memories.txt"
