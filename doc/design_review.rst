@@ -126,7 +126,7 @@ reviewed in the same way.
      - passes
    * - A retirement read repeated until the output took the column needed ``m_dec_tready`` to drive the address of up to 16 macros. Without that path retirement took 2 cycles per column and alignment plus retirement 103 cycles.
      - low
-     - Beats pass through a beat register into a two-entry output queue. A beat is issued only while one place is kept for it, so ``m_dec_tready`` only pops the queue. Each column is read once, at two beats in three cycles, and the budget counts 31 cycles of retirement.
+     - Beats pass through a beat register and a push register into a three-entry output queue. A beat is issued only while the two registers and the queue together hold at most two beats, so ``m_dec_tready`` only pops the queue. Each column is read once, at three beats in four cycles.
      - decoder unit case ``ldpc_out_queue`` (40 % ready); assertions of one read per column and of room for every beat
      - passes
    * - Rate 5/6, D = 23. The search of one slot accumulates new minima while the other slot's update still reads the update register, and the chapter listed no register for them.
@@ -397,9 +397,9 @@ The move of the descriptor queue from flops into one 2P 256x32 macro, and the re
      - passes in simulation; layout open
    * - ``make pnr BLOCK=hhb_ldpc_group``: ``degree_max`` has no register between ``win_parity`` and the output, and ``hd_data`` comes straight from the posterior macros, so the block misses its port budgets by 4.52 ns at the clock tree while its register-to-register paths meet timing.
      - high
-     - Not fixed in this revision. Both need a register at the group boundary, or the boundary must move.
-     - ``make pnr BLOCK=hhb_ldpc_group``
-     - open
+     - Every output of the group leaves a flop. ``hd_data`` is registered in the group, ``degree_max`` is registered at the window start and taken in the window's second count, where no window can end, and ``ok``, ``slot_idle`` and ``slot_done`` are loaded from the next values of their sources. The stop decision over the groups of a codeword moved into the groups (input ``peer_ok``), so no path runs from a group input to a group output (`Decoder`, section Lane groups and slots).
+     - ``make ports SYNTH_TOP=hhb_ldpc_group`` (no port-to-port path); decoder bench ``ldpc_*`` cases and ``ldpc_reset_mid_*``, ``make formal`` (``hhb_ldpc:prove``, ``hhb_ldpc:cover``), ``short_qpsk``; ``make pnr BLOCK=hhb_ldpc_group``
+     - passes in simulation and before placement; layout in the synthesis chapter
    * - ``make gls BLOCK=hhb_ldpc_group`` failed on X in group data outputs that hold unwritten macro words or unreset slot parameters until a slot's first codeword.
      - low
      - None in the design, because no receiver reads these outputs for a slot that holds no codeword. The netlist shell checks the slot outputs while their slot holds a codeword, and leaves the window outputs to the decoder bench, which compares every output beat.
@@ -409,7 +409,27 @@ The move of the descriptor queue from flops into one 2P 256x32 macro, and the re
      - medium
      - As in ``hhb_dil``: the registers are reset from a flop of the reset inputs, the valids are gated by the reset inputs alone, no job is taken until that flop falls, and the job ready is loaded for an empty unit in the cycle after reset, so the handshake with ``hhb_ctl`` keeps its timing (`Front end`, section Resets).
      - ``make ports SYNTH_TOP=hhb_rsmp`` (0.388 ns); checker assertions ``a_quiet_in_reset``, ``a_ready_low_after_reset``, ``a_idle_after_reset``; ``ctl_resets``, ``random_init``, ``random_init_seed7``, ``ldpc_reset_mid_load_soft``, ``short_qpsk`` in both simulators
-     - passes; the same paths of ``hhb_tim``, ``hhb_acq``, ``hhb_trk`` and ``hhb_ldpc`` are open
+     - passes
+   * - The reset inputs reached the valid outputs of ``hhb_tim``, ``hhb_acq``, ``hhb_trk`` and ``hhb_ldpc`` (and ``busy`` of ``hhb_acq``) in 0.64 to 0.99 ns before placement, over the 0.625 ns budget, through the gates that also reset each unit.
+     - medium
+     - The four units use the reset split of ``hhb_dil`` and ``hhb_rsmp``, now one module (``hhb_rst_port``): the valids are gated by the reset inputs alone, the other registers are reset from a flop a cycle later, and the readies stay low for that cycle. ``busy`` of ``hhb_acq`` follows the registered reset. Each unit chapter states the rule in its section Resets.
+     - ``make ports`` per unit (``hhb_tim`` 0.355 to 0.506 ns, ``hhb_acq`` 0.404 to 0.420 ns, ``hhb_trk`` 0.374 to 0.404 ns, ``hhb_ldpc`` 0.396 and 0.447 ns); checker assertions of quiet ports in reset and in the cycle after; ``ctl_resets``, ``random_init``, ``random_init_seed7``, ``ldpc_reset_mid_*``, ``short_qpsk``, unit benches
+     - passes
+   * - ``hhb_tim`` (about 151,000 cells in the flow) and ``hhb_acq`` (its correlator alone 114,207 cells in ``make synth``) were over the size of one hardened block.
+     - medium
+     - ``hhb_tim`` is split where the read engine hands its tokens to the interpolator: the interpolator and the matched filter form ``hhb_tim_filter`` (52,640 cells), whose inputs come from flops of ``hhb_tim`` and whose outputs leave flops. Mu is registered before its square and the cube term is multiplied in the final sum stage, so the latency stays at four clocks. The real and imaginary tap chains of the correlator are two instances of ``hhb_acq_corr_taps`` (52,894 cells each) with register inputs and a register output, and the estimator stays in the rest of ``hhb_acq`` with the register that drives its word length (`Synthesis`, section Partition).
+     - ``make synth`` and ``make ports`` of each block (no port-to-port path); timing and acquisition unit benches, ``short_qpsk``, ``throughput``, ``throughput_search64``, ``farrow_*``, ``ver_evm_rates``, acquisition cases, mutants of both units
+     - passes before placement; layout of the sub-blocks in the synthesis chapter, the rests of both units not laid out
+   * - ``make pnr BLOCK=hhb_ctl``: ``soft_rst`` left the block at 1.85 ns after global routing against a budget of 1.25 ns, because the block's own clock tree took 1.17 ns of it.
+     - medium
+     - The soft reset's budget from its flop in ``hhb_ctl`` to the pin is 20 % of the period, its tree across the die 10 %, so it still arrives with ``rst_n`` at 30 % (`Synthesis`, section Port budgets).
+     - ``make pnr BLOCK=hhb_ctl``
+     - layout in the synthesis chapter
+   * - A block inside a unit (``hhb_tim_filter``, ``hhb_acq_corr_taps``) has no ``rst_n`` or ``soft_rst`` port, and the pin script's path search from an empty port list stopped the flow. ``make synth`` of such a block failed on an empty memory list.
+     - low
+     - The pin script forms the reset pin group only where reset inputs exist, and the memory list ends with its count.
+     - ``make pnr BLOCK=hhb_tim_filter``; ``make synth SYNTH_TOP=hhb_out``
+     - passes
    * - The test runner dropped a case that was named in full but belongs to another suite or to ``make regress``, with no message, so a named check could silently not run.
      - low
      - A case named in full that the run does not take is reported as a failure.
