@@ -13,17 +13,22 @@ sys.path.insert(0, str(ROOT / "dv" / "tests"))
 
 PLATFORM = "ihp-sg13g2"
 
-# testbench of each block: runner module and its arguments
-BENCHES = {
-    "hhb_dil": ("unit_dil", []),
-    "hhb_ldpc": ("run", ["--case", "ldpc_short", "--build", "hub"]),
-    "hhb_ldpc_group": ("run", ["--case", "ldpc_short", "--build", "hub"]),
-}
-TOP_BENCH = ("run", ["--case", "short_qpsk", "--build", "hub"])
+# bench of a block, by the unit its top module belongs to: runner module and its
+# arguments, each naming exactly one case
+UNIT_BENCHES = (
+    ("hhb_dil", "unit_dil", ["--case", "dil_stall"]),
+    ("hhb_tim", "unit_front", ["--unit", "tim", "--case", "front_short"]),
+    ("hhb_acq", "unit_front", ["--unit", "acq", "--case", "front_short"]),
+    ("hhb_ldpc", "run", ["--case", "ldpc_short", "--build", "hub", "--jobs", "1"]),
+)
+TOP_BENCH = ("run", ["--case", "short_qpsk", "--build", "hub", "--jobs", "1"])
 
 # a netlist runs several times slower than its RTL, so its wall-clock limit is
 # this many times the case's
 WALL_FACTOR = 6
+
+# X reports printed before the shell falls silent, the count is printed at the end
+X_REPORTS = 20
 
 # outputs without a valid of their own: per-slot slices checked while the
 # block's slot state says the slot holds a codeword, and outputs that the shell
@@ -73,6 +78,22 @@ def rtl_parameters(rtl_path, top):
     return re.findall(r"parameter\s+(?:integer\s+)?(\w+)\s*=\s*([^,\n]+)", match.group(1))
 
 
+def rtl_ports(rtl_path, top):
+    text = rtl_path.read_text()
+    match = re.search(r"^module\s+%s\b(.*?)^\s*\);" % re.escape(top), text, re.M | re.S)
+    if not match:
+        raise SystemExit(f"gls: no port list of {top} in {rtl_path}")
+    return re.findall(r"^\s*(input|output|inout)\s+(?:wire\s+|reg\s+)?(?:signed\s+)?"
+                      r"(?:\[[^\]]*\]\s*)?(\w+)", match.group(1), re.M)
+
+
+def bench_of(top):
+    for unit, runner, arguments in UNIT_BENCHES:
+        if top == unit or top.startswith(unit + "_"):
+            return runner, arguments
+    return TOP_BENCH
+
+
 def write_wrapper(path, top, ports, parameters, slot_checks, unchecked):
     # the netlist runs as <top>_gate under a shell that flags X on its outputs
     # and a parameter that differs from the one the netlist was built with
@@ -107,6 +128,7 @@ def write_wrapper(path, top, ports, parameters, slot_checks, unchecked):
         raise SystemExit(f"gls: {top} has neither rst_n nor rst")
     lines.append("  reg reset_done = 1'b0;")
     lines.append("  integer slot;")
+    lines.append("  integer x_reports = 0;")
     lines.append(f"  always @(posedge clk) if ({in_reset}) reset_done <= 1'b1;")
     lines.append("  always @(negedge clk) begin")
     lines.append(f"    if (reset_done && !({in_reset})) begin")
@@ -116,18 +138,41 @@ def write_wrapper(path, top, ports, parameters, slot_checks, unchecked):
         if name in slot_checks:
             width, condition = slot_checks[name]
             lines.append("      for (slot = 0; slot < SLOTS; slot = slot + 1)")
-            lines.append(f"        if ({condition} && ^{name}[slot*{width}+:{width}] === 1'bx)")
-            lines.append(f"          $display(\"ERROR gls: X on {name} of slot %0d of %m at %0t\", "
-                         "slot, $time);")
+            lines.append(f"        if ({condition} && ^{name}[slot*{width}+:{width}] === 1'bx) begin")
+            lines.append(f"          if (x_reports < {X_REPORTS}) $display(\"ERROR gls: X on {name} of slot %0d "
+                         "of %m at %0t\", slot, $time);")
+            lines.append("          x_reports = x_reports + 1;")
+            lines.append("        end")
             continue
         valid = stream_valid(name, outputs)
         condition = f"^{name} === 1'bx" if valid is None else f"{valid} && ^{name} === 1'bx"
-        lines.append(f"      if ({condition}) $display(\"ERROR gls: X on {name} of %m at %0t\", $time);")
+        lines.append(f"      if ({condition}) begin")
+        lines.append(f"        if (x_reports < {X_REPORTS}) $display(\"ERROR gls: X on {name} of %m at %0t\", "
+                     "$time);")
+        lines.append("        x_reports = x_reports + 1;")
+        lines.append("      end")
     lines.append("    end")
     lines.append("  end")
     lines.append("")
+    lines.append("  final if (x_reports > 0) $display(\"ERROR gls: %0d X reports in all\", x_reports);")
+    lines.append("")
     lines.append("endmodule")
     path.write_text("\n".join(lines) + "\n")
+
+
+class Tee:
+    """Standard output that is also kept, to read the runner's tally."""
+
+    def __init__(self, stream):
+        self.stream = stream
+        self.text = []
+
+    def write(self, text):
+        self.text.append(text)
+        return self.stream.write(text)
+
+    def flush(self):
+        self.stream.flush()
 
 
 def main():
@@ -149,25 +194,45 @@ def main():
         print(f"gls: expected one flat module in {netlist}, found {modules}", file=sys.stderr)
         return 1
     top = modules[0]
+    rtl_path = ROOT / "rtl" / f"{top}.v"
+    if not rtl_path.is_file():
+        print(f"gls: no RTL file {rtl_path} for the netlist's module {top}", file=sys.stderr)
+        return 1
+
+    # widths are compared by the compiler, names and directions here
+    ports = netlist_ports(text, top)
+    netlist_names = sorted((name, direction) for direction, _, name in ports)
+    rtl_names = sorted((name, direction) for direction, name in rtl_ports(rtl_path, top))
+    if netlist_names != rtl_names:
+        print(f"gls: ports of {netlist} differ from {rtl_path}: netlist only "
+              f"{sorted(set(netlist_names) - set(rtl_names))}, RTL only "
+              f"{sorted(set(rtl_names) - set(netlist_names))}", file=sys.stderr)
+        return 1
 
     out_dir = pathlib.Path(args.build_dir).resolve()
     out_dir.mkdir(parents=True, exist_ok=True)
     gate = out_dir / f"{top}_gate.v"
     gate.write_text(re.sub(r"^module\s+%s\b" % top, f"module {top}_gate", text, count=1, flags=re.M))
     wrapper = out_dir / f"{top}_wrapper.v"
-    rtl_path = ROOT / "rtl" / f"{top}.v"
     slot_checks = SLOT_CHECKS.get(args.block, {})
     unchecked = UNCHECKED.get(args.block, ())
-    write_wrapper(wrapper, top, netlist_ports(text, top), rtl_parameters(rtl_path, top),
-                  slot_checks, unchecked)
+    write_wrapper(wrapper, top, ports, rtl_parameters(rtl_path, top), slot_checks, unchecked)
     if unchecked:
         print(f"gls: X on {', '.join(unchecked)} left to the bench's comparison")
 
     cells = pathlib.Path(os.environ["PDK_ROOT"]) / "ihp-sg13g2/libs.ref/sg13g2_stdcell/verilog"
+    cell_models = [cells / "sg13g2_stdcell.v", cells / "sg13g2_udp.v"]
+    for model in cell_models:
+        if not model.is_file():
+            print(f"gls: missing cell models {model}", file=sys.stderr)
+            return 1
     rtl_file = f"rtl/{top}.v"
-    runner_name, runner_args = BENCHES.get(args.block, TOP_BENCH)
+    runner_name, runner_args = bench_of(top)
+    print(f"gls: {netlist} in place of {rtl_file}, bench {runner_name} {' '.join(runner_args)}")
     runner = __import__(runner_name)
     plain_run = subprocess.run
+    counts = {"builds": 0, "runs": 0}
+    width_warning = re.compile(r"warning: Port \d+ \(\w+\) of module %s expects" % re.escape(top))
 
     def gate_level_run(command, *positional, **keywords):
         # Icarus builds only: the unit's RTL file gives way to the netlist
@@ -176,16 +241,45 @@ def main():
                 raise SystemExit(f"gls: {rtl_file} is not in the bench's sources")
             command = [word for word in command if word != rtl_file]
             command[1:1] = ["-gno-specify"]
-            command += [str(wrapper), str(gate), str(cells / "sg13g2_stdcell.v"),
-                        str(cells / "sg13g2_udp.v")]
-        elif isinstance(command, list) and command and command[0] == "vvp":
+            command += [str(wrapper), str(gate)] + [str(model) for model in cell_models]
+            result = plain_run(command, *positional, **keywords)
+            # a port of another width is only a warning to Icarus
+            log = keywords.get("stdout")
+            if hasattr(log, "name"):
+                log.flush()
+                mismatches = [line for line in pathlib.Path(log.name).read_text().splitlines()
+                              if width_warning.search(line)]
+                if mismatches:
+                    log.write("".join(f"ERROR gls: {line}\n" for line in mismatches))
+                    log.flush()
+                    pathlib.Path(command[command.index("-o") + 1]).unlink(missing_ok=True)
+                    return subprocess.CompletedProcess(command, 1)
+            counts["builds"] += 1
+            return result
+        if isinstance(command, list) and command and command[0] == "vvp":
+            counts["runs"] += 1
             if keywords.get("timeout") is not None:
                 keywords["timeout"] *= WALL_FACTOR
         return plain_run(command, *positional, **keywords)
 
     runner.subprocess.run = gate_level_run
     sys.argv = [runner_name, "--sim", "icarus", "--build-dir", str(out_dir)] + runner_args
-    return runner.main()
+    tee = Tee(sys.stdout)
+    sys.stdout = tee
+    try:
+        status = runner.main()
+    finally:
+        sys.stdout = tee.stream
+
+    # a known issue, a run left out or a build without the netlist is no pass
+    tally = re.findall(r"^(\d+) passed, (\d+) failed$", "".join(tee.text), re.M)
+    known = re.findall(r"^KNOWN ", "".join(tee.text), re.M)
+    if (status != 0 or not tally or tally[-1] != ("1", "0") or known
+            or counts["builds"] == 0 or counts["runs"] != 1):
+        print(f"gls: FAIL {args.block}, {counts['builds']} netlist builds, {counts['runs']} runs")
+        return 1
+    print(f"gls: PASS {args.block}")
+    return 0
 
 
 if __name__ == "__main__":
