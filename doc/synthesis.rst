@@ -1009,18 +1009,64 @@ Netlist simulation
 
 ``make gls BLOCK=<block>`` takes the block's synthesized netlist from its
 layout run (``1_2_yosys.v`` of the flow's synthesis step) and simulates it in
-Icarus Verilog in place of the unit's RTL, inside an existing testbench: the
-deinterleaver's unit bench for ``hhb_dil``, the decoder bench of the case
-``ldpc_short`` for ``hhb_ldpc`` and ``hhb_ldpc_group``, and the top-level case
-``short_qpsk`` of the hub build for every other block, with all other units in
-RTL. The IHP cells are read from the PDK's Verilog models with
-``-gno-specify``, and the macros from the behavioral models in ``dv/models``.
-Every flop and macro word starts unknown. The bench compares the outputs with
-the model bit for bit as in the RTL runs. A shell around the netlist also
-reports every X on an output of the block after the first clock edge with
-``rst_n`` low. The data outputs of a stream (``m_cw_tdata`` beside
-``m_cw_tvalid``) are checked while their valid is high, because data
-registers are not reset. A run that reports an X fails.
+Icarus Verilog in place of the RTL of the block's top module, inside an
+existing testbench. Every other module of the bench stays in RTL. The IHP cells
+are read from the PDK's Verilog models with ``-gno-specify``, and the macros
+from the behavioral models in ``dv/models``. Every flop and macro word starts
+unknown.
+
+The bench is chosen by the unit that the top module belongs to, so that a part
+split from a unit later runs in the bench of that unit. Each bench runs exactly
+one case, in Icarus, and compares the outputs with the model bit for bit as in
+the RTL runs.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Top module
+     - Bench
+     - Case
+     - Compared with the model
+   * - ``hhb_dil``, ``hhb_dil_*``
+     - deinterleaver unit bench (``dv/tests/unit_dil.py``)
+     - ``dil_stall``
+     - codeword stream and job output
+   * - ``hhb_tim``, ``hhb_tim_*``
+     - timing unit bench (``dv/tests/unit_front.py --unit tim``)
+     - ``front_short``
+     - matched-filter stream, job and result outputs, ``ovf_sample`` pulses
+   * - ``hhb_acq``, ``hhb_acq_*``
+     - acquisition unit bench (``dv/tests/unit_front.py --unit acq``)
+     - ``front_short``
+     - unique-word answers, symbol stream and job output
+   * - ``hhb_ldpc``, ``hhb_ldpc_*``
+     - decoder bench, hub build
+     - ``ldpc_short``
+     - decoded stream and job output
+   * - any other (``hhb_ctl``, ``hhb_rsmp``, ``hhb_trk``, ``hhb_out``)
+     - top-level bench, hub build
+     - ``short_qpsk``
+     - every stream and job port between the units, the output stream and the
+       register reads
+
+Before the build, ``gls.py`` compares the names and directions of the
+netlist's ports with those of the RTL module. Icarus only warns when a port
+and its connection differ in width, so such a warning about the block fails
+the build. A parameter of the RTL module that the bench sets to a value other
+than its default is reported as an error, because the netlist was built with
+the defaults.
+
+A shell around the netlist reports every X on an output of the block after the
+first clock edge with its reset (``rst_n``, or ``rst`` for the decoder group)
+asserted. The data outputs of a stream (``m_cw_tdata`` beside
+``m_cw_tvalid``) are checked while their valid is high, because data registers
+are not reset. The shell prints the first 20 reports and their count at the
+end of the run.
+
+A run passes only if the bench reports its one case as passed and that case
+ran on a build with the netlist. A missing netlist or cell model, a port that
+differs, a compile error, an X report, a mismatch, a time-out and a case marked
+as a known issue all fail the run.
 
 The decoder group has data outputs without a valid. ``hd_data`` has one
 slice per slot, and a slice is checked while the group's ``slot_done`` says

@@ -27,7 +27,7 @@ TOP_BENCH = ("run", ["--case", "short_qpsk", "--build", "hub", "--jobs", "1"])
 # this many times the case's
 WALL_FACTOR = 6
 
-# X reports printed before the shell falls silent, the count is printed at the end
+# X reports printed in full, the rest are only counted
 X_REPORTS = 20
 
 # outputs without a valid of their own: per-slot slices checked while the
