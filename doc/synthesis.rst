@@ -1082,6 +1082,15 @@ output of the group (``ok``, ``degree_max``, ``min_mode``, ``upd_mode``,
 ``slot_idle``, ``slot_done``, ``slot_iter``, ``slot_pass``) is checked on every
 cycle after reset.
 
+A block without reset inputs has no cycle from which its outputs must be
+known, so every one of its outputs needs a rule in ``gls.py``, and a run
+without one fails. The only such block, ``hhb_acq_corr_taps``, has one output,
+``out_corr``, which the shell does not check. Its taps are neither reset nor
+cleared, and the output carries unknown or earlier sums until the tap of the
+first unique-word symbol has been written, which is not visible on the block's
+ports. An X that reaches a result is caught by the acquisition bench, which
+compares the unique-word answers and the symbol stream with ``===``.
+
 A netlist runs several times slower than its RTL, so ``gls.py`` gives the
 simulation six times the wall-clock limit of the case.
 

@@ -41,6 +41,7 @@ SLOT_CHECKS = {
 }
 UNCHECKED = {
     "hhb_ldpc_group": ("min_shift", "upd_shift", "post_data", "upd_out"),
+    "hhb_acq_corr_taps": ("out_corr",),
 }
 
 PORT_LINE = re.compile(r"^\s*(input|output|inout)\s+(?:wire\s+)?(\[[^\]]+\]\s*)?\\?([\w$]+)\s*;")
@@ -120,12 +121,19 @@ def write_wrapper(path, top, ports, parameters, slot_checks, unchecked):
         lines.append(f"  initial if ({name} != {value.strip()}) "
                      f"$display(\"ERROR gls: {name} differs from the netlist's\");")
     names = [name for _, _, name in ports]
+    checked = [name for name in outputs if name not in unchecked]
     if "rst_n" in names:
         in_reset = "!rst_n"
     elif "rst" in names:
         in_reset = "rst"
+    elif checked:
+        raise SystemExit(f"gls: {top} has no reset input, and no rule says when "
+                         f"{', '.join(checked)} must be known")
     else:
-        raise SystemExit(f"gls: {top} has neither rst_n nor rst")
+        lines.append("")
+        lines.append("endmodule")
+        path.write_text("\n".join(lines) + "\n")
+        return
     lines.append("  reg reset_done = 1'b0;")
     lines.append("  integer slot;")
     lines.append("  integer x_reports = 0;")
