@@ -1063,6 +1063,12 @@ asserted. The data outputs of a stream (``m_cw_tdata`` beside
 are not reset. The shell prints the first 20 reports and their count at the
 end of the run.
 
+The timing unit reads ``m_data`` of its filter block (``hhb_tim_filter``) only
+on a data beat whose side word carries the emit or loop flag, so the shell
+checks it only on such a beat. The first beats after a reset carry neither
+flag and leave the filter before its delay line holds known samples, so their
+data is X in the RTL as well.
+
 A run passes only if the bench reports its one case as passed and that case
 ran on a build with the netlist. A missing netlist or cell model, a port that
 differs, a compile error, an X report, a mismatch, a time-out and a case marked

@@ -39,6 +39,16 @@ SLOT_CHECKS = {
         "hd_data": ("GROUP_LANES", "slot_done[slot]"),
     },
 }
+# stream data that the parent unit reads only on some beats: checked while
+# the condition holds. The filter's data is read on data beats whose side
+# carries the emit or loop flag of hhb_tim (bits 2 and 1), and the first beats
+# after a reset, which carry neither, leave the filter before its delay line
+# holds known samples.
+USED_WHEN = {
+    "hhb_tim_filter": {
+        "m_data": "m_valid && m_side[KIND_LSB+:3] == `HHB_KIND_DATA && (m_side[2] || m_side[1])",
+    },
+}
 UNCHECKED = {
     "hhb_ldpc_group": ("min_shift", "upd_shift", "post_data", "upd_out"),
     "hhb_acq_corr_taps": ("out_corr",),
@@ -95,11 +105,11 @@ def bench_of(top):
     return TOP_BENCH
 
 
-def write_wrapper(path, top, ports, parameters, slot_checks, unchecked):
+def write_wrapper(path, top, ports, parameters, slot_checks, used_when, unchecked):
     # the netlist runs as <top>_gate under a shell that flags X on its outputs
     # and a parameter that differs from the one the netlist was built with
     outputs = [name for direction, _, name in ports if direction == "output"]
-    for name in list(slot_checks) + list(unchecked):
+    for name in list(slot_checks) + list(used_when) + list(unchecked):
         if name not in outputs:
             raise SystemExit(f"gls: {top} has no output {name}")
     lines = [f"module {top}"]
@@ -152,8 +162,8 @@ def write_wrapper(path, top, ports, parameters, slot_checks, unchecked):
             lines.append("          x_reports = x_reports + 1;")
             lines.append("        end")
             continue
-        valid = stream_valid(name, outputs)
-        condition = f"^{name} === 1'bx" if valid is None else f"{valid} && ^{name} === 1'bx"
+        valid = used_when.get(name, stream_valid(name, outputs))
+        condition = f"^{name} === 1'bx" if valid is None else f"({valid}) && ^{name} === 1'bx"
         lines.append(f"      if ({condition}) begin")
         lines.append(f"        if (x_reports < {X_REPORTS}) $display(\"ERROR gls: X on {name} of %m at %0t\", "
                      "$time);")
@@ -224,7 +234,8 @@ def main():
     wrapper = out_dir / f"{top}_wrapper.v"
     slot_checks = SLOT_CHECKS.get(args.block, {})
     unchecked = UNCHECKED.get(args.block, ())
-    write_wrapper(wrapper, top, ports, rtl_parameters(rtl_path, top), slot_checks, unchecked)
+    write_wrapper(wrapper, top, ports, rtl_parameters(rtl_path, top), slot_checks,
+                  USED_WHEN.get(args.block, {}), unchecked)
     if unchecked:
         print(f"gls: X on {', '.join(unchecked)} left to the bench's comparison")
 
