@@ -70,6 +70,8 @@ below.
      - ``m_axis_tready`` from a seeded ``$urandom``, with optional periodic stalls and one long hold
    * - ``hhb_tb_mon``
      - compares every transfer of one stream, in order, with its expected file
+   * - ``hhb_tb_reset``
+     - checks the reset rules of the unit chapters at the ports of every unit and at the top-level ports, with the soft reset rebuilt from the APB write of ``CTRL.SOFT_RESET`` (see `Reset rules`_)
 
 One monitor watches each internal boundary of ``hhb_top`` by hierarchical
 reference, and one watches ``m_axis``. The monitors ignore every cycle in which
@@ -190,6 +192,86 @@ the queue and the counter as the specification states. Every case with a reset
 ends with bursts after it, and the command file clears the event counters
 after a soft reset, so the final counter reads cover the last epoch only.
 
+An ``rst_n`` event with ``cycles`` holds ``rst_n`` low for that many lines
+without a sample inside them, which gives pulses down to one cycle. An event
+with ``horizon`` takes that value in place of ``cut_horizon`` for its own
+reset, so a burst between two resets is compared in full. A burst pushed by
+``push_in`` after ``rst_n`` that starts more than 1,000 samples after the reset
+is still queued when the command file reads ``STATUS``, and the read expects a
+level of 1. The model refuses a start between 200 and 1,000 samples after the
+reset, because the read could then fall on either side of it.
+
+Reset rules
+~~~~~~~~~~~
+
+``hhb_tb_reset`` checks the rules below at the falling clock edge when the
+plusarg ``reset_rules`` is 1 or more. The soft reset is taken to be active for
+64 cycles from the cycle after the access cycle of a write of 1 to
+``CTRL.SOFT_RESET``, and for 64 cycles from the last such write while it is
+active, as `Control` (section Soft reset) states. "Reset" below means
+``rst_n`` low or the soft reset active.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Ports
+     - Low in
+     - Rule from
+   * - samples, strobes and job valid of ``hhb_ctl``
+     - the soft reset, and ``rst_n`` low from its second cycle
+     - `Control`, section Soft reset
+   * - ``m_smp_tvalid`` and ``m_job_valid`` of ``hhb_rsmp``
+     - reset and the cycle after it
+     - `Front end`, section Resets
+   * - ``s_job_ready`` of ``hhb_rsmp``
+     - the second cycle of a reset to the first cycle after it
+     - `Front end`, section Resets
+   * - ``s_job_ready``, ``s_uw_ready``, ``m_mf_tvalid``, ``m_res_valid`` of ``hhb_tim``
+     - reset
+     - `Timing recovery`, section Resets
+   * - every valid and ready of ``hhb_acq``
+     - reset
+     - `Acquisition`, section Reset
+   * - ``s_sym_tready``, ``s_job_ready``, ``m_llr_tvalid``, ``m_job_valid``, ``m_res_valid`` of ``hhb_trk``
+     - reset
+     - `Tracking and demapping`, section Resets
+   * - ``s_llr_tready``, ``s_job_ready``, ``m_cw_tvalid``, ``m_job_valid`` of ``hhb_dil``
+     - reset and the cycle after it
+     - `Deinterleaver`, section Resets
+   * - ``s_cw_tready``, ``s_job_ready``, ``m_dec_tvalid``, ``m_job_valid`` of ``hhb_ldpc`` (hub)
+     - reset
+     - `Decoder`, section Resets
+   * - PREADY
+     - ``rst_n`` low
+     - `Interface`, section Resets
+   * - ``m_axis_tvalid``
+     - ``rst_n`` low from its second cycle and the cycle after it, and with ``reset_rules`` at 2 also the first cycle
+     - `Interface`, section Resets
+
+With ``reset_rules`` at 3, every unit in the table is held to the rule of
+``hhb_dil`` as well, its listed ports being low in the cycle after each reset
+too. That level is for units moved to the reset split of `Deinterleaver`
+(section Resets) ahead of their own chapters, and no case sets it.
+
+On ``m_axis`` it also checks that an offered beat stays with its data until it
+is accepted, whatever the soft reset does, that each soft reset closes at most
+one burst with ``ABORT`` and none comes without a soft reset since the last
+``rst_n``, and that a burst with data words but no status word on ``m_axis``
+when the soft reset starts is closed by an ``ABORT`` record of its tag, behind
+at most the two words of the output register and the skid entry
+(`Output`, section Resets). A status record of that burst without ``ABORT``
+is accepted within those two words, because it may already have begun.
+
+At level 1 the first cycle of ``rst_n`` is left out of the ``m_axis_tvalid``
+rule, as in the check of ``hhb_tb``, so that the other rules can pass while the
+design keeps ``m_axis_tvalid`` high in that cycle (``reset_axis_first_cycle``,
+a known issue).
+
+With the plusarg ``trace`` at 1, ``hhb_tb`` prints every marker on the matched,
+symbol, LLR, codeword and decoded streams and the first word and the TLAST of
+each burst on ``m_axis``, with the cycle and the input sample count. The reset
+cases take their reset points from such runs.
+
 A line of ``apb.txt`` holds five hexadecimal fields, ``op addr value mask
 error``.
 
@@ -239,8 +321,9 @@ cycle ``hold_at``), ``seed``, ``random_init`` (1 fails the test unless
 Verilator was started with ``+verilator+rand+reset+2``), ``dump`` (1 writes every observed transfer to
 ``<stream>.observed.txt`` in the vector folder), ``irq_low`` (1 by default, which fails the test if ``irq`` rises while no
 interrupt is enabled), ``apb_gap`` (idle cycles between APB transfers, 0 by
-default, so transfers are back to back) and ``apb_verbose`` (prints every APB
-command).
+default, so transfers are back to back), ``apb_verbose`` (prints every APB
+command), ``reset_rules`` (0 by default, see `Reset rules`_) and ``trace`` (1
+prints the stream markers).
 
 After a run with ``+dump=1``, ``dv/tests/replay.py <folder>`` feeds the
 observed input of ``hhb_dil``, ``hhb_ldpc`` and ``hhb_out`` to their models
@@ -588,6 +671,21 @@ back, and the other top-level cases leave one idle cycle between transfers
    * - ``ctl_gains_after_reset``
      - hub, soft
      - a push in the first cycles after the reset at the start of the run with START = 40, a push in the first cycle after a soft reset and one in the first cycles after a mid-traffic ``rst_n``, the bursts pushed after ``rst_n`` starting within 80 samples of its end, while the first gain calculation may still run, and the reset gains read back after each reset
+   * - ``reset_soft_20``, ``reset_soft_2_5``, ``reset_soft_0_3125``
+     - hub, soft at 20 Msym/s, hub at the other rates
+     - a soft reset at one random point inside each phase of a burst: pass 1, the pass-2 replay before the first symbol, tracking, deinterleaving after the last LLR, decoding after the last codeword beat, and the output held on ``m_axis`` after the last codeword is decoded. Each burst cut so is followed by one pushed in the first cycle after the reset, which must match the model bit for bit and decode. Reset rules at level 1, watchdog 20,000 cycles after the last burst's output. QPSK rate 1/2 at 16 dB, two codewords at Z = 64 and depth 2 (20 and 2.5 Msym/s) or one at Z = 32 (0.3125 Msym/s)
+   * - ``reset_rst_n_20``, ``reset_rst_n_2_5``, ``reset_rst_n_0_3125``
+     - as ``reset_soft_*``
+     - the same with ``rst_n`` held for 40 cycles, 28 samples dropped inside it, in the output, replay and deinterleaving phases, and for 2 to 17 cycles without samples in the other three
+   * - ``reset_pulse_20``, ``reset_pulse_2_5``, ``reset_pulse_0_3125``
+     - as ``reset_soft_*``
+     - the same with an ``rst_n`` pulse of one cycle in every phase
+   * - ``reset_burst_start_20``
+     - hub, soft
+     - a soft reset, a one-cycle ``rst_n`` pulse and a three-cycle ``rst_n`` in turn, from the first sample of a burst to 11 samples after it, while its job passes from ``hhb_ctl`` to the units behind it, each followed by a burst that must match the model. QPSK rate 1/2, one codeword at Z = 32, 20 Msym/s
+   * - ``reset_axis_first_cycle``
+     - hub, soft
+     - the output phase of ``reset_pulse_20`` alone, with ``m_axis_tvalid`` checked in the first cycle of ``rst_n`` as well (``reset_rules`` 2). Known issue: ``m_axis_tvalid`` stays high in that cycle while a beat is held
    * - ``apb_wait_push``
      - hub, soft
      - two pushes of one descriptor back to back (the second waits, starts at the same time and is late), then a push after rewriting ``DESC0`` and ``DESC1`` in order (``DESC0`` in the cycle after the push, the ``PUSH`` waits), in Icarus and Verilator
@@ -758,6 +856,8 @@ test`` that cover the same feature.
      - ``guard_rates``, ``back_to_back``
    * - ``ver_saturated``
      - ``saturated``
+   * - ``reset_soft_0_3125``, ``reset_rst_n_0_3125``, ``reset_pulse_0_3125``
+     - ``reset_soft_20``, ``reset_soft_2_5`` and the other ``reset_*`` cases
    * - ``ver_levels``, ``apsk_levels_evm``
      - ``apsk_levels``
    * - ``ver_offsets``

@@ -74,6 +74,10 @@ module hhb_tb;
   reg                      ctl_ready_last;
   integer                  irq_low;
   integer                  random_init;
+  integer                  reset_rule_errors;
+  integer                  trace;
+  reg                      out_open;
+  wire                     ldpc_valid;
 
   // clock and reset
   initial begin
@@ -91,7 +95,10 @@ module hhb_tb;
   assign rst_n = boot_rst_n && !src_reset;
 
   // outputs held low from the first edge of rst_n low
-  initial reset_errors = 0;
+  initial begin
+    reset_errors = 0;
+    out_open     = 1'b0;
+  end
 
   always @(posedge clk) held_in_reset <= (rst_n === 1'b0);
 
@@ -470,7 +477,18 @@ module hhb_tb;
           .check_end(check_end)
       );
 
+      assign ldpc_valid = u_dut.dec_tvalid | u_dut.dec_job_valid;
+
+      always @(negedge clk) begin
+        if (trace != 0 && rst_n === 1'b1 && u_dut.dec_tvalid && u_dut.dec_tready &&
+            u_dut.dec_tkind != 3'd0) begin
+          $display("trace dec kind %0d tag %h cycle %0d sample %0d", u_dut.dec_tkind,
+                   u_dut.dec_tdata[15:0], cycle, samples_sent);
+        end
+      end
+
     end else begin : g_soft
+      assign ldpc_valid = 1'b0;
       assign mon_done[MON_DEC] = 1'b1;
       assign mon_errors[32*MON_DEC+:32] = 32'd0;
       assign mon_beats[32*MON_DEC+:32] = 32'd0;
@@ -479,6 +497,69 @@ module hhb_tb;
       assign mon_beats[32*MON_DEC_JOB+:32] = 32'd0;
     end
   endgenerate
+
+  // port rules of the reset chapters, with the soft reset rebuilt from the APB
+  hhb_tb_reset #(
+      .BUILD(BUILD)
+  ) u_reset (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .check_end     (check_end),
+      .apb_psel      (s_apb_psel),
+      .apb_penable   (s_apb_penable),
+      .apb_pwrite    (s_apb_pwrite),
+      .apb_paddr     (s_apb_paddr),
+      .apb_pwdata    (s_apb_pwdata),
+      .apb_pready    (s_apb_pready),
+      .axis_tvalid   (m_axis_tvalid),
+      .axis_tready   (m_axis_tready),
+      .axis_tlast    (m_axis_tlast),
+      .axis_tuser    (m_axis_tuser),
+      .axis_tdata    (m_axis_tdata),
+      .ctl_valid     (u_dut.in_tvalid | u_dut.in_sob | u_dut.in_eob | u_dut.ctl_job_valid),
+      .rsmp_job_ready(u_dut.ctl_job_ready),
+      .rsmp_valid    (u_dut.rsmp_tvalid | u_dut.rsmp_job_valid),
+      .tim_ready     (u_dut.rsmp_job_ready | u_dut.uw_ready),
+      .tim_valid     (u_dut.mf_tvalid | u_dut.tim_res_valid),
+      .acq_ready     (u_dut.mf_tready | u_dut.tim_job_ready),
+      .acq_valid     (u_dut.acq_job_valid | u_dut.uw_valid | u_dut.sym_tvalid),
+      .trk_ready     (u_dut.sym_tready | u_dut.acq_job_ready),
+      .trk_valid     (u_dut.llr_tvalid | u_dut.trk_job_valid | u_dut.trk_res_valid),
+      .dil_ready     (u_dut.llr_tready | u_dut.trk_job_ready),
+      .dil_valid     (u_dut.cw_tvalid | u_dut.dil_job_valid),
+      .ldpc_ready    (BUILD == 1 ? (u_dut.cw_tready | u_dut.dil_job_ready) : 1'b0),
+      .ldpc_valid    (ldpc_valid),
+      .errors        (reset_rule_errors)
+  );
+
+  // with +trace=1, the markers of every stream behind hhb_tim, in cycles and input samples
+  initial if (!$value$plusargs("trace=%d", trace)) trace = 0;
+
+  always @(negedge clk) begin
+    if (trace != 0 && rst_n === 1'b1) begin
+      if (u_dut.mf_tvalid && u_dut.mf_tready && u_dut.mf_tkind != 3'd0) begin
+        $display("trace mf kind %0d tag %h cycle %0d sample %0d", u_dut.mf_tkind,
+                 u_dut.mf_tdata[15:0], cycle, samples_sent);
+      end
+      if (u_dut.sym_tvalid && u_dut.sym_tready && u_dut.sym_tkind != 3'd0) begin
+        $display("trace sym kind %0d tag %h cycle %0d sample %0d", u_dut.sym_tkind,
+                 u_dut.sym_tdata[15:0], cycle, samples_sent);
+      end
+      if (u_dut.llr_tvalid && u_dut.llr_tready && u_dut.llr_tkind != 3'd0) begin
+        $display("trace llr kind %0d tag %h cycle %0d sample %0d", u_dut.llr_tkind,
+                 u_dut.llr_tdata[15:0], cycle, samples_sent);
+      end
+      if (u_dut.cw_tvalid && u_dut.cw_tready && u_dut.cw_tkind != 3'd0) begin
+        $display("trace cw kind %0d tag %h cycle %0d sample %0d", u_dut.cw_tkind,
+                 u_dut.cw_tdata[15:0], cycle, samples_sent);
+      end
+      if (m_axis_tvalid && m_axis_tready && (m_axis_tlast || !out_open)) begin
+        $display("trace out %s tag %h cycle %0d sample %0d", m_axis_tlast ? "last" : "first",
+                 m_axis_tuser[15:0], cycle, samples_sent);
+      end
+      if (m_axis_tvalid && m_axis_tready) out_open = !m_axis_tlast;
+    end
+  end
 
   // interrupts stay low unless the case enables them
   initial begin
@@ -525,7 +606,7 @@ module hhb_tb;
       $display("ERROR irq: asserted although no interrupt is enabled");
       total_errors = total_errors + 1;
     end
-    total_errors = total_errors + apb_errors + src_errors + reset_errors;
+    total_errors = total_errors + apb_errors + src_errors + reset_errors + reset_rule_errors;
     if (total_errors == 0) begin
       $display("PASS %s", test_name);
     end else begin

@@ -20,7 +20,7 @@ SIMS = ("icarus", "verilator")
 BUILDS = {1: "hub", 0: "soft"}
 BENCHES = {
     "top": ("hhb_tb", ["dv/tb/hhb_tb_mon.sv", "dv/tb/hhb_tb_apb.sv", "dv/tb/hhb_tb_src.sv",
-                       "dv/tb/hhb_tb_sink.sv", "dv/tb/hhb_tb.sv"]),
+                       "dv/tb/hhb_tb_sink.sv", "dv/tb/hhb_tb_reset.sv", "dv/tb/hhb_tb.sv"]),
     "ldpc": ("hhb_ldpc_tb", ["dv/tb/hhb_tb_mon.sv", "dv/tb/hhb_ldpc_tb.sv"]),
 }
 

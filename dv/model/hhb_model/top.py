@@ -207,11 +207,13 @@ def build(case, build_id):
                      regs_at=schedule.regs_at if schedule.starts else None)
     if ctl["left"]:
         raise ValueError("descriptors left in the queue: %s" % [d["tag"] for d in ctl["left"]])
-    reset_lines = [mark["line"] for mark in marks if mark["type"] in ("soft_reset", "rst_n")]
+    # an event can give a horizon of its own, so a burst between two resets is compared in full
     horizon = case.get("cut_horizon", CUT_HORIZON)
+    reset_spans = [(mark["line"] - mark.get("horizon", horizon), mark["line"]) for mark in marks
+                   if mark["type"] in ("soft_reset", "rst_n")]
     cut = set(ctl["cut"])
     for index, cycle in enumerate(ctl["offer_cycles"]):
-        if any(line - horizon <= cycle < line for line in reset_lines):
+        if any(first <= cycle < line for first, line in reset_spans):
             cut.add(index)
     cut_tags = {ctl["jobs"][index]["tag"] for index in cut}
     if len({job["tag"] for job in ctl["jobs"]}) != len(ctl["jobs"]) and cut_tags:
@@ -270,6 +272,10 @@ STAGE_AHEAD = 100
 SOFT_RESET_DROPPED = 56
 RESET_CYCLES = 40
 RESET_DROPPED = 28
+# samples from the end of rst_n to the start of a burst pushed then: started before the STATUS
+# read up to the first, still queued at the read from the second
+STAGED_STARTED = 200
+STAGED_WAITING = 1000
 
 
 class GainSchedule:
@@ -402,6 +408,13 @@ def lay_out(words, events):
             idle(mark["line"] + SOFT_RESET_DELAY + fx_ctl.SOFT_RESET_CYCLES + GUARD + 1
                  - len(cycles))
             mark["after"] = mark["line"] + SOFT_RESET_DELAY + fx_ctl.SOFT_RESET_CYCLES
+        elif spec["type"] == "rst_n" and "cycles" in spec:
+            # a pulse of the given length with no sample inside it
+            if spec["cycles"] < 1:
+                raise ValueError("an rst_n pulse lasts at least one cycle")
+            idle(spec["cycles"], 1)
+            mark["after"] = len(cycles)
+            idle(2 * GUARD)
         elif spec["type"] == "rst_n":
             idle(6, 1)
             feed(spec["at"] + RESET_DROPPED, 1)
@@ -486,7 +499,14 @@ def event_commands(apb, mark, regs, case, bursts, pushes, samples_before, counts
         apb.read("DESC5", staged_words[5])
         for name in sorted(fx_ctl.RESET):
             apb.read(name, reset_regs[name])
-        apb.read("STATUS", fx_ctl.STATUS_QUEUE_EMPTY,
+        # the level counts the staged burst while it waits for a start after this read
+        level = 0
+        if staged:
+            wait = staged[0]["start"] - int(samples_before[mark["after"]])
+            if STAGED_STARTED < wait <= STAGED_WAITING:
+                raise ValueError("a burst pushed after rst_n starts close to the STATUS read")
+            level = int(wait > STAGED_WAITING)
+        apb.read("STATUS", status_level(level),
                  fx_ctl.STATUS_QUEUE_EMPTY | fx_ctl.STATUS_QUEUE_FULL | fx_ctl.STATUS_LEVEL)
         apb.idle(GAIN_CYCLES)
         apb.read("STATUS", 0, fx_ctl.STATUS_GAIN_BUSY)
