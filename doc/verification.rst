@@ -193,13 +193,15 @@ ends with bursts after it, and the command file clears the event counters
 after a soft reset, so the final counter reads cover the last epoch only.
 
 An ``rst_n`` event with ``cycles`` holds ``rst_n`` low for that many lines
-without a sample inside them, which gives pulses down to one cycle. An event
-with ``horizon`` takes that value in place of ``cut_horizon`` for its own
-reset, so a burst between two resets is compared in full. A burst pushed by
-``push_in`` after ``rst_n`` that starts more than 1,000 samples after the reset
-is still queued when the command file reads ``STATUS``, and the read expects a
-level of 1. The model refuses a start between 200 and 1,000 samples after the
-reset, because the read could then fall on either side of it.
+without a sample inside them, which gives pulses down to one cycle. A
+``soft_reset`` event with ``again`` writes ``CTRL.SOFT_RESET`` a second time
+that many lines after the first (at most 63), which starts the 64 cycles
+again. An event with ``horizon`` takes that value in place of ``cut_horizon``
+for its own reset, so a burst between two resets is compared in full. A burst
+pushed by ``push_in`` after ``rst_n`` that starts more than 1,000 samples after
+the reset is still queued when the command file reads ``STATUS``, and the read
+expects a level of 1. The model refuses a start between 200 and 1,000 samples
+after the reset, because the read could then fall on either side of it.
 
 Reset rules
 ~~~~~~~~~~~
@@ -500,7 +502,9 @@ model's expected streams and jobs, the transmitted information bits and the
 channel parameters. Each failed check adds a line ``ERROR check:
 <burst>: <reason>`` to the test log and fails the test, whatever the
 simulation gave. The measured values are listed in ``checks.txt`` in the vector
-folder.
+folder. A burst whose entries are all ``null`` is not evaluated and gets the
+note ``no checks``, because a burst that a reset stops before its first sample
+has no job in the model.
 
 .. list-table::
    :header-rows: 1
@@ -673,10 +677,10 @@ back, and the other top-level cases leave one idle cycle between transfers
      - a push in the first cycles after the reset at the start of the run with START = 40, a push in the first cycle after a soft reset and one in the first cycles after a mid-traffic ``rst_n``, the bursts pushed after ``rst_n`` starting within 80 samples of its end, while the first gain calculation may still run, and the reset gains read back after each reset
    * - ``reset_soft_20``, ``reset_soft_2_5``, ``reset_soft_0_3125``
      - hub, soft at 20 Msym/s, hub at the other rates
-     - a soft reset at one random point inside each phase of a burst: pass 1, the pass-2 replay before the first symbol, tracking, deinterleaving after the last LLR, decoding after the last codeword beat, and the output held on ``m_axis`` after the last codeword is decoded. Each burst cut so is followed by one pushed in the first cycle after the reset, which must match the model bit for bit and decode. Reset rules at level 1, watchdog 20,000 cycles after the last burst's output. QPSK rate 1/2 at 16 dB, two codewords at Z = 64 and depth 2 (20 and 2.5 Msym/s) or one at Z = 32 (0.3125 Msym/s)
+     - a soft reset at one random point inside each phase of a burst, written again 60 cycles after the first write in the pass-1, tracking and decoding phases so that it lasts 124 cycles: pass 1, the pass-2 replay before the first symbol, tracking, deinterleaving after the last LLR, decoding after the last codeword beat, the output held on ``m_axis`` after the last codeword is decoded, and tracking after the SOB has reached ``hhb_out`` but before its first word leaves. Each burst cut so is followed by one pushed in the first cycle after the reset, which must match the model bit for bit and decode. Reset rules at level 1, watchdog 20,000 cycles after the last burst's output. QPSK rate 1/2 at 16 dB, two codewords at Z = 64 and depth 2 (20 and 2.5 Msym/s) or one at Z = 32 (0.3125 Msym/s)
    * - ``reset_rst_n_20``, ``reset_rst_n_2_5``, ``reset_rst_n_0_3125``
      - as ``reset_soft_*``
-     - the same with ``rst_n`` held for 40 cycles, 28 samples dropped inside it, in the output, replay and deinterleaving phases, and for 2 to 17 cycles without samples in the other three
+     - the same with ``rst_n`` held for 40 cycles, 28 samples dropped inside it, in the output, replay, deinterleaving and last tracking phases, and for 2 to 17 cycles without samples in the other three
    * - ``reset_pulse_20``, ``reset_pulse_2_5``, ``reset_pulse_0_3125``
      - as ``reset_soft_*``
      - the same with an ``rst_n`` pulse of one cycle in every phase

@@ -132,8 +132,8 @@ def build(case, build_id):
             burst["start_count"] = int(burst["start_value"]) & fx_ctl.COUNTER_MASK
         else:
             burst["start_count"] = counts[line_of_sample[burst["start"]]]
-    soft_resets = [mark["line"] + SOFT_RESET_DELAY for mark in marks
-                   if mark["type"] == "soft_reset"]
+    soft_resets = [mark["line"] + SOFT_RESET_DELAY + again for mark in marks
+                   if mark["type"] == "soft_reset" for again in sorted({0, mark.get("again", 0)})]
 
     pushes = []
     apb = Apb()
@@ -403,11 +403,15 @@ def lay_out(words, events):
             idle(2 * GUARD)
         elif spec["type"] == "soft_reset":
             # soft_rst is high from two cycles after the setup of the CTRL write, for 64 cycles
+            # a second write "again" lines after the first restarts the 64 cycles
+            again = spec.get("again", 0)
+            if not 0 <= again < fx_ctl.SOFT_RESET_CYCLES:
+                raise ValueError("a second soft reset write must fall inside the first")
             idle(6)
             feed(spec["at"] + SOFT_RESET_DROPPED)
-            idle(mark["line"] + SOFT_RESET_DELAY + fx_ctl.SOFT_RESET_CYCLES + GUARD + 1
+            idle(mark["line"] + SOFT_RESET_DELAY + again + fx_ctl.SOFT_RESET_CYCLES + GUARD + 1
                  - len(cycles))
-            mark["after"] = mark["line"] + SOFT_RESET_DELAY + fx_ctl.SOFT_RESET_CYCLES
+            mark["after"] = mark["line"] + SOFT_RESET_DELAY + again + fx_ctl.SOFT_RESET_CYCLES
         elif spec["type"] == "rst_n" and "cycles" in spec:
             # a pulse of the given length with no sample inside it
             if spec["cycles"] < 1:
@@ -451,6 +455,9 @@ def event_commands(apb, mark, regs, case, bursts, pushes, samples_before, counts
         apb.write("EVENTS", event_mask("PUSH_FULL"))
         for burst in staged[:1]:
             push(apb, burst, staged_only=True)
+        if mark.get("again"):
+            apb.at_line(line + mark["again"])
+            apb.write("CTRL", 1)
         # an access in the first cycle after the soft reset
         apb.at_line(mark["after"])
         if staged:

@@ -543,7 +543,13 @@ def evaluate(case, sent, streams, jobs, build):
     bandwidth = (int(loop) & 0xFFFF) * 2.0 ** -16
     groups = {}
     for tag, (spec, air, infos) in by_tag.items():
-        checks = burst_checks(case, spec)
+        # a burst whose entries are all removed is left out, which a burst that a reset stops
+        # before its start needs, because it has no job
+        checks = {key: value for key, value in burst_checks(case, spec).items()
+                  if value is not None}
+        if not checks:
+            notes.append("burst %d: no checks" % tag)
+            continue
         name = "burst %d" % tag
         job = acq[tag]
         found = not (job["no_uw"] or ctl[tag]["late"])
