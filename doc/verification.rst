@@ -684,6 +684,9 @@ back, and the other top-level cases leave one idle cycle between transfers
    * - ``reset_pulse_20``, ``reset_pulse_2_5``, ``reset_pulse_0_3125``
      - as ``reset_soft_*``
      - the same with an ``rst_n`` pulse of one cycle in every phase
+   * - ``reset_soft_20_seed3``, ``reset_soft_20_seed6``, ``reset_rst_n_20_seed4``, ``reset_rst_n_20_seed7``, ``reset_pulse_20_seed5``, ``reset_pulse_20_seed8``
+     - hub, soft
+     - the 20 Msym/s cases above with other random points in each phase
    * - ``reset_burst_start_20``
      - hub, soft
      - a soft reset, a one-cycle ``rst_n`` pulse and a three-cycle ``rst_n`` in turn, from the first sample of a burst to 11 samples after it, while its job passes from ``hhb_ctl`` to the units behind it, each followed by a burst that must match the model. QPSK rate 1/2, one codeword at Z = 32, 20 Msym/s
@@ -860,8 +863,8 @@ test`` that cover the same feature.
      - ``guard_rates``, ``back_to_back``
    * - ``ver_saturated``
      - ``saturated``
-   * - ``reset_soft_0_3125``, ``reset_rst_n_0_3125``, ``reset_pulse_0_3125``
-     - ``reset_soft_20``, ``reset_soft_2_5`` and the other ``reset_*`` cases
+   * - ``reset_soft_0_3125``, ``reset_rst_n_0_3125``, ``reset_pulse_0_3125``, ``reset_*_20_seed*``
+     - ``reset_soft_20``, ``reset_rst_n_20``, ``reset_pulse_20`` and their ``2_5`` forms
    * - ``ver_levels``, ``apsk_levels_evm``
      - ``apsk_levels``
    * - ``ver_offsets``

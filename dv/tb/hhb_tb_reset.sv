@@ -6,34 +6,34 @@
 module hhb_tb_reset #(
     parameter integer BUILD = 1
 ) (
-    input wire        clk,
-    input wire        rst_n,
-    input wire        check_end,
-    input wire        apb_psel,
-    input wire        apb_penable,
-    input wire        apb_pwrite,
-    input wire [11:0] apb_paddr,
-    input wire [31:0] apb_pwdata,
-    input wire        apb_pready,
-    input wire        axis_tvalid,
-    input wire        axis_tready,
-    input wire        axis_tlast,
-    input wire [16:0] axis_tuser,
-    input wire [31:0] axis_tdata,
-    input wire        ctl_valid,
-    input wire        rsmp_job_ready,
-    input wire        rsmp_valid,
-    input wire        tim_ready,
-    input wire        tim_valid,
-    input wire        acq_ready,
-    input wire        acq_valid,
-    input wire        trk_ready,
-    input wire        trk_valid,
-    input wire        dil_ready,
-    input wire        dil_valid,
-    input wire        ldpc_ready,
-    input wire        ldpc_valid,
-    output integer    errors
+    input  wire           clk,
+    input  wire           rst_n,
+    input  wire           check_end,
+    input  wire           apb_psel,
+    input  wire           apb_penable,
+    input  wire           apb_pwrite,
+    input  wire    [11:0] apb_paddr,
+    input  wire    [31:0] apb_pwdata,
+    input  wire           apb_pready,
+    input  wire           axis_tvalid,
+    input  wire           axis_tready,
+    input  wire           axis_tlast,
+    input  wire    [16:0] axis_tuser,
+    input  wire    [31:0] axis_tdata,
+    input  wire           ctl_valid,
+    input  wire           rsmp_job_ready,
+    input  wire           rsmp_valid,
+    input  wire           tim_ready,
+    input  wire           tim_valid,
+    input  wire           acq_ready,
+    input  wire           acq_valid,
+    input  wire           trk_ready,
+    input  wire           trk_valid,
+    input  wire           dil_ready,
+    input  wire           dil_valid,
+    input  wire           ldpc_ready,
+    input  wire           ldpc_valid,
+    output integer        errors
 );
 
   localparam [11:0] CTRL_ADDR = 12'h004;
@@ -42,27 +42,27 @@ module hhb_tb_reset #(
   localparam integer STATUS_ABORT = 20;
   localparam integer UNITS = 7;
 
-  integer        enabled;
-  integer        soft_left;
-  integer        aborts_allowed;
-  integer        words_after;
-  integer        index;
-  reg            reset_last;
-  reg            rst_n_last;
-  reg            held_beat;
-  reg     [49:0] held_data;
-  reg            in_status;
-  reg            burst_open;
-  reg     [15:0] open_tag;
-  reg            must_abort;
-  reg     [15:0] abort_tag;
-  reg     [31:0] unit_errors  [0:UNITS-1];
-  reg     [UNITS-1:0] quiet_now;
-  reg     [UNITS-1:0] quiet_after;
+  integer enabled;
+  integer soft_left;
+  integer aborts_allowed;
+  integer words_after;
+  integer index;
+  reg reset_last;
+  reg rst_n_last;
+  reg held_beat;
+  reg [49:0] held_data;
+  reg in_status;
+  reg burst_open;
+  reg [15:0] open_tag;
+  reg must_abort;
+  reg [15:0] abort_tag;
+  reg [31:0] unit_errors[0:UNITS-1];
+  reg [UNITS-1:0] quiet_now;
+  reg [UNITS-1:0] quiet_after;
 
-  wire           soft_on = soft_left > 0;
-  wire           reset_in = !rst_n || soft_on;
-  wire    [49:0] beat = {axis_tuser, axis_tlast, axis_tdata};
+  wire soft_on = soft_left > 0;
+  wire reset_in = !rst_n || soft_on;
+  wire [49:0] beat = {axis_tuser, axis_tlast, axis_tdata};
   wire           ctrl_write = apb_psel && apb_penable && apb_pwrite && apb_pready &&
                               apb_paddr == CTRL_ADDR && apb_pwdata[0];
 
@@ -134,8 +134,15 @@ module hhb_tb_reset #(
   // ports of every index that must be low in reset, and in the cycle after it for hhb_dil and
   // hhb_rsmp, whose registers leave reset one cycle after the reset inputs
   always @(*) begin
-    quiet_now   = {ldpc_ready | ldpc_valid, dil_ready | dil_valid, trk_ready | trk_valid,
-                   acq_ready | acq_valid, tim_ready | tim_valid, rsmp_valid, 1'b0};
+    quiet_now = {
+      ldpc_ready | ldpc_valid,
+      dil_ready | dil_valid,
+      trk_ready | trk_valid,
+      acq_ready | acq_valid,
+      tim_ready | tim_valid,
+      rsmp_valid,
+      1'b0
+    };
     quiet_after = {1'b0, dil_ready | dil_valid, 3'b000, rsmp_valid, 1'b0};
     if (BUILD == 0) quiet_now[6] = 1'b0;
     // level 3 holds every unit to the rule of hhb_dil
@@ -148,8 +155,10 @@ module hhb_tb_reset #(
       // cycle of rst_n only with reset_rules=2, because hhb_tb has always left that cycle out
       if (rst_n === 1'b0 && apb_pready !== 1'b0) fail("pready while rst_n is low");
       if (rst_n === 1'b0 && axis_tvalid !== 1'b0 && (rst_n_last === 1'b0 || enabled > 1)) begin
-        fail($sformatf("m_axis_tvalid while rst_n is low (%s cycle)",
-                       rst_n_last === 1'b0 ? "a later" : "the first"));
+        fail($sformatf(
+             "m_axis_tvalid while rst_n is low (%s cycle)",
+             rst_n_last === 1'b0 ? "a later" : "the first"
+             ));
       end
       if (rst_n === 1'b1 && rst_n_last === 1'b0 && axis_tvalid !== 1'b0) begin
         fail("m_axis_tvalid in the cycle after rst_n");
@@ -163,13 +172,19 @@ module hhb_tb_reset #(
       end
       for (index = 0; index < UNITS; index = index + 1) begin
         if (reset_in && quiet_now[index] !== 1'b0 && unit_errors[index] == 0) begin
-          fail($sformatf("%s offers or takes a transfer in reset (rst_n %b, soft_on %b)",
-                         unit_name(index), rst_n, soft_on));
+          fail($sformatf(
+               "%s offers or takes a transfer in reset (rst_n %b, soft_on %b)",
+               unit_name(
+                   index
+               ),
+               rst_n,
+               soft_on
+               ));
           unit_errors[index] = 1;
         end
         if (!reset_in && reset_last && quiet_after[index] !== 1'b0 && unit_errors[index] == 0) begin
-          fail($sformatf("%s offers or takes a transfer in the cycle after reset",
-                         unit_name(index)));
+          fail($sformatf("%s offers or takes a transfer in the cycle after reset", unit_name(index)
+               ));
           unit_errors[index] = 1;
         end
       end
@@ -193,21 +208,27 @@ module hhb_tb_reset #(
       if (axis_tuser[16] && !in_status) begin
         if (axis_tdata[STATUS_ABORT]) begin
           if (aborts_allowed == 0) begin
-            fail($sformatf("ABORT record of tag %h without a soft_on reset to close it",
-                           axis_tuser[15:0]));
+            fail($sformatf(
+                 "ABORT record of tag %h without a soft_on reset to close it", axis_tuser[15:0]));
           end else begin
             aborts_allowed = aborts_allowed - 1;
           end
         end
         if (must_abort && (axis_tuser[15:0] !== abort_tag ||
                            (!axis_tdata[STATUS_ABORT] && words_after > SKID_WORDS))) begin
-          fail($sformatf("status of tag %h, ABORT of tag %h due after the soft_on reset",
-                         axis_tuser[15:0], abort_tag));
+          fail($sformatf(
+               "status of tag %h, ABORT of tag %h due after the soft_on reset",
+               axis_tuser[15:0],
+               abort_tag
+               ));
         end
         must_abort = 1'b0;
       end else if (must_abort && (axis_tuser[15:0] !== abort_tag || words_after > SKID_WORDS)) begin
-        fail($sformatf("word of tag %h after the soft_on reset, ABORT of tag %h still due",
-                       axis_tuser[15:0], abort_tag));
+        fail($sformatf(
+             "word of tag %h after the soft_on reset, ABORT of tag %h still due",
+             axis_tuser[15:0],
+             abort_tag
+             ));
         must_abort = 1'b0;
       end
       in_status  = axis_tuser[16] && !axis_tlast;
