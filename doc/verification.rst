@@ -677,7 +677,7 @@ back, and the other top-level cases leave one idle cycle between transfers
      - a push in the first cycles after the reset at the start of the run with START = 40, a push in the first cycle after a soft reset and one in the first cycles after a mid-traffic ``rst_n``, the bursts pushed after ``rst_n`` starting within 80 samples of its end, while the first gain calculation may still run, and the reset gains read back after each reset
    * - ``reset_soft_20``, ``reset_soft_2_5``, ``reset_soft_0_3125``
      - hub, soft at 20 Msym/s, hub at the other rates
-     - a soft reset at one random point inside each phase of a burst, written again 60 cycles after the first write in the pass-1, tracking and decoding phases so that it lasts 124 cycles: pass 1, the pass-2 replay before the first symbol, tracking, deinterleaving after the last LLR, decoding after the last codeword beat, the output held on ``m_axis`` after the last codeword is decoded, and tracking after the SOB has reached ``hhb_out`` but before its first word leaves. Each burst cut so is followed by one pushed in the first cycle after the reset, which must match the model bit for bit and decode. Reset rules at level 1, watchdog 20,000 cycles after the last burst's output. QPSK rate 1/2 at 16 dB, two codewords at Z = 64 and depth 2 (20 and 2.5 Msym/s) or one at Z = 32 (0.3125 Msym/s)
+     - a soft reset at one random point inside each of seven phases of a burst: pass 1, the pass-2 replay before the first symbol, tracking, deinterleaving after the last LLR, decoding after the last codeword beat, the output held on ``m_axis`` after the last codeword is decoded, and tracking after the SOB has reached ``hhb_out`` but before its first word leaves. In the pass-1, tracking and decoding phases ``CTRL.SOFT_RESET`` is written again 60 cycles after the first write, so the reset lasts 124 cycles. Each burst cut so is followed by one pushed in the first cycle after the reset, which must match the model bit for bit and decode. Reset rules at level 1, watchdog 20,000 cycles after the last burst's output. QPSK rate 1/2 at 16 dB, two codewords at Z = 64 and depth 2 (20 and 2.5 Msym/s) or one at Z = 32 (0.3125 Msym/s)
    * - ``reset_rst_n_20``, ``reset_rst_n_2_5``, ``reset_rst_n_0_3125``
      - as ``reset_soft_*``
      - the same with ``rst_n`` held for 40 cycles, 28 samples dropped inside it, in the output, replay, deinterleaving and last tracking phases, and for 2 to 17 cycles without samples in the other three
@@ -692,7 +692,7 @@ back, and the other top-level cases leave one idle cycle between transfers
      - a soft reset, a one-cycle ``rst_n`` pulse and a three-cycle ``rst_n`` in turn, from the first sample of a burst to 11 samples after it, while its job passes from ``hhb_ctl`` to the units behind it, each followed by a burst that must match the model. QPSK rate 1/2, one codeword at Z = 32, 20 Msym/s
    * - ``reset_axis_first_cycle``
      - hub, soft
-     - the output phase of ``reset_pulse_20`` alone, with ``m_axis_tvalid`` checked in the first cycle of ``rst_n`` as well (``reset_rules`` 2). Known issue: ``m_axis_tvalid`` stays high in that cycle while a beat is held
+     - a one-cycle ``rst_n`` pulse while ``m_axis`` is held with a beat offered, after the last codeword of a 20 Msym/s burst is decoded, then a clean burst, with ``m_axis_tvalid`` checked in the first cycle of ``rst_n`` as well (``reset_rules`` 2). Known issue: ``m_axis_tvalid`` stays high in that cycle
    * - ``apb_wait_push``
      - hub, soft
      - two pushes of one descriptor back to back (the second waits, starts at the same time and is late), then a push after rewriting ``DESC0`` and ``DESC1`` in order (``DESC0`` in the cycle after the push, the ``PUSH`` waits), in Icarus and Verilator
