@@ -692,7 +692,7 @@ back, and the other top-level cases leave one idle cycle between transfers
      - a soft reset, a one-cycle ``rst_n`` pulse and a three-cycle ``rst_n`` in turn, from the first sample of a burst to 11 samples after it, while its job passes from ``hhb_ctl`` to the units behind it, each followed by a burst that must match the model. QPSK rate 1/2, one codeword at Z = 32, 20 Msym/s
    * - ``reset_back_to_back_20``
      - hub, soft
-     - back-to-back one-codeword bursts at the 8-symbol guard, ``m_axis`` held for 1,000 cycles so that the third burst waits at the output with a beat offered while the fourth is tracked, a soft reset in that hold (the third closed with ``ABORT`` behind its two held words, the fourth dropped), three bursts pushed in the first cycle after it, a one-cycle ``rst_n`` pulse in pass 1 of the last of them while the one before it is decoded, then four bursts that must match the model
+     - back-to-back one-codeword bursts at the 8-symbol guard, ``m_axis`` held for 1,000 cycles so that the third burst waits at the output with a beat offered while the fourth is tracked, a soft reset in that hold (in the hub build the third is closed with ``ABORT`` behind its two held words and the fourth is dropped), three bursts pushed in the first cycle after it, a one-cycle ``rst_n`` pulse while the last of them is tracked, then four bursts that must match the model
    * - ``reset_axis_first_cycle``
      - hub, soft
      - a one-cycle ``rst_n`` pulse while ``m_axis`` is held with a beat offered, after the last codeword of a 20 Msym/s burst is decoded, then a clean burst, with ``m_axis_tvalid`` checked in the first cycle of ``rst_n`` as well (``reset_rules`` 2). Known issue: ``m_axis_tvalid`` stays high in that cycle
