@@ -866,8 +866,8 @@ test`` that cover the same feature.
      - ``guard_rates``, ``back_to_back``
    * - ``ver_saturated``
      - ``saturated``
-   * - ``reset_soft_0_3125``, ``reset_rst_n_0_3125``, ``reset_pulse_0_3125``, ``reset_*_20_seed*``
-     - ``reset_soft_20``, ``reset_rst_n_20``, ``reset_pulse_20`` and their ``2_5`` forms
+   * - ``reset_*_2_5``, ``reset_*_0_3125``, ``reset_*_20_seed*``
+     - ``reset_soft_20``, ``reset_rst_n_20``, ``reset_pulse_20``
    * - ``ver_levels``, ``apsk_levels_evm``
      - ``apsk_levels``
    * - ``ver_offsets``
