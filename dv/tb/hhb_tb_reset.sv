@@ -60,8 +60,8 @@ module hhb_tb_reset #(
   reg [UNITS-1:0] quiet_now;
   reg [UNITS-1:0] quiet_after;
 
-  wire soft_on = soft_left > 0;
-  wire reset_in = !rst_n || soft_on;
+  wire soft_active = soft_left > 0;
+  wire reset_in = !rst_n || soft_active;
   wire [49:0] beat = {axis_tuser, axis_tlast, axis_tdata};
   wire           ctrl_write = apb_psel && apb_penable && apb_pwrite && apb_pready &&
                               apb_paddr == CTRL_ADDR && apb_pwdata[0];
@@ -103,7 +103,7 @@ module hhb_tb_reset #(
     end
   endtask
 
-  // soft_on reset window, and the state of the previous cycle
+  // soft reset window, and the state of the previous cycle
   always @(posedge clk) begin
     reset_last <= reset_in;
     rst_n_last <= rst_n;
@@ -131,7 +131,7 @@ module hhb_tb_reset #(
     end
   end
 
-  // ports of every index that must be low in reset, and in the cycle after it for hhb_dil and
+  // ports of every unit that must be low in reset, and in the cycle after it for hhb_dil and
   // hhb_rsmp, whose registers leave reset one cycle after the reset inputs
   always @(*) begin
     quiet_now = {
@@ -152,7 +152,7 @@ module hhb_tb_reset #(
   always @(negedge clk) begin
     if (enabled != 0) begin
       // top-level ports while rst_n is low and in the cycle after, m_axis_tvalid in the first
-      // cycle of rst_n only with reset_rules=2, because hhb_tb has always left that cycle out
+      // cycle of rst_n only at level 2, because the check in hhb_tb leaves that cycle out
       if (rst_n === 1'b0 && apb_pready !== 1'b0) fail("pready while rst_n is low");
       if (rst_n === 1'b0 && axis_tvalid !== 1'b0 && (rst_n_last === 1'b0 || enabled > 1)) begin
         fail($sformatf(
@@ -164,27 +164,19 @@ module hhb_tb_reset #(
         fail("m_axis_tvalid in the cycle after rst_n");
       end
 
-      // internal ports of each index, those of hhb_ctl being registers that rst_n clears
-      if ((soft_on || (rst_n === 1'b0 && rst_n_last === 1'b0)) && ctl_valid !== 1'b0 &&
+      // internal ports of each unit, those of hhb_ctl being registers that rst_n clears
+      if ((soft_active || (rst_n === 1'b0 && rst_n_last === 1'b0)) && ctl_valid !== 1'b0 &&
           unit_errors[0] == 0) begin
         fail("hhb_ctl offers a sample or a job in reset");
         unit_errors[0] = 1;
       end
       for (index = 0; index < UNITS; index = index + 1) begin
         if (reset_in && quiet_now[index] !== 1'b0 && unit_errors[index] == 0) begin
-          fail($sformatf(
-               "%s offers or takes a transfer in reset (rst_n %b, soft_on %b)",
-               unit_name(
-                   index
-               ),
-               rst_n,
-               soft_on
-               ));
+          fail({unit_name(index), " offers or takes a transfer in reset"});
           unit_errors[index] = 1;
         end
         if (!reset_in && reset_last && quiet_after[index] !== 1'b0 && unit_errors[index] == 0) begin
-          fail($sformatf("%s offers or takes a transfer in the cycle after reset", unit_name(index)
-               ));
+          fail({unit_name(index), " offers or takes a transfer in the cycle after reset"});
           unit_errors[index] = 1;
         end
       end
@@ -193,14 +185,14 @@ module hhb_tb_reset #(
         unit_errors[1] = 1;
       end
 
-      // an offered beat is held, soft_on reset or not
+      // an offered beat is held, soft reset or not
       if (held_beat && rst_n === 1'b1 && (axis_tvalid !== 1'b1 || beat !== held_data)) begin
         fail($sformatf("m_axis beat %h withdrawn or changed before it was accepted", held_data));
       end
     end
   end
 
-  // ABORT records: at most one per soft_on reset and none after rst_n, and a burst whose words
+  // ABORT records: at most one per soft reset and none after rst_n, and a burst whose words
   // have begun on m_axis is closed by one behind at most the words of the output register and skid
   always @(negedge clk) begin
     if (enabled != 0 && rst_n === 1'b1 && axis_tvalid === 1'b1 && axis_tready === 1'b1) begin
@@ -209,7 +201,7 @@ module hhb_tb_reset #(
         if (axis_tdata[STATUS_ABORT]) begin
           if (aborts_allowed == 0) begin
             fail($sformatf(
-                 "ABORT record of tag %h without a soft_on reset to close it", axis_tuser[15:0]));
+                 "ABORT record of tag %h without a soft reset to close it", axis_tuser[15:0]));
           end else begin
             aborts_allowed = aborts_allowed - 1;
           end
@@ -217,7 +209,7 @@ module hhb_tb_reset #(
         if (must_abort && (axis_tuser[15:0] !== abort_tag ||
                            (!axis_tdata[STATUS_ABORT] && words_after > SKID_WORDS))) begin
           fail($sformatf(
-               "status of tag %h, ABORT of tag %h due after the soft_on reset",
+               "status of tag %h, ABORT of tag %h due after the soft reset",
                axis_tuser[15:0],
                abort_tag
                ));
@@ -225,7 +217,7 @@ module hhb_tb_reset #(
         must_abort = 1'b0;
       end else if (must_abort && (axis_tuser[15:0] !== abort_tag || words_after > SKID_WORDS)) begin
         fail($sformatf(
-             "word of tag %h after the soft_on reset, ABORT of tag %h still due",
+             "word of tag %h after the soft reset, ABORT of tag %h still due",
              axis_tuser[15:0],
              abort_tag
              ));
