@@ -47,6 +47,7 @@ module hhb_tb_reset #(
   integer aborts_allowed;
   integer words_after;
   integer index;
+  reg clocked;
   reg reset_last;
   reg rst_n_last;
   reg held_beat;
@@ -63,13 +64,14 @@ module hhb_tb_reset #(
   wire soft_active = soft_left > 0;
   wire reset_in = !rst_n || soft_active;
   wire [49:0] beat = {axis_tuser, axis_tlast, axis_tdata};
-  wire           ctrl_write = apb_psel && apb_penable && apb_pwrite && apb_pready &&
-                              apb_paddr == CTRL_ADDR && apb_pwdata[0];
+  wire ctrl_write = apb_psel && apb_penable && apb_pwrite && apb_pready &&
+      apb_paddr == CTRL_ADDR && apb_pwdata[0];
 
   initial begin
     if (!$value$plusargs("reset_rules=%d", enabled)) enabled = 0;
     errors         = 0;
     soft_left      = 0;
+    clocked        = 1'b0;
     reset_last     = 1'b0;
     rst_n_last     = 1'b0;
     held_beat      = 1'b0;
@@ -105,6 +107,7 @@ module hhb_tb_reset #(
 
   // soft reset window, and the state of the previous cycle
   always @(posedge clk) begin
+    clocked    <= 1'b1;
     reset_last <= reset_in;
     rst_n_last <= rst_n;
     held_beat  <= rst_n === 1'b1 && axis_tvalid === 1'b1 && axis_tready !== 1'b1;
@@ -149,8 +152,9 @@ module hhb_tb_reset #(
     if (enabled > 2) quiet_after = quiet_now;
   end
 
+  // outputs are unknown until the first clock edge of the reset at the start of the run
   always @(negedge clk) begin
-    if (enabled != 0) begin
+    if (enabled != 0 && clocked) begin
       // top-level ports while rst_n is low and in the cycle after, m_axis_tvalid in the first
       // cycle of rst_n only at level 2, because the check in hhb_tb leaves that cycle out
       if (rst_n === 1'b0 && apb_pready !== 1'b0) fail("pready while rst_n is low");
