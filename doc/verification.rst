@@ -211,7 +211,8 @@ plusarg ``reset_rules`` is 1 or more. The soft reset is taken to be active for
 64 cycles from the cycle after the access cycle of a write of 1 to
 ``CTRL.SOFT_RESET``, and for 64 cycles from the last such write while it is
 active, as `Control` (section Soft reset) states. "Reset" below means
-``rst_n`` low or the soft reset active.
+``rst_n`` low or the soft reset active. No rule applies before the first clock
+edge of the run, because Icarus starts every register at X.
 
 .. list-table::
    :header-rows: 1
