@@ -543,8 +543,8 @@ def evaluate(case, sent, streams, jobs, build):
     bandwidth = (int(loop) & 0xFFFF) * 2.0 ** -16
     groups = {}
     for tag, (spec, air, infos) in by_tag.items():
-        # a burst whose entries are all removed is left out, which a burst that a reset stops
-        # before its start needs, because it has no job
+        # a burst with every entry removed is skipped, because one that a reset stops before
+        # its start has no job
         checks = {key: value for key, value in burst_checks(case, spec).items()
                   if value is not None}
         if not checks:
