@@ -757,9 +757,11 @@ Resets
 by ``CTRL.SOFT_RESET``, lasts 64 cycles. It empties the queue, ends the active
 burst and returns every unit from ``hhb_rsmp`` to ``hhb_ldpc`` to idle, while
 the registers and the sample counter keep their values. The output unit is not
-reset. A beat it offers stays stable until it is accepted, and a burst whose
-output has begun is closed with a status record that carries ``ABORT`` and
-TLAST. Bursts whose output had not begun are dropped without status.
+reset. A beat it offers stays stable until it is accepted. A burst whose start
+marker the output unit has taken is closed with a status record that carries
+``ABORT`` and TLAST, even when none of its words has been sent yet (`Output`,
+section Resets). Bursts that had not reached the output unit are dropped
+without status.
 
 While ``rst_n`` is low, PREADY is low, input samples are dropped without
 setting ``OVF`` and ``m_axis_tvalid`` is low. During a soft reset, input samples

@@ -296,7 +296,9 @@ Resets
 ------
 
 ``rst_n`` clears every register, drops every word and empties both result
-FIFOs. ``soft_rst`` does not reset the unit. While it is high, the unit:
+FIFOs. The output register is cleared at the end of the first reset cycle, so
+``m_axis_tvalid`` and ``status_valid`` are also gated by ``rst_n`` and are low
+from the first cycle of the reset. ``soft_rst`` does not reset the unit. While it is high, the unit:
 
 - sends the words already in its output register and skid entry, each held
   until it is accepted,

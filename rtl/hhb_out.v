@@ -379,11 +379,13 @@ module hhb_out #(
 
   wire out_last = out_entry_reg[WORD_W+USER_W];
 
-  assign m_axis_tvalid = out_valid_reg;
+  // the output register is cleared at the end of the first reset cycle, so the
+  // valid is gated by rst_n to be low in that cycle too
+  assign m_axis_tvalid = out_valid_reg && rst_n;
   assign m_axis_tdata = out_entry_reg[WORD_W-1:0];
   assign m_axis_tuser = out_entry_reg[WORD_W+USER_W-1:WORD_W];
   assign m_axis_tlast = out_last;
-  assign status_valid = out_valid_reg && m_axis_tready && out_last;
+  assign status_valid = m_axis_tvalid && m_axis_tready && out_last;
   assign status_flags = out_entry_reg[ENTRY_W-FAIL_W-1:ENTRY_W-FAIL_W-FLAGS_W];
   assign status_cw_fail = out_entry_reg[ENTRY_W-1:ENTRY_W-FAIL_W];
 
