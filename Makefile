@@ -52,8 +52,8 @@ ports:
 	grep -q '^paths [0-9]' $(SYNTH_DIR)/ports.txt || { echo "ports: no path count in $(SYNTH_DIR)/ports.txt"; exit 1; }
 	grep '^ports:' $(SYNTH_DIR)/ports.log
 
-# layout of one hardened block by the OpenROAD flow, and its netlist in a
-# testbench, both outside the per-landing CI
+# layout of one hardened block by the OpenROAD flow, with its abstract for a
+# parent, and its netlist in a testbench, both outside the per-landing CI
 BLOCK ?= hhb_out
 PNR_RUNS ?= $(abspath ..)/pnr-runs
 PNR_CORES ?= 4
@@ -61,7 +61,8 @@ PNR_CORES ?= 4
 pnr:
 	mkdir -p $(PNR_RUNS)/$(BLOCK)
 	cd $(PNR_RUNS)/$(BLOCK) && env -u MAKEFLAGS -u MAKELEVEL make -f $(FLOW_HOME)/Makefile \
-	  DESIGN_CONFIG=$(abspath syn/pnr/config.mk) BLOCK=$(BLOCK) NUM_CORES=$(PNR_CORES) finish > flow.log 2>&1 \
+	  DESIGN_CONFIG=$(abspath syn/pnr/config.mk) BLOCK=$(BLOCK) PNR_RUNS=$(abspath $(PNR_RUNS)) \
+	  NUM_CORES=$(PNR_CORES) finish generate_abstract > flow.log 2>&1 \
 	  || { tail -5 $(PNR_RUNS)/$(BLOCK)/flow.log; echo "pnr: flow failed, see $(PNR_RUNS)/$(BLOCK)/flow.log"; exit 1; }
 	$(PYTHON) syn/pnr/drc.py $(PNR_RUNS)/$(BLOCK) --cores $(PNR_CORES)
 	$(PYTHON) syn/pnr/figures.py $(PNR_RUNS)/$(BLOCK)

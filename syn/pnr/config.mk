@@ -2,9 +2,11 @@ BLOCK ?= hhb_out
 
 PNR_DIR := $(patsubst %/,%,$(dir $(abspath $(lastword $(MAKEFILE_LIST)))))
 REPO_DIR := $(abspath $(PNR_DIR)/../..)
-BLOCK_ROW := $(shell awk -v block=$(BLOCK) '$$1 == block' $(PNR_DIR)/blocks.txt)
+BLOCK_TABLES := $(PNR_DIR)/blocks.txt $(PNR_DIR)/check_blocks.txt
+block_row = $(shell awk -v block=$(1) '$$1 == block' $(BLOCK_TABLES))
+BLOCK_ROW := $(call block_row,$(BLOCK))
 ifeq ($(words $(BLOCK_ROW)),0)
-  $(error block $(BLOCK) is not listed in $(PNR_DIR)/blocks.txt)
+  $(error block $(BLOCK) is not listed in $(BLOCK_TABLES))
 endif
 
 export DESIGN_NAME = $(word 2,$(BLOCK_ROW))
@@ -36,6 +38,35 @@ export ADDITIONAL_SLOW_LIBS = $(foreach m,$(PNR_MACROS),$(SRAM_DIR)/lib/$(m)_slo
 export ADDITIONAL_TYP_LIBS = $(foreach m,$(PNR_MACROS),$(SRAM_DIR)/lib/$(m)_typ_1p20V_25C.lib)
 export ADDITIONAL_FAST_LIBS = $(foreach m,$(PNR_MACROS),$(SRAM_DIR)/lib/$(m)_fast_1p32V_m55C.lib)
 export MACRO_PLACE_HALO = 20 20
+
+# hardened children, from the abstracts of their own runs in PNR_RUNS
+CHILDREN := $(shell awk -v block=$(BLOCK) '$$1 == block {$$1 = ""; print}' $(PNR_DIR)/children.txt)
+PARENTS := $(shell awk -v block=$(BLOCK) '{for (i = 2; i <= NF; i++) if ($$i == block) print $$1}' $(PNR_DIR)/children.txt)
+ifneq ($(CHILDREN),)
+  ifneq ($(PARENTS),)
+    $(error block $(BLOCK) has children and is itself a child of $(PARENTS), which the power grid does not support)
+  endif
+  ifeq ($(PNR_RUNS),)
+    $(error PNR_RUNS is not set, so the runs of the children $(CHILDREN) cannot be found)
+  endif
+endif
+child_module = $(word 2,$(call block_row,$(1)))
+child_results = $(PNR_RUNS)/$(1)/results/$(PLATFORM)/$(1)/base
+child_views = $(addprefix $(call child_results,$(1))/,$(addprefix $(call child_module,$(1)),.lef _slow.lib _fast.lib) 6_final.gds)
+$(foreach child,$(CHILDREN),$(if $(call child_module,$(child)),,$(error child $(child) of $(BLOCK) is not listed in $(BLOCK_TABLES))))
+$(foreach child,$(CHILDREN),$(if $(wildcard $(PNR_RUNS)/$(child)),,$(error child $(child) of $(BLOCK) has no run in $(PNR_RUNS))))
+$(foreach view,$(foreach child,$(CHILDREN),$(call child_views,$(child))),$(if $(wildcard $(view)),,$(error child view $(view) is missing, run make pnr BLOCK=<child> first)))
+
+export PNR_CHILD_MODULES = $(foreach child,$(CHILDREN),$(call child_module,$(child)))
+export PNR_IS_CHILD = $(if $(PARENTS),1,0)
+export SYNTH_BLACKBOXES = $(PNR_CHILD_MODULES)
+export ADDITIONAL_LEFS += $(foreach child,$(CHILDREN),$(call child_results,$(child))/$(call child_module,$(child)).lef)
+export ADDITIONAL_GDS += $(foreach child,$(CHILDREN),$(call child_results,$(child))/6_final.gds)
+export ADDITIONAL_SLOW_LIBS += $(foreach child,$(CHILDREN),$(call child_results,$(child))/$(call child_module,$(child))_slow.lib)
+export ADDITIONAL_FAST_LIBS += $(foreach child,$(CHILDREN),$(call child_results,$(child))/$(call child_module,$(child))_fast.lib)
+# the abstract has no typical model, and synthesis reads this one only for the
+# pins and area of the black box
+export ADDITIONAL_TYP_LIBS += $(foreach child,$(CHILDREN),$(call child_results,$(child))/$(call child_module,$(child))_slow.lib)
 export PDN_TCL = $(PNR_DIR)/pdn.tcl
 
 # pins

@@ -9,6 +9,8 @@ import sys
 
 import klayout.db as db
 
+import tables
+
 PLATFORM = "ihp-sg13g2"
 FLOW_PIN_DATATYPE = 16
 DECK_PIN_DATATYPE = 20
@@ -44,6 +46,16 @@ def main():
     if not gds.is_file():
         print(f"drc: missing {gds}", file=sys.stderr)
         return 1
+    failed = False
+    for child in tables.children(block):
+        child_gds = run_dir.parent / child / "results" / PLATFORM / child / "base" / "6_final.gds"
+        error = merged_child(gds, child_gds, tables.top_module(child))
+        if error:
+            print(f"drc: {error}", file=sys.stderr)
+            failed = True
+    if failed:
+        return 1
+
     deck = pathlib.Path(os.environ["PDK_ROOT"]) / "ihp-sg13g2/libs.tech/klayout/tech/drc/run_drc.py"
     drc_dir = run_dir / "drc"
     drc_dir.mkdir(exist_ok=True)
@@ -71,6 +83,40 @@ def main():
         print(f"drc: no results in {drc_dir}", file=sys.stderr)
         return 1
     return 0
+
+
+def merged_child(gds, child_gds, module):
+    # the child's cell in the parent's stream must carry every shape of the
+    # child's own stream, at the same size
+    if not child_gds.is_file():
+        return f"missing {child_gds}"
+    parent = db.Layout()
+    parent.read(str(gds))
+    child = db.Layout()
+    child.read(str(child_gds))
+    if not parent.has_cell(module) or not child.has_cell(module):
+        return f"no cell {module} in {gds} or {child_gds}"
+    merged = parent.cell(module)
+    own = child.cell(module)
+    if merged.dbbox() != own.dbbox():
+        return f"{module} measures {merged.dbbox()} in {gds} and {own.dbbox()} in {child_gds}"
+    for index in child.layer_indexes():
+        info = child.get_info(index)
+        parent_index = parent.find_layer(info)
+        merged_count = 0 if parent_index is None else merged.shapes(parent_index).size()
+        own_count = own.shapes(index).size()
+        if merged_count != own_count:
+            return f"{module} has {merged_count} shapes on {info} in {gds}, {own_count} in {child_gds}"
+    if merged.child_instances() != own.child_instances():
+        return f"{module} has {merged.child_instances()} instances in {gds}, {own.child_instances()} in {child_gds}"
+    top = parent.top_cells()[0]
+    placed = sum(1 for inst in top.each_inst() if inst.cell_index == merged.cell_index())
+    if placed == 0:
+        return f"{module} is not placed in {top.name}"
+    print(f"drc: {module} merged from {child_gds}, {placed} placed, {own.dbbox().width():.1f} um "
+          f"by {own.dbbox().height():.1f} um, {sum(own.shapes(i).size() for i in child.layer_indexes())} "
+          f"shapes of its own")
+    return None
 
 
 def top_cell(gds):

@@ -8,9 +8,16 @@ import re
 import sys
 import xml.etree.ElementTree as ElementTree
 
+import tables
+
 PLATFORM = "ihp-sg13g2"
 CORNER_LINE = re.compile(
     r"^(\w+) (max|min) worst_slack (-?[0-9.]+|-?inf) total_negative_slack (-?[0-9.]+|-?inf)$"
+)
+MODEL_LINE = re.compile(r"^model (\S+) (\S+)$")
+CHILD_LINE = re.compile(
+    r"^child (\S+) (\S+) (\w+) (max|min) inputs (-?[0-9.]+|none)(?: paths \d+)? "
+    r"outputs (-?[0-9.]+|none)(?: paths \d+)?$"
 )
 ELAPSED_LINE = re.compile(r"^Elapsed time: (?:(\d+):)?(\d+):(\d+(?:\.\d+)?)\[h:\]min:sec\.")
 
@@ -44,6 +51,35 @@ def corner_slacks(path):
     for needed in (("slow", "max"), ("fast", "min")):
         if needed not in slacks:
             raise ReportError(f"{path}: no {needed[1]} slack at the {needed[0]} corner")
+    return slacks
+
+
+def child_slacks(path, modules):
+    # every child must be timed with its own slow and fast models, and have
+    # paths into and out of it at both corners
+    if not path.is_file():
+        raise ReportError(f"missing report {path}")
+    models = {}
+    slacks = {}
+    for line in path.read_text().splitlines():
+        model = MODEL_LINE.match(line.strip())
+        child = CHILD_LINE.match(line.strip())
+        if model:
+            models.setdefault(model.group(1), []).append(model.group(2))
+        elif child:
+            inst, module, corner, check, inputs, outputs = child.groups()
+            if "none" in (inputs, outputs):
+                raise ReportError(f"{path}: no {check} paths into or out of {inst} at the {corner} corner")
+            slacks[(inst, module, corner, check)] = (float(inputs), float(outputs))
+        else:
+            raise ReportError(f"{path}: unparsed line '{line}'")
+    for module in modules:
+        for corner in ("slow", "fast"):
+            if not any(name.endswith(f"/{module}_{corner}.lib") for name in models.get(module, [])):
+                raise ReportError(f"{path}: no {corner} model of {module}")
+        for corner, check in (("slow", "max"), ("fast", "min")):
+            if not any(key[1] == module and key[2:] == (corner, check) for key in slacks):
+                raise ReportError(f"{path}: no {check} slack of {module} at the {corner} corner")
     return slacks
 
 
@@ -89,6 +125,8 @@ def block_figures(run_dir, block):
     finish = read_json(finish_path)
     route = read_json(route_path)
     slacks = corner_slacks(report_dir / "6_corners.rpt")
+    modules = [tables.top_module(child) for child in tables.children(block)]
+    children = child_slacks(report_dir / "6_children.rpt", modules) if modules else {}
     return {
         "block": block,
         "cells": int(value(finish, "finish__design__instance__count__stdcell", finish_path)),
@@ -101,6 +139,7 @@ def block_figures(run_dir, block):
         "route_drc": int(value(route, "detailedroute__route__drc_errors", route_path)),
         "klayout_drc": klayout_violations(run_dir / "drc"),
         "minutes": run_time(log_dir) / 60,
+        "children": children,
     }
 
 
@@ -126,6 +165,8 @@ def main():
               f"{figures['setup_wns']:+.3f} | {figures['setup_tns']:.3f} | "
               f"{figures['hold_wns']:+.3f} | {figures['route_drc']} | "
               f"{figures['klayout_drc']} | {figures['minutes']:.0f}")
+        for (inst, module, corner, check), (inputs, outputs) in sorted(figures["children"].items()):
+            print(f"  {inst} ({module}) {corner} {check}: into {inputs:+.3f}, out of {outputs:+.3f}")
     return 1 if failed else 0
 
 
