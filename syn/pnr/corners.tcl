@@ -30,7 +30,7 @@ if {[info exists ::env(PNR_CHILD_MODULES)] && [llength $::env(PNR_CHILD_MODULES)
     foreach {corner check} {slow max fast min} {
       set slacks {}
       foreach {kind option pins} [list inputs -to $inputs outputs -through $outputs] {
-        set paths [find_timing_paths $option $pins -corner $corner -path_delay $check \
+        set paths [find_timing_paths $option $pins -scenes $corner -path_delay $check \
           -group_path_count 1000 -endpoint_path_count 1]
         if {[llength $paths] == 0} {
           lappend slacks $kind none
