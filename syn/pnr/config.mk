@@ -17,7 +17,7 @@ comma := ,
 export PNR_CHIP_PORTS = $(subst $(comma), ,$(filter-out -,$(word 6,$(BLOCK_ROW))))
 
 # sources and hub build
-export VERILOG_FILES = $(addprefix $(REPO_DIR)/,$(filter-out +%,$(shell cat $(REPO_DIR)/rtl/hhb_hub.f)))
+export VERILOG_FILES := $(addprefix $(REPO_DIR)/,$(filter-out +%,$(shell cat $(REPO_DIR)/rtl/hhb_hub.f)))
 export VERILOG_INCLUDE_DIRS = $(REPO_DIR)/rtl $(REPO_DIR)/rtl/gen
 export SYNTH_HDL_FRONTEND = slang
 export SYNTH_ARGS = -noabc
@@ -27,7 +27,7 @@ export SDC_FILE = $(PNR_DIR)/block.sdc
 DIE_WIDTH := $(word 3,$(BLOCK_ROW))
 DIE_HEIGHT := $(word 4,$(BLOCK_ROW))
 export DIE_AREA = 0 0 $(DIE_WIDTH) $(DIE_HEIGHT)
-export CORE_AREA = 20 20 $(shell echo $$(($(DIE_WIDTH) - 20))) $(shell echo $$(($(DIE_HEIGHT) - 20)))
+export CORE_AREA := 20 20 $(shell echo $$(($(DIE_WIDTH) - 20))) $(shell echo $$(($(DIE_HEIGHT) - 20)))
 
 # macros
 SRAM_DIR := $(PDK_ROOT)/ihp-sg13g2/libs.ref/sg13g2_sram
@@ -57,16 +57,29 @@ $(foreach child,$(CHILDREN),$(if $(call child_module,$(child)),,$(error child $(
 $(foreach child,$(CHILDREN),$(if $(wildcard $(PNR_RUNS)/$(child)),,$(error child $(child) of $(BLOCK) has no run in $(PNR_RUNS))))
 $(foreach view,$(foreach child,$(CHILDREN),$(call child_views,$(child))),$(if $(wildcard $(view)),,$(error child view $(view) is missing, run make pnr BLOCK=<child> first)))
 
-export PNR_CHILD_MODULES = $(foreach child,$(CHILDREN),$(call child_module,$(child)))
-export PNR_IS_CHILD = $(if $(PARENTS),1,0)
-export SYNTH_BLACKBOXES = $(PNR_CHILD_MODULES)
-export ADDITIONAL_LEFS += $(foreach child,$(CHILDREN),$(call child_results,$(child))/$(call child_module,$(child)).lef)
-export ADDITIONAL_GDS += $(foreach child,$(CHILDREN),$(call child_results,$(child))/6_final.gds)
-export ADDITIONAL_SLOW_LIBS += $(foreach child,$(CHILDREN),$(call child_results,$(child))/$(call child_module,$(child))_slow.lib)
-export ADDITIONAL_FAST_LIBS += $(foreach child,$(CHILDREN),$(call child_results,$(child))/$(call child_module,$(child))_fast.lib)
+# simple variables only, because make 4.4 expands every exported variable
+# for each $(shell) call, and a shell call inside one of them recurses
+CHILD_MODULES := $(foreach child,$(CHILDREN),$(call child_module,$(child)))
+CHILD_LEFS := $(foreach child,$(CHILDREN),$(call child_results,$(child))/$(call child_module,$(child)).lef)
+CHILD_GDS := $(foreach child,$(CHILDREN),$(call child_results,$(child))/6_final.gds)
+CHILD_SLOW_LIBS := $(foreach child,$(CHILDREN),$(call child_results,$(child))/$(call child_module,$(child))_slow.lib)
+CHILD_FAST_LIBS := $(foreach child,$(CHILDREN),$(call child_results,$(child))/$(call child_module,$(child))_fast.lib)
+export PNR_CHILD_MODULES := $(CHILD_MODULES)
+export PNR_IS_CHILD := $(if $(PARENTS),1,0)
+export SYNTH_BLACKBOXES := $(CHILD_MODULES)
+# the liberty model is the black box, because slang gives the instance of a
+# black box from source the module's local parameters, which the model lacks
+CHILD_SOURCES := $(foreach module,$(CHILD_MODULES),$(REPO_DIR)/rtl/$(module).v)
+$(foreach source,$(CHILD_SOURCES),$(if $(filter $(source),$(VERILOG_FILES)),,$(error child source $(source) is not in the hub's file list)))
+export VERILOG_FILES := $(filter-out $(CHILD_SOURCES),$(VERILOG_FILES))
+export ADDITIONAL_LEFS += $(CHILD_LEFS)
+export ADDITIONAL_GDS += $(CHILD_GDS)
+export ADDITIONAL_SLOW_LIBS += $(CHILD_SLOW_LIBS)
+export ADDITIONAL_FAST_LIBS += $(CHILD_FAST_LIBS)
 # the abstract has no typical model, and synthesis reads this one only for the
 # pins and area of the black box
-export ADDITIONAL_TYP_LIBS += $(foreach child,$(CHILDREN),$(call child_results,$(child))/$(call child_module,$(child))_slow.lib)
+export ADDITIONAL_TYP_LIBS += $(CHILD_SLOW_LIBS)
+
 export PDN_TCL = $(PNR_DIR)/pdn.tcl
 
 # pins
