@@ -1008,6 +1008,188 @@ cycle after reset.
 A netlist runs several times slower than its RTL, so ``gls.py`` gives the
 simulation six times the wall-clock limit of the case.
 
+Hardened children
+~~~~~~~~~~~~~~~~~
+
+A block can be laid out with other blocks inside it as hardened macros. Its
+line in ``syn/pnr/children.txt`` names the parent and then its children, each
+of them a row of ``blocks.txt`` or of ``check_blocks.txt``. Every run of ``make
+pnr`` ends with the flow's ``generate_abstract`` step, which writes the block's
+abstract LEF (``write_abstract_lef -bloat_occupied_layers``) and a timing model
+for each corner of ``CORNERS`` (``write_timing_model``) from the routed and
+extracted block. A parent's run then takes these views and the child's GDS from
+the child's own earlier run in ``$(PNR_RUNS)/<child>``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - View
+     - File in ``$(PNR_RUNS)/<child>/results/ihp-sg13g2/<child>/base``
+     - Read by the parent as
+   * - abstract
+     - ``<module>.lef``
+     - ``ADDITIONAL_LEFS``
+   * - slow model
+     - ``<module>_slow.lib``
+     - ``ADDITIONAL_SLOW_LIBS``, and ``ADDITIONAL_TYP_LIBS`` for synthesis
+   * - fast model
+     - ``<module>_fast.lib``
+     - ``ADDITIONAL_FAST_LIBS``
+   * - layout
+     - ``6_final.gds``
+     - ``ADDITIONAL_GDS``
+
+``<module>`` is the child's top module. ``config.mk`` stops the parent's run
+before synthesis if a child has no row, no run folder or any of the four files.
+The flow's own ``BLOCKS`` mechanism is not used, because it expects every
+child's run inside the parent's work folder under the name
+``<parent>_<child>``, builds the children from the parent's make, and asks for
+a typical-corner model that a run with ``CORNERS = slow fast`` does not write.
+``config.mk`` adds the views to the same variables instead. Synthesis reads
+liberty files for the pins and area of a black box only, so it is given the
+slow model.
+
+In the parent's synthesis the children's top modules are black boxes
+(``SYNTH_BLACKBOXES``), and each child's source (``rtl/<module>.v``) is left
+out of the file list, so that the black box comes from the slow model. A black
+box read from source would carry the module's local parameters on its instance,
+which the model does not have, and Yosys would stop. The macro placer places
+each child with the halo of every macro (``MACRO_PLACE_HALO``, 20 um). A child
+and its parent are both timed with ``block.sdc``, so a child keeps its port
+budgets in its own run. In the parent, every path to or from a child is timed
+through the child's model at each corner, which holds the child's own clock
+tree, register and wire delays. ``corners.tcl`` writes ``6_children.rpt`` for a
+parent, with the model files loaded for each child and the worst slack of the
+paths that end at a child's inputs and of those that leave its outputs, setup
+at the slow corner and hold at the fast corner. ``figures.py`` fails if a child
+lacks its slow or fast model or has no such paths. ``drc.py`` checks that the
+child's cell in the parent's GDS has the size, the instances and the shapes of
+the child's own GDS and is placed in the top cell before it runs the deck.
+
+The process has two top metals for the supply. A child's grid (``pdn.tcl``,
+``PNR_IS_CHILD``) therefore stops at TopMetal1, with the Metal1 rails and the
+TopMetal1 stripes of a normal block and neither ring nor TopMetal2 stripes. Its
+TopMetal1 stripes are its supply pins. The abstract blocks every layer that the
+child uses, so the parent's TopMetal1 stripes stop at the child and its
+TopMetal2 stripes cross it. A macro grid of the parent joins the two with
+TopMetal2 vias onto the child's stripes. A block can therefore be a parent or a
+child but not both, and ``config.mk`` stops a run that asks for both.
+
+.. list-table::
+   :header-rows: 1
+
+   * - File
+     - Contents
+   * - ``syn/pnr/children.txt``
+     - the children of each parent, by block name
+   * - ``syn/pnr/check_blocks.txt``
+     - rows of blocks that are laid out only as a check of the flow, in the columns of ``blocks.txt``
+   * - ``syn/pnr/tables.py``
+     - rows and children of a block, for ``drc.py`` and ``figures.py``
+   * - ``syn/pnr/fill_child.json``
+     - metal fill rules of a child, those of the platform less TopMetal2
+
+The pair in ``check_blocks.txt`` is a check of the flow and not a block of the
+hub. ``hhb_out_pack`` is the output packer ``hhb_out_pack_hub`` on its own, on
+a die of 200 um by 200 um, and ``hhb_out_hier`` is ``hhb_out`` with the packer
+as its child, on a die of 540 um by 540 um where the flat ``hhb_out`` has 480
+um. Both were laid out with ``make pnr BLOCK=hhb_out_pack PNR_CORES=2`` and
+then ``make pnr BLOCK=hhb_out_hier PNR_CORES=2``, one after the other, on the
+shared machine of the layout results below, with a load between 15 and 25. The
+columns are those of the results table. The run time is the sum of the flow's
+steps as ``figures.py`` gives it, and the wall time of the flow and of
+``drc.py`` is given beside it.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Block
+     - Cells
+     - Cell area (um²)
+     - Macro area (um²)
+     - Utilization
+     - Setup WNS, TNS (ns)
+     - Hold WNS (ns)
+     - Router DRC
+     - KLayout DRC
+     - Run time
+   * - ``hhb_out_pack``
+     - 1,212
+     - 19,877
+     - 0
+     - 0.80
+     - -2.199, -8.147
+     - +0.180
+     - 0
+     - 8, all global density
+     - 20 min, 50 min wall, DRC 6 min
+   * - ``hhb_out_hier``
+     - 5,401
+     - 95,771
+     - 40,000 (the child)
+     - 0.55
+     - +0.021, 0
+     - +0.192
+     - 0
+     - 64, of which 58 TopMetal2 filler over the child
+     - 40 min, 41 min wall, DRC 11 min
+
+The packer passes readies and valids through without a register (``s_tready``
+from ``word_ready``, ``word_valid`` from ``enable`` and ``drop``), which the
+budgets of a block do not allow. Its own run therefore misses setup on these
+paths alone (``word_ready`` to ``s_tready`` by 2.20 ns), while its worst path
+between registers has +8.91 ns. The eight KLayout violations are the minimum
+global densities of Activ, GatPoly, Metal1 to Metal5 and TopMetal1, as for
+``hhb_out``. Most of the wall time of the child's flow went into make itself.
+Make 4.4 expands every exported variable for each shell call, and
+``VERILOG_FILES`` and ``CORE_AREA`` held shell calls of their own. Both are now
+simple variables, and the parent's flow took 41 minutes of wall time for 40
+minutes in its steps.
+
+In the parent, the packer is timed through its models. ``6_children.rpt`` lists
+both models of the packer, with 139 paths that end at its inputs and 158 that
+leave its outputs at each corner. The worst setup slack is +6.078 ns into the
+packer and +1.443 ns out of it at the slow corner, and the worst hold slack is
++0.399 ns into it and +0.874 ns out of it at the fast corner. A path from
+``state_reg`` through the packer's ``enable`` to ``word_valid`` arc and on to
+``out_entry_reg`` takes that arc from the slow model (0.91 ns), and the clock
+tree treats the packer's clock pin as a macro sink. OpenSTA warns that the
+library ``hhb_out_pack_hub`` already exists when it reads the fast model,
+because both models carry the module's name as their library name. It loads
+both, as the model lines show. The parent's worst setup path is a port path of
+``hhb_out`` itself (``m_axis_tready`` to ``status_valid``). ``drc.py`` found
+the packer's cell in the parent's GDS with the size, instances and shapes of
+the packer's own GDS, placed once. The KLayout deck reports 64 violations on
+the parent. Six are the minimum global densities of Activ and Metal1 to Metal5.
+The other 58 are TopMetal2 fill of the child under the parent's TopMetal2
+stripes (``TM2Fil.c``, filler to TopMetal2 space of 3.0 um, 48 times, and
+``TM2Fil.a1``, filler width over 10 um, 10 times), because the flow's metal
+fill of the child filled the TopMetal2 that its grid leaves free. A child's
+fill now leaves out TopMetal2 (``FILL_CONFIG`` is ``syn/pnr/fill_child.json``,
+the platform's rules less TopMetal2). The pair has not been laid out again with
+that change, so these 58 violations are still open.
+
+At the floorplan, the parent's grid has three TopMetal2 stripes of VDD and two
+of VSS across the packer, with four TopVia2 vias on each net onto the packer's
+TopMetal1 stripes, and none of the parent's TopMetal1 stripes enters the
+packer's area. ``make gls`` was not run on the parent, because ``gls.py``
+simulates one netlist and the parent's netlist has the packer as a black box.
+
+The decoder is laid out as ``hhb_ldpc`` with ``hhb_ldpc_group`` as its child.
+Its row in ``blocks.txt`` names only its own macro (one 2P 64 x 32), its line
+in ``children.txt`` names ``hhb_ldpc_group`` once, and the four instances in
+``hhb_ldpc_core`` take the same abstract. Neither line exists yet. The group
+must be laid out again once it is a child, because its grid changes, and it
+must first meet its port budgets, because its model carries the misses of its
+own run into the decoder (section Results below). The top assembly is a parent
+as well, ``hhb_top`` with a child for every unit. Since a block cannot be both,
+the decoder enters the top assembly as its four groups, which are children of
+``hhb_top`` directly, and the rest of ``hhb_ldpc`` (about 26,500 cells and one
+macro) is laid out among the top's own cells. Units that are split because of
+their size (``hhb_tim``, ``hhb_acq``) enter the same way, as their parts. The
+run of ``hhb_ldpc`` on its own then checks the decoder's timing, and its layout
+is not reused.
+
 Results
 ~~~~~~~
 

@@ -81,6 +81,11 @@ export ADDITIONAL_FAST_LIBS += $(CHILD_FAST_LIBS)
 export ADDITIONAL_TYP_LIBS += $(CHILD_SLOW_LIBS)
 
 export PDN_TCL = $(PNR_DIR)/pdn.tcl
+# a child's metal fill leaves out TopMetal2, where its parent's stripes cross
+# it, and overrides the platform's setting
+ifneq ($(PARENTS),)
+  override export FILL_CONFIG = $(PNR_DIR)/fill_child.json
+endif
 
 # pins
 export IO_CONSTRAINTS = $(PNR_DIR)/io.tcl
