@@ -2,9 +2,11 @@ BLOCK ?= hhb_out
 
 PNR_DIR := $(patsubst %/,%,$(dir $(abspath $(lastword $(MAKEFILE_LIST)))))
 REPO_DIR := $(abspath $(PNR_DIR)/../..)
-BLOCK_ROW := $(shell awk -v block=$(BLOCK) '$$1 == block' $(PNR_DIR)/blocks.txt)
+BLOCK_TABLES := $(PNR_DIR)/blocks.txt $(PNR_DIR)/check_blocks.txt
+block_row = $(shell awk -v block=$(1) '$$1 == block' $(BLOCK_TABLES))
+BLOCK_ROW := $(call block_row,$(BLOCK))
 ifeq ($(words $(BLOCK_ROW)),0)
-  $(error block $(BLOCK) is not listed in $(PNR_DIR)/blocks.txt)
+  $(error block $(BLOCK) is not listed in $(BLOCK_TABLES))
 endif
 
 export DESIGN_NAME = $(word 2,$(BLOCK_ROW))
@@ -15,7 +17,7 @@ comma := ,
 export PNR_CHIP_PORTS = $(subst $(comma), ,$(filter-out -,$(word 6,$(BLOCK_ROW))))
 
 # sources and hub build
-export VERILOG_FILES = $(addprefix $(REPO_DIR)/,$(filter-out +%,$(shell cat $(REPO_DIR)/rtl/hhb_hub.f)))
+export VERILOG_FILES := $(addprefix $(REPO_DIR)/,$(filter-out +%,$(shell cat $(REPO_DIR)/rtl/hhb_hub.f)))
 export VERILOG_INCLUDE_DIRS = $(REPO_DIR)/rtl $(REPO_DIR)/rtl/gen
 export SYNTH_HDL_FRONTEND = slang
 export SYNTH_ARGS = -noabc
@@ -29,7 +31,7 @@ export SDC_FILE = $(PNR_DIR)/block.sdc
 DIE_WIDTH := $(word 3,$(BLOCK_ROW))
 DIE_HEIGHT := $(word 4,$(BLOCK_ROW))
 export DIE_AREA = 0 0 $(DIE_WIDTH) $(DIE_HEIGHT)
-export CORE_AREA = 20 20 $(shell echo $$(($(DIE_WIDTH) - 20))) $(shell echo $$(($(DIE_HEIGHT) - 20)))
+export CORE_AREA := 20 20 $(shell echo $$(($(DIE_WIDTH) - 20))) $(shell echo $$(($(DIE_HEIGHT) - 20)))
 
 # macros
 SRAM_DIR := $(PDK_ROOT)/ihp-sg13g2/libs.ref/sg13g2_sram
@@ -40,7 +42,54 @@ export ADDITIONAL_SLOW_LIBS = $(foreach m,$(PNR_MACROS),$(SRAM_DIR)/lib/$(m)_slo
 export ADDITIONAL_TYP_LIBS = $(foreach m,$(PNR_MACROS),$(SRAM_DIR)/lib/$(m)_typ_1p20V_25C.lib)
 export ADDITIONAL_FAST_LIBS = $(foreach m,$(PNR_MACROS),$(SRAM_DIR)/lib/$(m)_fast_1p32V_m55C.lib)
 export MACRO_PLACE_HALO = 20 20
+
+# hardened children, from the abstracts of their own runs in PNR_RUNS
+CHILDREN := $(shell awk -v block=$(BLOCK) '$$1 == block {$$1 = ""; print}' $(PNR_DIR)/children.txt)
+PARENTS := $(shell awk -v block=$(BLOCK) '{for (i = 2; i <= NF; i++) if ($$i == block) print $$1}' $(PNR_DIR)/children.txt)
+ifneq ($(CHILDREN),)
+  ifneq ($(PARENTS),)
+    $(error block $(BLOCK) has children and is itself a child of $(PARENTS), which the power grid does not support)
+  endif
+  ifeq ($(PNR_RUNS),)
+    $(error PNR_RUNS is not set, so the runs of the children $(CHILDREN) cannot be found)
+  endif
+endif
+child_module = $(word 2,$(call block_row,$(1)))
+child_results = $(PNR_RUNS)/$(1)/results/$(PLATFORM)/$(1)/base
+child_views = $(addprefix $(call child_results,$(1))/,$(addprefix $(call child_module,$(1)),.lef _slow.lib _fast.lib) 6_final.gds)
+$(foreach child,$(CHILDREN),$(if $(call child_module,$(child)),,$(error child $(child) of $(BLOCK) is not listed in $(BLOCK_TABLES))))
+$(foreach child,$(CHILDREN),$(if $(wildcard $(PNR_RUNS)/$(child)),,$(error child $(child) of $(BLOCK) has no run in $(PNR_RUNS))))
+$(foreach view,$(foreach child,$(CHILDREN),$(call child_views,$(child))),$(if $(wildcard $(view)),,$(error child view $(view) is missing, run make pnr BLOCK=<child> first)))
+
+# simple variables only, because make 4.4 expands every exported variable
+# for each $(shell) call, and a shell call inside one of them recurses
+CHILD_MODULES := $(foreach child,$(CHILDREN),$(call child_module,$(child)))
+CHILD_LEFS := $(foreach child,$(CHILDREN),$(call child_results,$(child))/$(call child_module,$(child)).lef)
+CHILD_GDS := $(foreach child,$(CHILDREN),$(call child_results,$(child))/6_final.gds)
+CHILD_SLOW_LIBS := $(foreach child,$(CHILDREN),$(call child_results,$(child))/$(call child_module,$(child))_slow.lib)
+CHILD_FAST_LIBS := $(foreach child,$(CHILDREN),$(call child_results,$(child))/$(call child_module,$(child))_fast.lib)
+export PNR_CHILD_MODULES := $(CHILD_MODULES)
+export PNR_IS_CHILD := $(if $(PARENTS),1,0)
+export SYNTH_BLACKBOXES := $(CHILD_MODULES)
+# the liberty model is the black box, because slang gives the instance of a
+# black box from source the module's local parameters, which the model lacks
+CHILD_SOURCES := $(foreach module,$(CHILD_MODULES),$(REPO_DIR)/rtl/$(module).v)
+$(foreach source,$(CHILD_SOURCES),$(if $(filter $(source),$(VERILOG_FILES)),,$(error child source $(source) is not in the hub's file list)))
+export VERILOG_FILES := $(filter-out $(CHILD_SOURCES),$(VERILOG_FILES))
+export ADDITIONAL_LEFS += $(CHILD_LEFS)
+export ADDITIONAL_GDS += $(CHILD_GDS)
+export ADDITIONAL_SLOW_LIBS += $(CHILD_SLOW_LIBS)
+export ADDITIONAL_FAST_LIBS += $(CHILD_FAST_LIBS)
+# the abstract has no typical model, and synthesis reads this one only for the
+# pins and area of the black box
+export ADDITIONAL_TYP_LIBS += $(CHILD_SLOW_LIBS)
+
 export PDN_TCL = $(PNR_DIR)/pdn.tcl
+# a child's metal fill leaves out TopMetal2, where its parent's stripes cross
+# it, and overrides the platform's setting
+ifneq ($(PARENTS),)
+  override export FILL_CONFIG = $(PNR_DIR)/fill_child.json
+endif
 
 # pins
 export IO_CONSTRAINTS = $(PNR_DIR)/io.tcl
