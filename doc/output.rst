@@ -297,8 +297,11 @@ Resets
 
 ``rst_n`` clears every register, drops every word and empties both result
 FIFOs. The output register is cleared at the end of the first reset cycle, so
-``m_axis_tvalid`` and ``status_valid`` are also gated by ``rst_n`` and are low
-from the first cycle of the reset. ``soft_rst`` does not reset the unit. While it is high, the unit:
+``m_axis_tvalid`` is also gated by ``rst_n`` and is low from the first cycle of
+the reset. ``status_valid`` is not gated, because ``hhb_ctl`` counts no status
+while ``rst_n`` is low, and a path from ``rst_n`` to it would have only the
+0.625 ns of a reset-to-valid path (`Synthesis`, section Port budgets).
+``soft_rst`` does not reset the unit. While it is high, the unit:
 
 - sends the words already in its output register and skid entry, each held
   until it is accepted,

@@ -385,7 +385,9 @@ module hhb_out #(
   assign m_axis_tdata = out_entry_reg[WORD_W-1:0];
   assign m_axis_tuser = out_entry_reg[WORD_W+USER_W-1:WORD_W];
   assign m_axis_tlast = out_last;
-  assign status_valid = m_axis_tvalid && m_axis_tready && out_last;
+  // not gated by rst_n, because hhb_ctl counts no status while rst_n is low and
+  // this output has only the reset-to-valid budget
+  assign status_valid = out_valid_reg && m_axis_tready && out_last;
   assign status_flags = out_entry_reg[ENTRY_W-FAIL_W-1:ENTRY_W-FAIL_W-FLAGS_W];
   assign status_cw_fail = out_entry_reg[ENTRY_W-1:ENTRY_W-FAIL_W];
 

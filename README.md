@@ -148,7 +148,7 @@ produced it. Targets are the requirements' figures.
 | Layout | Only `hhb_out` has finished `make pnr` clean. `hhb_dil` misses setup by 0.60 ns after global routing on its second attempt, on `s_llr_tkind` to `s_llr_tready`, because the ready logic behind a 0.11 pF wire was combinational from the kind input. The readies of each beat kind now come from registers, and the layout has not been run again since. `hhb_ldpc_group` was still in global routing at the close and misses its port budgets by 4.52 ns at the clock tree, because `degree_max` has no register between `win_parity` and the output and `hd_data` comes straight from the posterior macros. `hhb_ctl` reached +0.99 ns of setup slack at its floorplan (was -5.46 ns) in a run that had not passed placement at the close, and `hhb_rsmp` was not laid out, because two layouts already ran on the shared machine. `hhb_tim` and `hhb_acq` are over the size of one block and not yet split, `hhb_trk`, the rest of the decoder and the top-level assembly are not laid out, so not every cell of the hub build lies in a laid-out block. |
 | `hhb_ctl` layout | The start handshake no longer has a path from a ready input to an output (`make ports`), and a run of `make pnr BLOCK=hhb_ctl` met setup at its floorplan (+0.99 ns), but it had not passed placement when this revision closed. |
 | `hhb_dil` routing | The router starts with about 8,500 to 11,000 violations, because the macro placer aligns only 7 of the 264 pins of each macro to the routing tracks; the first attempt cleared them all in five passes. |
-| Netlist simulation | `make gls` has run for `hhb_out`, `hhb_dil` and `hhb_ldpc_group` only. Stream data outputs are checked for X only while their valid is high, and the group's slot outputs only while their slot holds a codeword, because data registers are not reset. |
+| Netlist simulation | `make gls` passes on the synthesized netlists of the layout runs of `hhb_ctl`, `hhb_dil`, `hhb_rsmp`, `hhb_ldpc_group`, `hhb_tim_filter` and `hhb_trk`; `hhb_out` and `hhb_acq_corr_taps` passed only on netlists of the flow's synthesis step. The rests of `hhb_tim` and `hhb_acq` and of the decoder have no netlist run, because a parent's netlist holds its children as black boxes. Stream data outputs are checked for X only while their valid is high, the decoder group's slot outputs only while their slot holds a codeword, and the timing filter's data only on the beats that `hhb_tim` reads, because data registers are not reset. |
 | Timing-loop BnTs 0.002, damping 1.0, at 2.5 Msym/s | -10.8 % (`make measure`). A double-precision recovery reads the same as the RTL pair by pair on these bursts, which points at the data of this rate's bursts rather than the loop. Not measured with more pairs. |
 | Fractional timing of unique words shorter than 48 symbols | 0.013 symbol rms at 32 symbols, 0.023 at 16 and 0.068 at 8 with no noise, against 0.01 (`make measure`, acquisition timing table). The correlation maximum of the sent waveform is itself more than 0.01 symbol off at 24 symbols or fewer. A bias table per word is not built. |
 | Short unique words | No threshold keeps random symbols out of 8-symbol words and still finds most of them: at `UW_THR` 0.90, 57.5 % are missed at 12 dB and all at 0 dB. At 16 symbols, 0.70 misses 95 % at 0 dB (`make measure`, acquisition threshold table). At 12 dB Es/N0, 16-symbol words leave 2.5 % of bursts above 0.004 cycles per symbol of coarse frequency error. |
@@ -160,11 +160,9 @@ produced it. Targets are the requirements' figures.
 | Coverage points not reached | Saturation arms (event counters at 2^32, loop integrators, estimator limits) and rare handshakes, and five checker cover properties: two cannot be reached and three are not reached, with reasons in the verification chapter. |
 | Tracking unit's held end of burst | Not reached. `cov_trk_held` reaches the held job output in the soft build, but a held `m_axis` fills the burst buffer or the job queues before a later end of burst reaches the head of the tracking unit's output queue, as the output chapter (section Holding m_axis) predicts. |
 | Bound on holding `m_axis` | The output chapter gives only a hold that never drops a sample and one after which back-to-back bursts always drop one, per rate, derived from the storage sizes. Between them the outcome depends on unit timing that neither the specification nor the model states. |
-| Reset to valid outputs | `rst_n` and `soft_rst` reach the valid outputs of `hhb_tim`, `hhb_acq`, `hhb_trk` and `hhb_ldpc` through the gates that hold them low in reset, in 0.64 to 0.99 ns before placement against a budget of 0.625 ns (`make ports`). `hhb_dil` and `hhb_rsmp` gate their valids with the reset inputs alone and reset their registers from a flop a cycle later (0.388 ns in `hhb_rsmp`); the other units do not yet. |
 | Start refused after an R = 1 burst | A job offered with the first sample after an R = 1 burst that ends by its length is refused while the shadow copy still finishes an earlier burst, because that end is not known a cycle ahead (front-end chapter). No case reaches it. |
 | EVM at 900 ppm (`farrow_above_two`, `farrow_below_one`, known issues) | -33.9 and -32.6 dB, because the loop pulls in from a zero integral over the first 250 to 350 symbols; the double-precision loop gives the same. The requirement's figure is at 200 ppm, where both pass. |
 | Demapper widths | The demapper's narrowed widths rest on a range analysis over every `RING` value and on range checks in the model; no case drives a saturated symbol with `RING` near zero. |
-| Netlist simulation of the front-end units | `make gls` needs a layout run, and none of `hhb_rsmp`, `hhb_tim`, `hhb_acq` and `hhb_trk` has one, so their removed datapath resets are checked only by Icarus runs from unknown values at RTL. |
 | Mutants waived | M09 (busy flag after reset, ignored by both callers; its induction proof did not conclude) and M29 (OVF of a dropped sample, which no bit-exact case can hold). |
 | Soft build coverage of the sweeps | The modcod sweeps run in the hub build; the soft build runs the `ver_*` cases, `carrier_offsets`, `trunc_burst` and the older top-level cases. |
 | Icarus speed | Icarus runs the whole top level at a few hundred cycles per second, so `make test` runs `short_qpsk`, `ldpc_short`, `front_short` and `dil_stall` in Icarus, and `make regress` the other Icarus runs. |
