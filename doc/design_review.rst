@@ -430,6 +430,26 @@ The move of the descriptor queue from flops into one 2P 256x32 macro, and the re
      - The pin script forms the reset pin group only where reset inputs exist, and the memory list ends with its count.
      - ``make pnr BLOCK=hhb_tim_filter``; ``make synth SYNTH_TOP=hhb_out``
      - passes
+   * - ``hhb_out`` kept ``m_axis_tvalid`` high in the first cycle of ``rst_n``, against the Interface chapter (section Resets). With a one-cycle ``rst_n`` and TREADY high, the receiver took one word of a burst that the reset then dropped, without TLAST.
+     - high
+     - ``m_axis_tvalid`` is gated by ``rst_n``, a chip-boundary path with 5 ns between its budgets. ``status_valid`` is not gated, because ``hhb_ctl`` counts no status while ``rst_n`` is low and a first layout run that gated it missed the reset-to-valid budget by 0.155 ns after global routing (`Output`, section Resets).
+     - ``reset_axis_first_cycle`` (a one-cycle ``rst_n`` while a beat is offered, reset-rule checker at level 2), ``reset_rst_n_20``, ``bp_hold_inside_20``, ``short_qpsk``; ``make pnr BLOCK=hhb_out``
+     - passes in simulation; layout in the synthesis chapter
+   * - The Interface chapter dropped without status every burst whose output had not begun, while the Output chapter closes with an ``ABORT`` record every burst whose start marker ``hhb_out`` has taken, also with no word sent.
+     - low
+     - The Interface chapter (section Resets) now gives the Output chapter's rule. The design already followed it.
+     - ``reset_soft_*`` cases, whose expected records from the model include ``ABORT`` records of bursts with no word sent
+     - passes
+   * - ``make pnr BLOCK=hhb_dil``, third attempt: ``soft_rst`` to ``s_llr_tready`` misses by 0.19 ns after global routing, through a chain of single buffers that the repair placed on a net shared with registers of the block.
+     - medium
+     - Not fixed in this revision. The minimum input delay of 0.3 ns does not count the driving block's clock tree, so every input path to a register gets about 1 ns of hold delay, which can land on a net shared with a port-to-port path. A minimum input delay that counts the driving block's clock tree is the change to make (`Synthesis`, section Results).
+     - ``make pnr BLOCK=hhb_dil``
+     - open, listed after three attempts
+   * - ``make pnr BLOCK=hhb_rsmp``, first attempt: global routing fails on congestion, with 597 of its 676 overflows on Metal4 and Metal5 beside the two 2P macros.
+     - medium
+     - Not fixed in this revision. The macros need more room than the 20 um halo that every block shares.
+     - ``make pnr BLOCK=hhb_rsmp``
+     - open
    * - The test runner dropped a case that was named in full but belongs to another suite or to ``make regress``, with no message, so a named check could silently not run.
      - low
      - A case named in full that the run does not take is reported as a failure.

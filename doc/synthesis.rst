@@ -143,15 +143,18 @@ Results
 -------
 
 The figures below were measured by ``make synth`` on the hub build at the slow
-corner, at the start of the area work and after each of its two reworks. The
-first folded the symmetric filters, shared the multipliers of the estimator,
-the detector, the AGC, the demapper and the gain calculator, and trimmed the
-job records. The second removed the resets of datapath registers that no output
-reads before they are written, shared the tracking unit's multipliers over the
-two clocks of a symbol, rebuilt the decoder's rotators per lane group and
-narrowed its job store to four words a job. Cells and area are counted in the
-Yosys netlist, before the buffers of ``repair_design``. A unit's figures
-include its flop-built stores. Flops and cell area are those of the last run.
+corner, at the start of the area work, after each of its two reworks, and after
+the changes that fit the units for hardening (registered block boundaries, the
+reset split of every unit and the split of ``hhb_tim`` and ``hhb_acq`` into
+blocks). The first rework folded the symmetric filters, shared the multipliers
+of the estimator, the detector, the AGC, the demapper and the gain calculator,
+and trimmed the job records. The second removed the resets of datapath
+registers that no output reads before they are written, shared the tracking
+unit's multipliers over the two clocks of a symbol, rebuilt the decoder's
+rotators per lane group and narrowed its job store to four words a job. Cells
+and area are counted in the Yosys netlist, before the buffers of
+``repair_design``. A unit's figures include its flop-built stores. Flops and
+cell area are those of the last run.
 
 .. list-table::
    :header-rows: 1
@@ -160,72 +163,85 @@ include its flop-built stores. Flops and cell area are those of the last run.
      - Cells at start
      - Cells, first rework
      - Cells, second rework
+     - Cells, fit for hardening
      - Flops
      - Cell area (um²)
    * - ``hhb_ctl``
      - 29,599
      - 20,280
      - 20,321
+     - 20,214
      - 3,200
-     - 318,780
+     - 318,839
    * - ``hhb_rsmp``
      - 52,890
      - 36,044
      - 36,039
-     - 4,778
-     - 564,982
+     - 35,943
+     - 4,779
+     - 564,046
    * - ``hhb_tim``
      - 151,451
      - 107,888
      - 106,972
-     - 10,725
-     - 1,573,279
+     - 106,860
+     - 10,683
+     - 1,568,495
    * - ``hhb_acq``
      - 230,090
      - 196,638
      - 166,228
-     - 22,019
-     - 2,572,182
+     - 169,549
+     - 22,020
+     - 2,576,230
    * - ``hhb_trk``
      - 70,907
      - 53,540
      - 47,044
-     - 4,927
-     - 672,027
+     - 47,445
+     - 4,935
+     - 674,182
    * - ``hhb_dil``
      - 5,989
      - 6,020
      - 5,981
-     - 1,600
-     - 129,794
+     - 5,978
+     - 1,605
+     - 130,065
    * - ``hhb_ldpc``
      - 131,883
      - 127,863
      - 111,443
-     - 22,882
-     - 2,224,363
+     - 112,913
+     - 23,340
+     - 2,255,991
    * - ``hhb_out``
      - 3,945
      - 3,945
      - 3,920
+     - 3,944
      - 1,033
-     - 85,804
+     - 85,968
    * - total
      - 678,806
      - 552,218
      - 497,948
-     - 71,164
-     - 8,141,212
+     - 502,846
+     - 71,595
+     - 8,173,816
 
-The hub takes 497,948 cells against the target of 480,000, so the target is
-missed after two reworks. The blocks that hold it up are the correlator of
+The hub takes 502,846 cells against the target of 480,000, so the target is
+missed after two reworks. The block fit added 4,898 cells, most of them the
+new boundary registers of the decoder groups and the tracking unit and the
+remapping of the correlator's gates when its tap chains became modules of
+their own. The blocks that hold it up are the correlator of
 ``hhb_acq`` (114,207 cells in a run of its own, its 127 transposed taps of 25
 to 31 bits in I and Q, which pass 1 must update at one sample per clock to keep
 up with back-to-back bursts at 20 Msym/s), the Farrow power-term multipliers of
 ``hhb_tim``, which serve one interpolant per clock, and the decoder's four lane
 groups. Tap adders written as 4-bit slices took 9,007 further cells out of the
 correlator, but grew its Verilator model about 27 times and were not kept. The
-total area is 14.13 mm², of which the standard cells take 8.14 mm² and the 94
+total area is 14.17 mm², of which the standard cells take 8.17 mm² and the 94
 macros 5.99 mm².
 
 .. list-table::
@@ -259,8 +275,8 @@ macros 5.99 mm².
      - 37
      - 1,946,973
 
-The worst setup slack is +1.62 ns, with no failing endpoint. The 10 worst
-endpoints are all in ``hhb_acq``, between +1.62 ns and +2.38 ns, and all run
+The worst setup slack is +1.85 ns, with no failing endpoint. The 7 worst
+endpoints are in ``hhb_acq``, between +1.85 ns and +2.35 ns, and all run
 from the unique-word length of the job record (``pair_delay_reg``) through the
 estimator's lag sum into its hold registers (``u_est.hold_b_re_reg``,
 ``u_est.hold_b_im_reg``).
@@ -1285,179 +1301,152 @@ is not reused.
 Results
 ~~~~~~~
 
-The runs below are the steps of ``make pnr`` (the flow command, ``drc.py`` and
-``figures.py``), started one by one on a copy of the source tree outside the
-repository. ``hhb_out``, the first ``hhb_dil`` and ``hhb_ldpc_group`` ran with
-``PNR_CORES=4``, the second ``hhb_dil`` with ``PNR_CORES=3`` beside
-``hhb_ldpc_group``, on a shared 8-core machine whose load stayed between 15 and
-60, so run times are two to four times those of an idle machine. Setup is given
-at the slow corner and hold at the fast corner, both after extraction. The
-router's violations are counted after detailed routing, and KLayout's by
-``drc.py``. The netlist simulation column comes from ``make gls``.
+The runs below are the flow command of ``make pnr``, started one by one with
+``PNR_CORES=2`` on a copy of the source tree outside the repository, on a
+shared 8-core machine whose load stayed between 13 and 32. Up to seven runs and
+the simulations of the revision shared it, so run times are several times those
+of an idle machine. None of the runs of this revision reached the end of the
+flow before the revision closed, so each row gives the last step that reported
+timing. Setup is given at the slow corner and hold at the fast corner, from the
+flow's metrics of that step (``logs/ihp-sg13g2/<block>/base/*.json``). The
+``make gls`` column is the netlist simulation of the run's synthesized netlist
+(section Netlist simulation).
 
 .. list-table::
    :header-rows: 1
 
    * - Block
+     - Step reached
      - Cells
      - Cell area (um²)
      - Macro area (um²)
      - Utilization
      - Setup WNS, TNS (ns)
      - Hold WNS (ns)
-     - Router DRC
-     - KLayout DRC
-     - Run time
      - ``make gls``
-   * - ``hhb_out``
-     - 6,135
-     - 110,348
-     - 0
-     - 0.58
-     - +0.144, 0
-     - +0.118
-     - 0
-     - 5, all global density
-     - 99 min, 0.97 GB
-     - pass
-   * - ``hhb_dil``, first attempt
-     - 17,105
-     - 282,985
-     - 283,400
-     - 0.69
-     - -0.390, -0.756
-     - -0.012
-     - 0
-     - not run
-     - 142 min
-     - fails, X on control outputs (netlist before the lane counter reset)
-   * - ``hhb_dil``, second attempt
-     - 12,145 after global routing
-     - 188,277
-     - 283,400
-     - 0.58
-     - -0.599, -0.659 after global routing
-     - +0.200 after global routing
-     - detailed routing when this revision closed
-     - not run
-     - not finished
-     - pass
    * - ``hhb_ctl``
-     - not laid out in this revision
-     -
-     -
-     -
-     -
-     -
-     -
-     -
-     -
-     - not run
-   * - ``hhb_ldpc_group``
-     - not finished, global routing when this revision closed
-     -
-     -
-     -
-     - -4.52, -188.89 at the clock tree
-     -
-     -
-     -
-     -
+     - global routing, detailed routing running
+     - 27,467
+     - 394,030
+     - 96,267
+     - 0.46
+     - +0.271, 0
+     - +0.195
+     - pass
+   * - ``hhb_dil``, third attempt
+     - global routing, detailed routing running
+     - 12,312
+     - 190,082
+     - 283,400
+     - 0.58
+     - -0.191, -0.410
+     - +0.200
+     - pass
+   * - ``hhb_rsmp``, first attempt
+     - clock tree; global routing failed on congestion
+     - 56,542
+     - 768,429
+     - 192,533
+     - 0.56
+     - -0.062, -0.101
+     - +0.200
+     - pass
+   * - ``hhb_ldpc_group``, second attempt
+     - clock tree, global routing running
+     - 42,526
+     - 635,033
+     - 1,166,300
+     - 0.35
+     - +0.018, 0
+     - +0.200
+     - pass
+   * - ``hhb_tim_filter``, first attempt
+     - clock tree, global routing running
+     - 74,370
+     - 866,548
+     - 0
+     - 0.53
+     - +0.014, 0
+     - +0.146
+     - pass
+   * - ``hhb_trk``, first attempt
+     - clock tree, global routing running
+     - 63,354
+     - 848,475
+     - 0
+     - 0.37
+     - -0.023, -0.023
+     - +0.180
+     - pass
+   * - ``hhb_out``
+     - placement, started again late in the revision
+     - 5,717
+     - 99,328
+     - 0
+     - 0.52
+     - +0.186, 0 at placement
+     - not yet timed
      - pass
 
-The five KLayout violations of ``hhb_out`` are the minimum global densities of
-Activ and of Metal1 to Metal4 (35 %), which the block alone does not reach.
-They are checked again on the assembled chip after its fill. The run time is
-the wall time of the flow, with its peak memory, and the KLayout DRC took a
-further 10 minutes.
+``hhb_ctl`` meets every budget after global routing. The first run of this
+revision missed by 0.60 ns on ``soft_rst``, whose flop left the block at
+1.85 ns, of which 1.17 ns was the block's own clock tree, against the 1.25 ns
+that the soft reset then had. The soft reset now has 20 % of the period to
+leave ``hhb_ctl`` and 10 % to cross the die (`Port budgets`_). Its router
+spent 40 minutes on pin access and had about 5,400 violations in its first
+pass when the revision closed.
 
-At its floorplan, ``hhb_ctl`` missed its budgets by up to 5.46 ns (total
--11.44 ns) on combinational paths from the ready input ``m_job_ready`` to the
-sample outputs (``m_smp_eob``), which the budgets do not allow for. The
-ready arrives at 70 % of the period and the sample outputs are due at 35 %.
-The start handshake now takes its readies a cycle ahead into registers, and
-``make ports SYNTH_TOP=hhb_ctl`` finds no path from them to an output
-(`Port budgets`_). A second run of ``make pnr BLOCK=hhb_ctl`` on this
-revision reached a worst setup slack of +0.99 ns and no negative setup slack at
-its floorplan, with the clock still ideal. That run had not passed placement
-when this revision closed, so it has no figures in the table.
+The third attempt of ``hhb_dil`` takes the readies of each beat kind from
+registers and meets the path from ``s_llr_tkind`` to ``s_llr_tready`` that the
+second attempt missed by 0.60 ns. It misses by 0.19 ns on the path from
+``soft_rst`` to ``s_llr_tready`` instead, whose budget is 3.75 ns. The repair
+placed a chain of about twenty single buffers between the reset gate and the
+ready's output buffer, on a net that also reaches registers of the block. The
+minimum input delay of 0.3 ns (`Port budgets`_) does not count the clock tree
+of the driving block, so every path from an input to a register needs about
+1 ns of hold delay in a block whose clock tree takes that long, and a hold
+buffer on a shared net delays the port path beside it. The block has missed
+timing on three attempts. Its best figures are those above, and the change
+that would remove the miss is a minimum input delay that counts the driving
+block's clock tree. The router had about 3,900 violations in its third pass
+when the revision closed (the first attempt's router cleared about 11,000 in
+five passes).
 
-The router of ``hhb_dil`` starts with about 11,000 violations, most of them
-Metal2 spacing and shorts, and clears them all in five passes. The macro placer
-could align only 7 of the 264 pins of each macro to the routing tracks. On its
-first attempt the block misses setup by 0.39 ns at the slow corner and hold by
-0.012 ns at the fast corner. Its figures were read from the flow's reports,
-because its KLayout DRC did not finish. The setup miss is on the paths from the
-reset inputs to ``m_job_valid`` and ``m_cw_tvalid``. A reset arrives at 3.75 ns
-and the valids are due at 4.375 ns, and the valids were gated by the same net
-that resets about 1,600 flops. At the floorplan of that netlist the path
-already ran through a NAND, three buffers of that net's tree and a NOR, and
-arrived at 4.40 ns.
+``hhb_rsmp`` stopped in global routing on congestion after 30 extra
+iterations, with 676 overflows, 597 of them on Metal4 and Metal5, whose usage
+was below 3 %. The overflow is local to the two 2P macros and their power
+grid. A second attempt needs more room at the macros (a larger halo or die),
+which the block table gives per block only for the die.
 
-For the second attempt the valids are gated by the reset inputs alone and the
-registers are reset from a flop one cycle later (`Deinterleaver`, section
-Resets), and ``syn/pnr/io.tcl`` places the reset inputs beside the outputs they
-reach. After global routing the valids meet their budget (+0.20 ns on
-``soft_rst`` to ``m_cw_tvalid``), but ``s_llr_tready`` misses its budget by
-0.60 ns on the path from ``s_llr_tkind``. The ready logic was placed in the
-middle of the die, about 350 um from the pins, and a ``sg13g2_nand3b_1`` at the
-start of the path drives 0.11 pF of wire in 1.22 ns, which the repair could not
-size or buffer away. When this revision closed, the router of the second
-attempt had 3,380 violations left after three passes. The block therefore still
-misses timing after two attempts. Its best figures are those above, and the
-miss is left open for the next revision. The change that would remove it is in
-the RTL: the ready of each beat kind is computed from registers alone, so that
-only a select by ``s_llr_tkind`` lies between the input and output pins.
+``hhb_ldpc_group`` now drives every output from a flop (`Partition`_), and
+the 4.52 ns port miss of its first attempt is gone at the clock tree. Its die
+grew from 1,800 um to 2,300 um square, because the first attempt stayed in
+global routing for hours. ``hhb_tim_filter`` and ``hhb_trk`` meet their
+register-to-register paths at the clock tree. ``hhb_trk`` misses by 0.023 ns
+on ``soft_rst`` to ``m_res_valid``, a reset-to-valid path of 0.625 ns, before
+the repair after global routing.
 
-``make gls BLOCK=hhb_out`` passes the case ``short_qpsk`` bit for bit, with no
-X on any output, in 2.4 minutes. ``make gls BLOCK=hhb_dil`` runs the one unit
-case that Icarus runs (``dil_stall``; the others are listed for Verilator
-only). On the netlist of the first attempt it ends at the bench's time limit
-after the outputs turn X. The drain's ``lane_reg[6]`` is never cleared in that
-netlist: its next value is ``L & !L`` of its own output ``L`` while the drain
-is idle, which is 0 but evaluates to X from an unknown start. The lane counter
-is now reset, and ``make gls BLOCK=hhb_dil`` on the netlist of the second
-attempt passes ``dil_stall`` bit for bit, with no X on any output after reset.
+``hhb_out`` was laid out clean in the revision before (6,135 cells, setup
++0.144 ns, hold +0.118 ns, no router violation, five KLayout violations that
+are all minimum global densities, 99 minutes). In this revision
+``m_axis_tvalid`` is gated by ``rst_n`` (`Output`, section Resets). A first
+run that also gated ``status_valid`` missed by 0.155 ns after global routing on
+``rst_n`` to ``status_valid``, a reset-to-valid path, so ``status_valid`` is
+not gated, and the run was started again on that netlist.
 
-The first layout of ``hhb_ldpc_group`` (``make pnr BLOCK=hhb_ldpc_group``) did
-not finish global routing. At its clock tree it missed setup by 4.52 ns (total
--188.89 ns) on port paths, while its worst path between registers had +0.19 ns.
-``degree_max`` was computed without a register from ``win_parity`` and the
-other window inputs, which arrive at 5.625 ns, and was due at 4.375 ns.
-``hd_data`` came straight from the posterior macros, whose clock-to-output is
-5.3 ns at the slow corner. Every output of the group is now driven by a
-register (`Decoder`, section Lane groups and slots), and ``make ports
-SYNTH_TOP=hhb_ldpc_group`` finds no path from an input port to an output port.
-The global router of that run was still removing overflow after 86 extra
-iterations. The 20 macros and their halos took 1.85 mm2 of the 3.10 mm2 core of
-the 1800 x 1800 um die, and the congestion was horizontal, in the channels
-between the macros, which are 700 to 785 um wide and 64 to 137 um high. The die
-of the block is therefore 2300 x 2300 um in ``syn/pnr/blocks.txt``.
-
-``make gls BLOCK=hhb_ldpc_group`` on the synthesized netlist of that run passes
-``ldpc_short`` bit for bit in 36 minutes, with no X on a control output after
-reset and none on a slot's ``slot_mode`` or ``hd_data`` while the slot holds a
-codeword (section Netlist simulation). Until the first codeword of each slot,
-the group's data outputs carry unreset slot parameters and unwritten macro
-words, which the shell had counted as X before, so the run had failed.
+``make gls`` passes for every block above on the netlist of its run, bit for
+bit, with no X on a checked output after reset. For ``hhb_ctl``, ``hhb_dil``
+and ``hhb_rsmp`` the netlists come from the revision before the reset split
+moved into ``hhb_rst_port``, which holds the same logic.
 
 Not laid out
 ~~~~~~~~~~~~
 
-``hhb_ctl`` was not laid out to the end in this revision. Its start handshake
-now takes its readies into registers (`Control`, section Markers and job port),
-but that change landed while ``hhb_ldpc_group`` and ``hhb_dil`` were being laid
-out, and its run started late.
-``hhb_rsmp`` has its row in ``blocks.txt`` (a die of 1,350 um by 1,350 um for
-36,044 cells and two 2P 256 x 32 macros) and was not laid out for the same
-reason. Its valid outputs are gated by the net that also resets its registers,
-as those of ``hhb_dil`` were on the first attempt, so it needs the same change
-before its layout. ``hhb_tim``, ``hhb_acq`` and ``hhb_trk`` were not laid out,
-because their area was reworked in this revision. ``hhb_tim`` is split into
-``hhb_tim_filter`` and the rest of the unit, and ``hhb_acq`` into its two tap
-chains and the rest (`Partition`_). The rests of both units, and of the
-decoder, are laid out with their sub-blocks as macros and need the flow's
-support for a block inside a block. The top-level assembly of the blocks
+The rests of ``hhb_tim`` and ``hhb_acq`` and of the decoder are laid out with
+their sub-blocks as hardened children (section Hardened children), which need
+the abstracts of their children's runs. The runs of this revision were started
+before that support and write no abstract, so none of the three was run.
+``hhb_acq_corr_taps`` was not laid out. The top-level assembly of the blocks
 (floorplan, block placement and the routes between the blocks) was not built,
-because the blocks it needs are not all laid out.
-Until then, not every cell of the hub build lies in a laid-out block.
+because the blocks it needs are not all laid out. Until then, not every cell of
+the hub build lies in a laid-out block.

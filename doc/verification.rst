@@ -266,9 +266,9 @@ at most the two words of the output register and the skid entry
 is accepted within those two words, because it may already have begun.
 
 At level 1 the first cycle of ``rst_n`` is left out of the ``m_axis_tvalid``
-rule, as in the check of ``hhb_tb``, so that the other rules can pass while the
-design keeps ``m_axis_tvalid`` high in that cycle (``reset_axis_first_cycle``,
-a known issue).
+rule, as in the check of ``hhb_tb``. Level 2 checks that cycle too
+(``reset_axis_first_cycle``), and found ``m_axis_tvalid`` high in it until the
+output unit gated it with ``rst_n``.
 
 With the plusarg ``trace`` at 1, ``hhb_tb`` prints every marker on the matched,
 symbol, LLR, codeword and decoded streams and the first word and the TLAST of
@@ -696,7 +696,7 @@ back, and the other top-level cases leave one idle cycle between transfers
      - back-to-back one-codeword bursts at the 8-symbol guard, ``m_axis`` held for 1,000 cycles so that the third burst waits at the output with a beat offered while the fourth is tracked, a soft reset in that hold (in the hub build the third is closed with ``ABORT`` behind its two held words and the fourth is dropped), three bursts pushed in the first cycle after it, a one-cycle ``rst_n`` pulse while the last of them is tracked, then four bursts that must match the model
    * - ``reset_axis_first_cycle``
      - hub, soft
-     - a one-cycle ``rst_n`` pulse while ``m_axis`` is held with a beat offered, after the last codeword of a 20 Msym/s burst is decoded, then a clean burst, with ``m_axis_tvalid`` checked in the first cycle of ``rst_n`` as well (``reset_rules`` 2). Known issue: ``m_axis_tvalid`` stays high in that cycle
+     - a one-cycle ``rst_n`` pulse while ``m_axis`` is held with a beat offered, after the last codeword of a 20 Msym/s burst is decoded, then a clean burst, with ``m_axis_tvalid`` checked in the first cycle of ``rst_n`` as well (``reset_rules`` 2)
    * - ``apb_wait_push``
      - hub, soft
      - two pushes of one descriptor back to back (the second waits, starts at the same time and is late), then a push after rewriting ``DESC0`` and ``DESC1`` in order (``DESC0`` in the cycle after the push, the ``PUSH`` waits), in Icarus and Verilator

@@ -133,21 +133,20 @@ produced it. Targets are the requirements' figures.
 | Proofs: queue order (k-induction), deinterleaver index walk (bounded, depth 52 at N = 24, 48, 96), decoder completion bound (k-induction) | pass | pass (four jobs) | `make formal` |
 | Mutants, 30 rows | killed or proved equivalent, at most two waived | 25 killed, 3 proved equivalent (M02, M16, M32), 2 waived (M09, M29) | `make mutants` |
 | `.ci/run` | within 60 min on two cores | passed on a clean clone with an empty HOME in 34 min 8 s on 8 cores shared with two layout runs, 5,063 CPU seconds; not timed on two cores on this revision | `.ci/run` |
-| Hub build, slow corner, 12.5 ns, before placement | 480,000 cells or fewer, no negative slack | 497,948 cells (678,806 at the start, 552,218 after the first rework), 71,164 flops, 94 macros; +1.62 ns, 0 failing endpoints; 14.13 mm2 (macros 5.99 mm2) | `make synth` |
-| Cells per unit (ctl, rsmp, tim, acq, trk, dil, ldpc, out) | reported | 20,321; 36,039; 106,972; 166,228; 47,044; 5,981; 111,443; 3,920 | `make synth` |
-| Layout of `hhb_out`, slow and fast corners | no negative slack, no DRC violation | 6,135 cells, utilization 0.58, setup WNS +0.144 ns, hold WNS +0.118 ns, 0 router DRC, 5 KLayout DRC (global density only, checked at chip level) | `make pnr BLOCK=hhb_out` |
-| Layout of `hhb_dil` | no negative slack, no DRC violation | first attempt: 17,105 cells and 4 macros, setup WNS -0.390 ns (reset inputs to the valid outputs through the reset buffer tree), hold WNS -0.012 ns, 0 router DRC. Second attempt, valids gated by the reset inputs alone: 12,145 cells, utilization 0.58, setup WNS -0.599 ns (TNS -0.659 ns) on `s_llr_tkind` to `s_llr_tready`, hold +0.200 ns after global routing; detailed routing not finished at the close of this revision | `make pnr BLOCK=hhb_dil` |
-| Netlist simulation of `hhb_out` in `short_qpsk` from unknown values | bit exact, no X | passes | `make gls BLOCK=hhb_out` |
-| Netlist simulation of `hhb_dil` (`dil_stall`) and `hhb_ldpc_group` (`ldpc_short`) from unknown values | bit exact, no X on control outputs | both pass (the group's slot outputs are checked while their slot holds a codeword) | `make gls BLOCK=hhb_dil`, `make gls BLOCK=hhb_ldpc_group` |
+| Hub build, slow corner, 12.5 ns, before placement | 480,000 cells or fewer, no negative slack | 502,846 cells (678,806 at the start, 552,218 and 497,948 after the two reworks, then the block fit for hardening), 71,595 flops, 94 macros; +1.85 ns, 0 failing endpoints; 14.17 mm2 (macros 5.99 mm2) | `make synth` |
+| Cells per unit (ctl, rsmp, tim, acq, trk, dil, ldpc, out) | reported | 20,214; 35,943; 106,860; 169,549; 47,445; 5,978; 112,913; 3,944 | `make synth` |
+| Layout of `hhb_out`, slow and fast corners | no negative slack, no DRC violation | revision before: 6,135 cells, utilization 0.58, setup WNS +0.144 ns, hold WNS +0.118 ns, 0 router DRC, 5 KLayout DRC (global density only, checked at chip level); this revision (`m_axis_tvalid` gated by `rst_n`) started again late, +0.186 ns at placement | `make pnr BLOCK=hhb_out` |
+| Layouts of this revision, last step that reported timing (slow-corner setup WNS, fast-corner hold WNS) | no negative slack, no DRC violation | `hhb_ctl` after global routing +0.271 / +0.195 ns (27,467 cells); `hhb_dil` third attempt after global routing -0.191 / +0.200 ns on `soft_rst` to `s_llr_tready` (12,312 cells); `hhb_rsmp` at the clock tree -0.062 / +0.200 ns, global routing failed on congestion at its macros; `hhb_ldpc_group` at the clock tree +0.018 / +0.200 ns (42,526 cells, 2,300 um die); `hhb_tim_filter` at the clock tree +0.014 / +0.146 ns (74,370 cells); `hhb_trk` at the clock tree -0.023 / +0.180 ns (63,354 cells). No run reached the end of the flow; figures and reasons in the synthesis chapter | `make pnr` |
+| Netlist simulation from unknown values of the synthesized netlists of the layout runs (`hhb_ctl`, `hhb_dil`, `hhb_rsmp`, `hhb_ldpc_group`, `hhb_tim_filter`, `hhb_trk`, `hhb_out`) | bit exact, no X on a checked output | every one passes (unit bench or `short_qpsk` per block, rules in the synthesis chapter) | `make gls` |
 
 ## Known issues
 
 | Item | Reason |
 |---|---|
-| Front-end area | The hub takes 497,948 cells against 480,000 (`make synth`) after two reworks. The correlator of `hhb_acq` (114,207 cells alone, 127 transposed taps that pass 1 updates at one sample per clock to keep up at 20 Msym/s), the Farrow power-term multipliers of `hhb_tim` at one interpolant per clock and the decoder's four lane groups hold it up. The correlator's differential products stay at 25 bits, because the burst level that a narrower product would need is first measured in pass 2. |
-| Layout | Only `hhb_out` has finished `make pnr` clean. `hhb_dil` misses setup by 0.60 ns after global routing on its second attempt, on `s_llr_tkind` to `s_llr_tready`, because the ready logic behind a 0.11 pF wire was combinational from the kind input. The readies of each beat kind now come from registers, and the layout has not been run again since. `hhb_ldpc_group` was still in global routing at the close and misses its port budgets by 4.52 ns at the clock tree, because `degree_max` has no register between `win_parity` and the output and `hd_data` comes straight from the posterior macros. `hhb_ctl` reached +0.99 ns of setup slack at its floorplan (was -5.46 ns) in a run that had not passed placement at the close, and `hhb_rsmp` was not laid out, because two layouts already ran on the shared machine. `hhb_tim` and `hhb_acq` are over the size of one block and not yet split, `hhb_trk`, the rest of the decoder and the top-level assembly are not laid out, so not every cell of the hub build lies in a laid-out block. |
-| `hhb_ctl` layout | The start handshake no longer has a path from a ready input to an output (`make ports`), and a run of `make pnr BLOCK=hhb_ctl` met setup at its floorplan (+0.99 ns), but it had not passed placement when this revision closed. |
-| `hhb_dil` routing | The router starts with about 8,500 to 11,000 violations, because the macro placer aligns only 7 of the 264 pins of each macro to the routing tracks; the first attempt cleared them all in five passes. |
+| Front-end area | The hub takes 502,846 cells against 480,000 (`make synth`) after two reworks and the block fit for hardening. The correlator of `hhb_acq` (114,207 cells alone, 127 transposed taps that pass 1 updates at one sample per clock to keep up at 20 Msym/s), the Farrow power-term multipliers of `hhb_tim` at one interpolant per clock and the decoder's four lane groups hold it up. The correlator's differential products stay at 25 bits, because the burst level that a narrower product would need is first measured in pass 2. |
+| Layout | No block of this revision has finished `make pnr`; each run's last step with timing is in the measured results and the synthesis chapter. `hhb_dil` misses after three attempts (best: -0.19 ns after global routing on `soft_rst` to `s_llr_tready`, through buffers that the repair put on a net shared with registers). `hhb_rsmp` failed global routing on congestion at its two macros on its first attempt. The rests of `hhb_tim`, `hhb_acq` and the decoder need the hardened-child flow with abstracts of runs made with it, and `hhb_acq_corr_taps` and the top-level assembly were not run, so not every cell of the hub build lies in a laid-out block. |
+| Hold budget between blocks | The minimum input delay of 0.3 ns does not count the driving block's clock tree (about 1.2 ns after layout), so the flow adds about 1 ns of hold buffers on every input path to a register, and a hold buffer on a net shared with a port-to-port path delays that path (the `hhb_dil` miss). A minimum input delay that counts the driving block's clock tree would remove these buffers; not changed in this revision because the runs of the revision were already started. |
+| Routing at macros | The router of `hhb_dil` starts with about 8,500 to 11,000 violations, because the macro placer aligns only 7 of the 264 pins of each macro to the routing tracks; the first attempt cleared them all in five passes. `hhb_rsmp` overflowed on Metal4 and Metal5 beside its two 2P macros with a 20 um halo; the halo is one value for every block. |
 | Netlist simulation | `make gls` passes on the synthesized netlists of the layout runs of `hhb_ctl`, `hhb_dil`, `hhb_rsmp`, `hhb_ldpc_group`, `hhb_tim_filter` and `hhb_trk`; `hhb_out` and `hhb_acq_corr_taps` passed only on netlists of the flow's synthesis step. The rests of `hhb_tim` and `hhb_acq` and of the decoder have no netlist run, because a parent's netlist holds its children as black boxes. Stream data outputs are checked for X only while their valid is high, the decoder group's slot outputs only while their slot holds a codeword, and the timing filter's data only on the beats that `hhb_tim` reads, because data registers are not reset. |
 | Timing-loop BnTs 0.002, damping 1.0, at 2.5 Msym/s | -10.8 % (`make measure`). A double-precision recovery reads the same as the RTL pair by pair on these bursts, which points at the data of this rate's bursts rather than the loop. Not measured with more pairs. |
 | Fractional timing of unique words shorter than 48 symbols | 0.013 symbol rms at 32 symbols, 0.023 at 16 and 0.068 at 8 with no noise, against 0.01 (`make measure`, acquisition timing table). The correlation maximum of the sent waveform is itself more than 0.01 symbol off at 24 symbols or fewer. A bias table per word is not built. |
@@ -155,7 +154,7 @@ produced it. Targets are the requirements' figures.
 | 8PSK frequency step (case `ver_pll_step_8psk`, known issue) | 8PSK rate 3/4 at 18 dB loses its codeword after a step of 0.002 cycles per symbol at the reset PLL BnTs of 0.01, because the peak phase error of the step response (about 19 degrees) comes close to the decision boundary. |
 | Queue load latency | Entries behind the head are read from a 32-bit macro one word per cycle, so chained late pops delay each later descriptor by 10 cycles per load, and one pushed ahead of the counter can still be popped late (`Control`, section Storage). |
 | AGC bandwidth | The AGC delay correction holds the bandwidth within 3 % up to AGC BnTs 0.03 in the generator's loop model. No make target measures it, and the supported AGC range ends at 0.03. |
-| `make synth` before placement | Timed with an ideal clock and no wires, without hold, fast corner or reset timing. The worst path (+1.62 ns) runs from the job record's word length through the estimator's lag sum in `hhb_acq`. Synthesized alone, `hhb_acq_est` misses its 3.75 ns port budget by 0.61 ns on the same path, so a split of `hhb_acq` must keep the estimator with the register that drives it. |
+| `make synth` before placement | Timed with an ideal clock and no wires, without hold, fast corner or reset timing. The worst path (+1.85 ns) runs from the job record's word length through the estimator's lag sum in `hhb_acq`. Synthesized alone, `hhb_acq_est` misses its 3.75 ns port budget by 0.61 ns on the same path, so a split of `hhb_acq` must keep the estimator with the register that drives it. |
 | Macro depth | The deinterleaver holds 49,152 bits for a 36,864-bit double buffer, and the output queue of `hhb_rsmp` and the unique-word buffer of `hhb_acq` use 256-word macros half empty, set by the macro shapes. |
 | Coverage points not reached | Saturation arms (event counters at 2^32, loop integrators, estimator limits) and rare handshakes, and five checker cover properties: two cannot be reached and three are not reached, with reasons in the verification chapter. |
 | Tracking unit's held end of burst | Not reached. `cov_trk_held` reaches the held job output in the soft build, but a held `m_axis` fills the burst buffer or the job queues before a later end of burst reaches the head of the tracking unit's output queue, as the output chapter (section Holding m_axis) predicts. |
