@@ -127,9 +127,9 @@ produced it. Targets are the requirements' figures.
 | The same with a 64-symbol search window | no overflow | 1,091 interpolants in 1,233 clocks, peak 523 | `make regress` (`throughput_search64`) |
 | `UW_THR` per word length 8, 16, 32, 64, 128, no false detection at 0 and 12 dB Es/N0 in 80 bursts | reported | 0.90, 0.70, 0.55, 0.35, 0.30 (misses in the acquisition chapter) | `make measure` |
 | Front-end chain ripple and alias rejection, every R and HB | contribution below -50 dB | worst -60.8 dB | `make test` (`check_frontend_response.py`) |
-| Bit-exact cases, unit benches, code and table checks | all pass | 9 generated tables match their generators; 75 top-level, decoder-bench and code-check runs pass; 12 timing and acquisition and 4 deinterleaver unit-bench runs pass; `measure_timing.py` 14 pass, no known issue | `make test` |
+| Bit-exact cases, unit benches, code and table checks | all pass | 9 generated tables match their generators; 87 top-level, decoder-bench and code-check runs pass; 12 timing and acquisition and 4 deinterleaver unit-bench runs pass; `measure_timing.py` 14 pass, no known issue | `make test` |
 | Full case list | all pass | not run on this revision; on the revision before, 124 top-level, decoder-bench and code-check runs passed with `ver_pll_step_8psk` the one known issue | `make regress` |
-| Line and branch coverage of the RTL, both builds, each point once over instances and runs | 90 % | 99.5 % lines, 98.8 % branches over the 84 runs of `make test`, 18 waivers, every test-plan cover point hit, 5 checker cover properties not hit (listed below) | `make coverage` |
+| Line and branch coverage of the RTL, both builds, each point once over instances and runs | 90 % | 99.5 % lines, 98.7 % branches over the 96 runs of `make test`, 18 waivers, every test-plan cover point hit, 5 checker cover properties not hit (listed below) | `make coverage` |
 | Proofs: queue order (k-induction), deinterleaver index walk (bounded, depth 52 at N = 24, 48, 96), decoder completion bound (k-induction) | pass | pass (four jobs) | `make formal` |
 | Mutants, 30 rows | killed or proved equivalent, at most two waived | 25 killed, 3 proved equivalent (M02, M16, M32), 2 waived (M09, M29) | `make mutants` |
 | `.ci/run` | within 60 min on two cores | passed on a clean clone with an empty HOME in 34 min 8 s on 8 cores shared with two layout runs, 5,063 CPU seconds; not timed on two cores on this revision | `.ci/run` |
