@@ -1962,19 +1962,24 @@ Verilator). The decoder bench was bit exact at every point.
 The required Es/N0 at FER 1e-2 is 1.73 dB for the RTL and 1.71 dB for the
 floating-point decoder, a gap of 0.02 dB against the 0.3 dB allowed.
 
-``check_codes`` passes. In the run of ``.ci/run`` on this revision (8 cores,
-empty HOME, a clean clone) ``check_tables.py`` found all 9 generated tables
-equal to their generators, the runner reported 61 passing top-level,
-decoder-bench and code-check runs with no failure, the timing and acquisition
-benches passed 12 runs and the deinterleaver bench 4, ``measure_timing.py``
-passed 8 figures with the one known issue at 0.3125 Msym/s, and the short FER
-check gave a gap of 0.07 dB. ``make coverage`` over those 70 runs gave 99.5 %
-of lines and 98.6 % of branches with 18 waivers, every test-plan cover point
-hit and six checker cover properties not hit (section Cover points).
-``make formal`` passed its four jobs. ``make mutants`` killed 25 rows and proved M16 and M32 equivalent, with M09 and M29 waived. The proof of M02 failed because the flattened net ``pi_op_divide`` of the shared gain calculator was not in its list of unmatched nets; with it added, a run of that row alone proved it equivalent. ``make regress`` (``JOBS=3``) ran 124 passing runs with ``ver_pll_step_8psk`` the one known issue, 18 timing and acquisition and 4 deinterleaver unit-bench runs, and coverage over its 127 runs of 99.6 % of lines and 98.7 % of branches. The coverage and
-mutant tables above come from the runs of the revision before, where they say
-so. In the passing cases every internal stream, job port and result port
-matched the model bit for bit, every check held, and every case read
+``check_codes`` passes. In the run of ``.ci/run`` on this revision (8 cores
+shared with layout runs, empty HOME, a clean clone) ``check_tables.py`` found
+all 9 generated tables equal to their generators, the runner reported 87
+passing top-level, decoder-bench and code-check runs with no failure, the
+timing and acquisition benches passed 12 runs and the deinterleaver bench 4,
+``measure_timing.py`` passed its 14 figures in 733 s, and the short FER check
+gave a gap of 0.07 dB. ``make coverage`` over those 96 runs gave 99.5 % of
+lines and 98.7 % of branches with 18 waivers, every test-plan cover point hit
+and five checker cover properties not hit (section Cover points). ``make
+formal`` passed its four jobs. ``make mutants`` killed 24 rows, proved M02,
+M16 and M32 equivalent and waived M09 and M29, and failed on M14, whose row
+pointed at a line that the reset split of ``hhb_rsmp`` had moved. With the row
+corrected, a run of that row alone killed it. The output unit's gate of
+``status_valid`` was removed after that run, and the cases ``short_qpsk``,
+``ctl_resets``, ``reset_axis_first_cycle``, ``reset_rst_n_20`` and
+``bp_hold_inside_20`` passed on that change. ``make regress`` was not run on
+this revision. In the passing cases every internal stream, job port and result
+port matched the model bit for bit, every check held, and every case read
 ``CNT_OVF`` as zero.
 
 The decoder cases at the limit of 16 iterations gave the figures below
