@@ -1379,13 +1379,13 @@ flow's metrics of that step (``logs/ihp-sg13g2/<block>/base/*.json``). The
      - +0.180
      - pass
    * - ``hhb_out``
-     - placement, started again late in the revision
-     - 5,717
-     - 99,328
+     - global routing, detailed routing running
+     - 6,193
+     - 109,187
      - 0
-     - 0.52
-     - +0.186, 0 at placement
-     - not yet timed
+     - 0.57
+     - +0.121, 0
+     - +0.204
      - pass
 
 ``hhb_ctl`` meets every budget after global routing. The first run of this
@@ -1432,7 +1432,8 @@ are all minimum global densities, 99 minutes). In this revision
 ``m_axis_tvalid`` is gated by ``rst_n`` (`Output`, section Resets). A first
 run that also gated ``status_valid`` missed by 0.155 ns after global routing on
 ``rst_n`` to ``status_valid``, a reset-to-valid path, so ``status_valid`` is
-not gated, and the run was started again on that netlist.
+not gated, and the run started again on that netlist meets every budget after
+global routing.
 
 ``make gls`` passes for every block above on the netlist of its run, bit for
 bit, with no X on a checked output after reset. For ``hhb_ctl``, ``hhb_dil``
