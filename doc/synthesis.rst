@@ -1361,22 +1361,22 @@ flow's metrics of that step (``logs/ihp-sg13g2/<block>/base/*.json``). The
      - +0.200
      - pass
    * - ``hhb_tim_filter``, first attempt
-     - clock tree, global routing running
-     - 74,370
-     - 866,548
+     - global routing, detailed routing running
+     - 74,472
+     - 867,886
      - 0
      - 0.53
-     - +0.014, 0
-     - +0.146
+     - -0.408, -1.786
+     - +0.187
      - pass
    * - ``hhb_trk``, first attempt
-     - clock tree, global routing running
-     - 63,354
-     - 848,475
+     - global routing, detailed routing running
+     - 63,362
+     - 848,604
      - 0
      - 0.37
-     - -0.023, -0.023
-     - +0.180
+     - -0.124, -0.416
+     - +0.201
      - pass
    * - ``hhb_out``
      - global routing, detailed routing running
@@ -1421,10 +1421,13 @@ which the block table gives per block only for the die.
 ``hhb_ldpc_group`` now drives every output from a flop (`Partition`_), and
 the 4.52 ns port miss of its first attempt is gone at the clock tree. Its die
 grew from 1,800 um to 2,300 um square, because the first attempt stayed in
-global routing for hours. ``hhb_tim_filter`` and ``hhb_trk`` meet their
-register-to-register paths at the clock tree. ``hhb_trk`` misses by 0.023 ns
-on ``soft_rst`` to ``m_res_valid``, a reset-to-valid path of 0.625 ns, before
-the repair after global routing.
+global routing for hours. ``hhb_tim_filter`` met timing at the clock tree
+(+0.014 ns) and misses by 0.41 ns after global routing on paths from
+``s_tok_window`` into the pre-adders of the interpolator. The input arrives at
+5.625 ns, a hold delay cell sits on it (the minimum input delay above), and the
+adder that follows was built as a chain of and-or gates. ``hhb_trk`` misses by
+0.12 ns after global routing on ``rst_n`` to ``m_job_valid``, a reset-to-valid
+path of 0.625 ns.
 
 ``hhb_out`` was laid out clean in the revision before (6,135 cells, setup
 +0.144 ns, hold +0.118 ns, no router violation, five KLayout violations that
