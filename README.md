@@ -145,7 +145,7 @@ produced it. Targets are the requirements' figures.
 |---|---|
 | Front-end area | The hub takes 502,846 cells against 480,000 (`make synth`) after two reworks and the block fit for hardening. The correlator of `hhb_acq` (114,207 cells alone, 127 transposed taps that pass 1 updates at one sample per clock to keep up at 20 Msym/s), the Farrow power-term multipliers of `hhb_tim` at one interpolant per clock and the decoder's four lane groups hold it up. The correlator's differential products stay at 25 bits, because the burst level that a narrower product would need is first measured in pass 2. |
 | Layout | No block of this revision has finished `make pnr`; each run's last step with timing is in the measured results and the synthesis chapter. `hhb_dil` misses after three attempts (best: -0.19 ns after global routing on `soft_rst` to `s_llr_tready`, through buffers that the repair put on a net shared with registers). `hhb_rsmp` failed global routing on congestion at its two macros on its first attempt. The rests of `hhb_tim`, `hhb_acq` and the decoder need the hardened-child flow with abstracts of runs made with it, and `hhb_acq_corr_taps` and the top-level assembly were not run, so not every cell of the hub build lies in a laid-out block. |
-| Hold budget between blocks | The minimum input delay of 0.3 ns does not count the driving block's clock tree (about 1.2 ns after layout), so the flow adds about 1 ns of hold buffers on every input path to a register, and a hold buffer on a net shared with a port-to-port path delays that path (the `hhb_dil` miss). A minimum input delay that counts the driving block's clock tree would remove these buffers; not changed in this revision because the runs of the revision were already started. |
+| Hold budget between blocks | The minimum input delay of 0.3 ns does not count the driving block's clock tree (about 1.2 ns after layout), so the flow adds about 1 ns of hold buffers on every input path to a register, and a hold buffer on a net shared with a port-to-port path, or in front of a long input path, delays that path (the misses of `hhb_dil` and `hhb_tim_filter`). A minimum input delay that counts the driving block's clock tree would remove these buffers; not changed in this revision because the runs of the revision were already started. |
 | Routing at macros | The router of `hhb_dil` starts with about 8,500 to 11,000 violations, because the macro placer aligns only 7 of the 264 pins of each macro to the routing tracks; the first attempt cleared them all in five passes. `hhb_rsmp` overflowed on Metal4 and Metal5 beside its two 2P macros with a 20 um halo; the halo is one value for every block. |
 | Netlist simulation | `make gls` passes on the synthesized netlists of the layout runs of `hhb_ctl`, `hhb_dil`, `hhb_rsmp`, `hhb_ldpc_group`, `hhb_tim_filter` and `hhb_trk`; `hhb_out` and `hhb_acq_corr_taps` passed only on netlists of the flow's synthesis step. The rests of `hhb_tim` and `hhb_acq` and of the decoder have no netlist run, because a parent's netlist holds its children as black boxes. Stream data outputs are checked for X only while their valid is high, the decoder group's slot outputs only while their slot holds a codeword, and the timing filter's data only on the beats that `hhb_tim` reads, because data registers are not reset. |
 | Timing-loop BnTs 0.002, damping 1.0, at 2.5 Msym/s | -10.8 % (`make measure`). A double-precision recovery reads the same as the RTL pair by pair on these bursts, which points at the data of this rate's bursts rather than the loop. Not measured with more pairs. |
