@@ -1334,7 +1334,7 @@ flow's metrics of that step (``logs/ihp-sg13g2/<block>/base/*.json``). The
      - +0.195
      - pass
    * - ``hhb_dil``, third attempt
-     - global routing, detailed routing running
+     - global routing; detailed routing ended with no violation, antenna repair running
      - 12,312
      - 190,082
      - 283,400
@@ -1408,9 +1408,8 @@ of the driving block, so every path from an input to a register needs about
 buffer on a shared net delays the port path beside it. The block has missed
 timing on three attempts. Its best figures are those above, and the change
 that would remove the miss is a minimum input delay that counts the driving
-block's clock tree. The router had about 3,900 violations in its third pass
-when the revision closed (the first attempt's router cleared about 11,000 in
-five passes).
+block's clock tree. Its router cleared about 8,500 violations to none, and
+the flow was repairing antennas (15 nets) when the revision closed.
 
 ``hhb_rsmp`` stopped in global routing on congestion after 30 extra
 iterations, with 676 overflows, 597 of them on Metal4 and Metal5, whose usage

@@ -136,7 +136,7 @@ produced it. Targets are the requirements' figures.
 | Hub build, slow corner, 12.5 ns, before placement | 480,000 cells or fewer, no negative slack | 502,846 cells (678,806 at the start, 552,218 and 497,948 after the two reworks, then the block fit for hardening), 71,595 flops, 94 macros; +1.85 ns, 0 failing endpoints; 14.17 mm2 (macros 5.99 mm2) | `make synth` |
 | Cells per unit (ctl, rsmp, tim, acq, trk, dil, ldpc, out) | reported | 20,214; 35,943; 106,860; 169,549; 47,445; 5,978; 112,913; 3,944 | `make synth` |
 | Layout of `hhb_out`, slow and fast corners | no negative slack, no DRC violation | revision before: 6,135 cells, utilization 0.58, setup WNS +0.144 ns, hold WNS +0.118 ns, 0 router DRC, 5 KLayout DRC (global density only, checked at chip level); this revision (`m_axis_tvalid` gated by `rst_n`) +0.121 / +0.204 ns after global routing (6,193 cells), detailed routing not finished | `make pnr BLOCK=hhb_out` |
-| Layouts of this revision, last step that reported timing (slow-corner setup WNS, fast-corner hold WNS) | no negative slack, no DRC violation | `hhb_ctl` after global routing +0.271 / +0.195 ns (27,467 cells); `hhb_dil` third attempt after global routing -0.191 / +0.200 ns on `soft_rst` to `s_llr_tready` (12,312 cells); `hhb_rsmp` at the clock tree -0.062 / +0.200 ns, global routing failed on congestion at its macros; `hhb_ldpc_group` at the clock tree +0.018 / +0.200 ns (42,526 cells, 2,300 um die); `hhb_tim_filter` after global routing -0.408 / +0.187 ns on `s_tok_window` into the pre-adders behind a hold delay cell (74,472 cells); `hhb_trk` after global routing -0.124 / +0.201 ns on `rst_n` to `m_job_valid` (63,362 cells). No run reached the end of the flow; figures and reasons in the synthesis chapter | `make pnr` |
+| Layouts of this revision, last step that reported timing (slow-corner setup WNS, fast-corner hold WNS) | no negative slack, no DRC violation | `hhb_ctl` after global routing +0.271 / +0.195 ns (27,467 cells); `hhb_dil` third attempt after global routing -0.191 / +0.200 ns on `soft_rst` to `s_llr_tready` (12,312 cells; detailed routing ended with no violation); `hhb_rsmp` at the clock tree -0.062 / +0.200 ns, global routing failed on congestion at its macros; `hhb_ldpc_group` at the clock tree +0.018 / +0.200 ns (42,526 cells, 2,300 um die); `hhb_tim_filter` after global routing -0.408 / +0.187 ns on `s_tok_window` into the pre-adders behind a hold delay cell (74,472 cells); `hhb_trk` after global routing -0.124 / +0.201 ns on `rst_n` to `m_job_valid` (63,362 cells). No run reached the end of the flow; figures and reasons in the synthesis chapter | `make pnr` |
 | Netlist simulation from unknown values of the synthesized netlists of the layout runs (`hhb_ctl`, `hhb_dil`, `hhb_rsmp`, `hhb_ldpc_group`, `hhb_tim_filter`, `hhb_trk`, `hhb_out`) | bit exact, no X on a checked output | every one passes (unit bench or `short_qpsk` per block, rules in the synthesis chapter) | `make gls` |
 
 ## Known issues
