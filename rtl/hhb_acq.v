@@ -53,10 +53,7 @@ module hhb_acq (
   localparam [1:0] OUT_SOB = 2'd1;
   localparam [1:0] OUT_BODY = 2'd2;
 
-  // registers reset from a flop of the reset inputs
-  // The valid outputs are due before the unit's reset tree settles, so they are
-  // gated by the reset inputs alone, and the state behind them is cleared from
-  // the first reset cycle.
+  // reset split, valids gated by the reset inputs alone
   wire rst_in;
   wire rst;
   wire valid_rst;

@@ -44,10 +44,7 @@ module hhb_dil (
   localparam [1:0] FILL_SETUP = 2'd1;
   localparam [1:0] FILL_DATA = 2'd2;
 
-  // the registers leave reset one cycle after the reset inputs, from a flop,
-  // and the ports stay closed until then. A reset input arrives at 30 % of the
-  // period and the valids are due at 35 %, so the valids are gated by the reset
-  // inputs alone and their registers are cleared from the first reset cycle.
+  // reset split, valids gated by the reset inputs alone
   wire rst_in;
   wire rst;
   wire valid_rst;

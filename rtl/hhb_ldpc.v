@@ -57,9 +57,7 @@ module hhb_ldpc (
   localparam [1:0] RS_CWE = 2'd2;
   localparam [1:0] RS_JOB = 2'd3;
 
-  // the registers leave reset one cycle after the reset inputs, from a flop, and the
-  // input ports stay closed until then. The valids are gated by the reset inputs alone,
-  // and the registers behind them are cleared from the first reset cycle.
+  // reset split, valids gated by the reset inputs alone
   wire rst_in;
   wire rst;
   wire valid_rst;

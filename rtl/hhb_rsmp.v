@@ -68,10 +68,7 @@ module hhb_rsmp (
   localparam [2:0] SEQ_ZERO = 3'd4;
   localparam [2:0] SEQ_EOB = 3'd5;
 
-  // the registers leave reset one cycle after the reset inputs, from a flop,
-  // and no job is taken until then. The valids are due before the reset tree
-  // of the unit settles, so they are gated by the reset inputs alone and their
-  // registers are cleared from the first reset cycle.
+  // reset split, valids gated by the reset inputs alone
   wire rst_in;
   wire rst;
   wire valid_rst;

@@ -56,10 +56,7 @@ module hhb_tim (
   localparam integer OUT_DEPTH = 64;
   localparam integer OUT_LEVEL_W = 7;
 
-  // the registers leave reset one cycle after the reset inputs, from a flop,
-  // and the ports stay closed until then. A reset input arrives at 30 % of the
-  // period and the valids are due at 35 %, so the valids are gated by the reset
-  // inputs alone and their registers are cleared from the first reset cycle.
+  // reset split, valids gated by the reset inputs alone
   wire rst_in;
   wire rst;
   wire valid_rst;

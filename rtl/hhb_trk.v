@@ -46,11 +46,7 @@ module hhb_trk (
   localparam integer INFO_PILOT = 1;
   localparam integer INFO_KIND_LSB = 2;
 
-  // The registers leave reset one cycle after the reset inputs, from a flop,
-  // and the input ports stay closed until then. A reset input arrives at 30 %
-  // of the period and the valids are due at 35 %, so the valids are gated by
-  // the reset inputs alone and their registers are cleared from the first
-  // reset cycle.
+  // reset split, valids gated by the reset inputs alone
   wire rst_in;
   wire rst;
   wire valid_rst;
