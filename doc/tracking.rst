@@ -384,14 +384,24 @@ Loop bandwidth
 ~~~~~~~~~~~~~~
 
 ``PLL_LOOP`` resets to a BnTs of 0.01, which pulls in the residual error of
-the coarse frequency estimate on clipped bursts and, for QPSK and 16APSK, on
-steps of 0.002 cycles per symbol, where 0.005 slips. An 8PSK burst at rate 3/4
-and 18 dB slips on the same step (case ``ver_pll_step_8psk``, a listed known
-issue). The linear loop's peak phase error after that step is about 19
-degrees, close to the 8PSK decision boundary of 22.5 degrees, and noise carries
-it across. With QPSK at Es/N0 = 1.5 dB the loop shows
-cycle slips at BnTs 0.01 and fewer at 0.005, so 0.005 is the better setting
-for low-SNR traffic whose coarse frequency error is small.
+the coarse frequency estimate. On QPSK bursts clipped at the input this holds
+up to 2,800 LSB RMS (1.4 times the full scale of one component) at carrier
+offsets up to 0.05 cycles per symbol. Clipping I and Q apart biases the coarse
+frequency estimate more as the level rises, so the specification ends there.
+No case runs it at large offsets, and the clipped cases (``saturated`` and
+``ver_saturated``) keep their offsets within 0.003 cycles per symbol.
+
+The reset setting also pulls in frequency steps, for QPSK on steps of 0.002
+and for 16APSK on steps up to 0.001 cycles per symbol, and a step of 0.005
+slips. The linear loop's peak phase error after a step of 0.002 is about 19
+degrees. That is past the 15 degrees to the decision boundary of the 12-point
+outer ring, so 16APSK slips on that step with or without pilots. It is also
+close to the 8PSK decision boundary of 22.5 degrees, and an 8PSK burst at rate
+3/4 and 18 dB slips on the same step because noise carries it across (case
+``ver_pll_step_8psk``, a listed known issue). No case runs a 16APSK frequency
+step. With QPSK at Es/N0 = 1.5 dB the loop shows cycle slips at BnTs 0.01 and
+fewer at 0.005, so 0.005 is the better setting for low-SNR traffic whose
+coarse frequency error is small.
 
 The bandwidth is measured with ``dv/tests/measure_pll.py`` on the bit-accurate
 model. Eight noiseless QPSK bursts of 1,536 symbols without pilots each see a
