@@ -104,7 +104,8 @@ Register map
 
 Every register is 32 bits wide. Unlisted bits read as zero and ignore writes.
 An access to an address that is not in the table completes with PSLVERR and
-has no effect. Writes to read-only registers are ignored without error.
+has no effect. Writes to read-only registers are ignored without error, except
+that a write clears a counter.
 
 .. list-table::
    :header-rows: 1
@@ -207,23 +208,23 @@ has no effect. Writes to read-only registers are ignored without error.
      - computed PLL integral gain
    * - 0x0C0
      - ``CNT_BURSTS``
-     - RC
-     - status records sent, cleared by any write
+     - RO, a write clears
+     - status records sent
    * - 0x0C4
      - ``CNT_LATE``
-     - RC
+     - RO, a write clears
      - bursts reported LATE
    * - 0x0C8
      - ``CNT_NO_UW``
-     - RC
+     - RO, a write clears
      - bursts reported NO_UW
    * - 0x0CC
      - ``CNT_CW_FAIL``
-     - RC
+     - RO, a write clears
      - codewords that ended with a failing syndrome
    * - 0x0D0
      - ``CNT_OVF``
-     - RC
+     - RO, a write clears
      - input samples dropped at the burst buffer
 
 Reset values are zero except ``TIM_LOOP`` (BnTs 0.01, damping 0.707),
