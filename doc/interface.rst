@@ -348,6 +348,13 @@ or ``PILOT_LP`` is non-zero with ``PILOT_NP`` zero. It is refused with PSLVERR
 and ``EVENTS.PUSH_FULL`` when 16 descriptors are pending. A refused descriptor
 is not queued. Every value of ``UW_THR`` is legal.
 
+Every ``UW`` value is accepted, but the word must have a distinct
+autocorrelation peak. A word whose ``UW_LEN`` symbols are all equal, or change
+sign at every symbol, gives every reference sign s_i of the differential
+correlator the same value (`Acquisition`, section Pass 1, correlator), so the
+correlation has no timing peak. Its burst is placed off the symbol timing and
+its data is lost. Such words are not supported.
+
 The total decimation from the input to two samples per symbol is
 D = CIC_R x 2^HB x rf = 40e6 / Rs. The recommended split takes the largest
 R x 2^HB that keeps rf between 1 and 2, with as many halfbands as possible.
