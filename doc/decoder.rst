@@ -604,6 +604,57 @@ frees the slot with the CWE within 31 cycles of the codeword's finish.
 Groups decode codewords independently of burst boundaries, so the budget
 holds for one-codeword bursts as well.
 
+The same budget covers the other codes. At the iteration limit L a slot needs
+(L + 1) 2 J (D + 8) cycles to decode and check a codeword, and at most 616
+more to load it at Z = 128, wait for its window and retire it. A codeword takes
+24 Z / m symbols of four clocks each at 20 Msym/s, and 256 / Z of them decode
+in parallel, so a slot has 24,576 / m cycles per codeword at any Z (12,288 for
+QPSK, 8,192 for 8PSK and 6,144 for 16APSK). With one rate in flight, these
+are the largest iteration limits that keep up at 20 Msym/s:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Rate
+     - J, D
+     - Cycles per iteration
+     - QPSK
+     - 8PSK
+     - 16APSK
+   * - 1/2
+     - 12, 8
+     - 384
+     - 29
+     - 18
+     - 13
+   * - 2/3
+     - 8, 12
+     - 320
+     - 32
+     - 22
+     - 16
+   * - 3/4
+     - 6, 15
+     - 276
+     - 32
+     - 26
+     - 19
+   * - 5/6
+     - 4, 23
+     - 248
+     - 32
+     - 29
+     - 21
+
+With rates mixed, D is that of the highest rate in flight, which lowers the
+limits of the lower rates. The budget also assumes one lifting size. With
+lifting sizes mixed, a codeword waits until an allocation of its own size is
+free, which the budget does not bound, and only 16APSK rate 5/6 at the limit
+16 is run that way (cases ``throughput`` and ``throughput_long``). Traffic
+outside these limits can fall behind, and the burst buffer of ``hhb_tim`` then
+drops input samples, flagged OVF (`Interface`, section Errors). Below 20 Msym/s
+the time available grows in proportion.
+
 Completion bound
 ~~~~~~~~~~~~~~~~
 
