@@ -7,7 +7,9 @@ modulation and code of every slot, so it posts a descriptor ahead of each burst
 and the block never searches for them. The whole design runs on one 80 MHz
 clock, which is also the complex sample rate of the input. Symbol rates from
 0.3125 to 20 Msym/s are supported, with QPSK, 8PSK and 16APSK and four LDPC code
-rates at three block lengths, all chosen burst by burst.
+rates at three block lengths, all chosen burst by burst. At the highest symbol
+rates the decoder's iteration limit decides which codes keep up (`Decoder`,
+section Cycle budget).
 
 Block diagram
 -------------
