@@ -480,13 +480,25 @@ module hhb_tim_seq #(
   end
 
   // outgoing job
-  reg [`HHB_TIM_JOB_W-1:0] job_out;
+  reg  job_ovf_held_reg;
+  reg  job_ovf_reg;
+  wire job_ovf_live = end_known ? mark_ovf : write_ovf;
+  wire job_ovf = job_ovf_held_reg ? job_ovf_reg : job_ovf_live;
 
-  always @(*) begin
-    job_out = {end_known ? mark_ovf : write_ovf, job_reg[`HHB_RSMP_JOB_ONWARD]};
+  // OVF is fixed in the first cycle of the offer, because a later drop or end
+  // marker must not change a job that is still waiting to be taken
+  always @(posedge clk) begin
+    if (rst || (state_reg != ST_JOB)) begin
+      job_ovf_held_reg <= 1'b0;
+    end else begin
+      job_ovf_held_reg <= 1'b1;
+    end
+    if (!job_ovf_held_reg) begin
+      job_ovf_reg <= job_ovf_live;
+    end
   end
 
-  assign m_job_data = job_out;
+  assign m_job_data = {job_ovf, job_reg[`HHB_RSMP_JOB_ONWARD]};
   assign busy = (state_reg != ST_IDLE) || s_mark_valid || (inflight_reg != {INFLIGHT_W{1'b0}});
 
 endmodule
