@@ -236,6 +236,14 @@ handshakes on the falling clock edge, apply random ready and valid patterns
 from a fixed seed, compare every output beat and job field with the model, and
 stop with a message when the cycle watchdog expires.
 
+The plusargs ``job_hold_at`` and ``job_hold`` make the timing bench keep
+``m_job_ready`` low until that job has been offered for that many cycles. The
+held burst is the first of its case, so the buffer keeps all of it from its SOB
+while the job waits, and its samples beyond the 1,024 that the buffer holds are
+dropped. The script expects that many ``ovf_sample`` pulses and ``OVF`` in the
+burst's result record, and the job keeps the ``OVF`` of the first cycle of its
+offer, which is clear.
+
 .. list-table::
    :header-rows: 1
 
@@ -247,6 +255,8 @@ stop with a message when the cycle watchdog expires.
      - 20, 2.5 and 0.3125 Msym/s with clock and carrier offsets, and a late burst
    * - ``front_short``
      - short and cut bursts, back to back, with a late burst
+   * - ``front_job_hold``
+     - a 1,359-sample burst without its unique word whose job is offered for 3,000 cycles before it is taken, so 335 samples are dropped and its end marker reaches the head of the marker FIFO while the job waits, then a normal burst
    * - ``front_estimates``
      - eleven bursts with unique words of 16 to 128 symbols, carrier offsets up to 4.5 % of the symbol rate, and levels from 4 to 1,200 LSB rms, some with noise
 

@@ -517,10 +517,12 @@ SOB waits until the job has been transferred. Passing the job with the EOB
 would deadlock, because ``hhb_acq`` waits for the job at the SOB and answers
 only after pass 1, while the EOB waits for the answer.
 
-The job is passed on with ``OVF`` set when a
-sample of the burst had been dropped by then. The timing fields end here, and
-the record from ``UW`` on passes unchanged with ``OVF`` on top. A later drop
-shows on ``ovf_sample`` and in the burst's result record.
+The job carries ``OVF`` set when a sample of the burst had been dropped before the
+first cycle of the offer. ``OVF`` is fixed in that cycle, and ``m_job_valid``
+stays high with ``m_job_data`` stable until ``m_job_ready`` is high. The timing
+fields end here, and the record from ``UW`` on passes unchanged with ``OVF`` on
+top. A later drop, including one while the job waits, shows on ``ovf_sample``
+and in the burst's result record.
 
 Result record
 -------------

@@ -965,8 +965,8 @@ top-level benches build again. Peak memory of all its processes together was
 In ``make test`` Icarus runs ``short_qpsk`` in both builds, ``ldpc_short``
 and the unit-bench cases ``front_short`` and ``dil_stall``. The other Icarus
 runs (``apb_wait_push``, ``ldpc_soft_reset``, ``ldpc_reset_mid_load_*``,
-``ldpc_reset_mid_output_*``, ``front_edges``, ``front_estimates`` and
-``front_rates``) are made by ``make regress``.
+``ldpc_reset_mid_output_*``, ``front_edges``, ``front_estimates``,
+``front_job_hold`` and ``front_rates``) are made by ``make regress``.
 
 Code checks
 -----------

@@ -149,7 +149,24 @@ module hhb_tim_tb;
     rst_n <= 1'b1;
   end
 
-  // random ready on both outputs
+  // random ready on every output
+  // m_job_ready is low from the transfer before job hold_at until that job has been offered
+  // for job_hold cycles, so the buffer and the marker FIFO move on under a waiting job
+  integer job_hold;
+  integer job_hold_at;
+  integer job_held;
+  reg job_pick;
+
+  initial begin
+    if (!$value$plusargs("job_hold=%d", job_hold)) job_hold = 0;
+    if (!$value$plusargs("job_hold_at=%d", job_hold_at)) job_hold_at = -1;
+    job_held = 0;
+  end
+
+  always @(negedge clk) begin
+    if (m_job_valid === 1'b1 && job_mon_beats == job_hold_at) job_held <= job_held + 1;
+  end
+
   initial begin
     m_mf_tready = 1'b0;
     m_job_ready = 1'b0;
@@ -158,7 +175,8 @@ module hhb_tim_tb;
     forever begin
       @(posedge clk);
       m_mf_tready <= ($urandom % 100) < ready_pct;
-      m_job_ready <= ($urandom % 100) < ready_pct;
+      job_pick = ($urandom % 100) < ready_pct;
+      m_job_ready <= job_pick && !(job_mon_beats == job_hold_at && job_held < job_hold);
       m_res_ready <= ($urandom % 100) < ready_pct;
     end
   end

@@ -26,6 +26,10 @@ SUITE = "front"
 # recommended rate split of the interface chapter
 SPLIT = {20e6: (1, 1), 10e6: (1, 2), 2.5e6: (4, 2), 0.3125e6: (16, 2)}
 
+# burst buffer depth and the OVF bit of a timing result record
+BUFFER_SAMPLES = 1024
+RECORD_OVF = 1 << 16
+
 BENCHES = {
     "tim": ("hhb_tim_tb", "hhb_tim"),
     "acq": ("hhb_acq_tb", "hhb_acq"),
@@ -158,6 +162,37 @@ def write_stream(path, beats):
 
 def write_jobs(path, jobs, link):
     write_stream(path, [(KIND_DATA, pack_job(job, link)) for job in jobs])
+
+
+def held_job(case, result):
+    """Records of a case that holds one job on m_job, with the samples its burst loses.
+
+    The plusarg job_hold_at names the burst and job_hold the cycles its job is
+    offered before it is taken. The buffer keeps the burst from its start
+    marker while the job waits, so when the whole burst enters during the wait
+    every sample beyond the buffer depth is dropped, and the burst's record
+    carries OVF. The job itself keeps the OVF of the first cycle of its offer,
+    which is 0 because no sample can be dropped before the buffer is full.
+    """
+    plusargs = case.get("plusargs", {})
+    if "job_hold_at" not in plusargs:
+        return
+    index = plusargs["job_hold_at"]
+    if index != 0:
+        raise ValueError("the held burst must find the buffer empty, so it is the first")
+    job = result["rsmp_jobs"][index]
+    samples = len(fx_tim.split_bursts(result["rsmp"])[index][1])
+    entry_cycles = samples * (job["cic_r"] << job["hb"])
+    if plusargs.get("job_hold", 0) < entry_cycles:
+        raise ValueError("job_hold %d ends before the burst's %d input cycles"
+                         % (plusargs.get("job_hold", 0), entry_cycles))
+    dropped = max(0, samples - BUFFER_SAMPLES)
+    if plusargs.get("ovf", 0) != dropped:
+        raise ValueError("plusarg ovf %d, the burst drops %d samples"
+                         % (plusargs.get("ovf", 0), dropped))
+    if dropped:
+        kind, record = result["tim_res"][index]
+        result["tim_res"][index] = (kind, record | RECORD_OVF)
 
 
 def write_tim(case, result, out_dir, rng):
@@ -649,6 +684,7 @@ def main():
         rng = np.random.default_rng(case.get("seed", 1))
         try:
             result = model(case)
+            held_job(case, result)
         except Exception as error:
             print("FAIL %s: model: %s: %s" % (case["name"], type(error).__name__, error))
             failed += 1
