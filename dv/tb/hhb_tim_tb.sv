@@ -150,8 +150,8 @@ module hhb_tim_tb;
   end
 
   // random ready on every output
-  // m_job_ready is low from the transfer before job hold_at until that job has been offered
-  // for job_hold cycles, so the buffer and the marker FIFO move on under a waiting job
+  // with job_hold_at set, m_job_ready stays low from the transfer before that job until it
+  // has been offered for job_hold cycles, so the buffer and the marker FIFO move on under it
   integer job_hold;
   integer job_hold_at;
   integer job_held;
