@@ -25,6 +25,7 @@ module hhb_tb;
   localparam integer MON_OUT = 15;
   localparam integer MON_TIM_RES = 16;
   localparam integer MON_TRK_RES = 17;
+  localparam [11:0] CTRL_ADDR = 12'h004;
 
   reg                      clk;
   reg                      boot_rst_n;
@@ -78,6 +79,8 @@ module hhb_tb;
   integer                  trace;
   reg                      out_open;
   wire                     ldpc_valid;
+  wire                     soft_write;
+  wire                     last_beat;
 
   // clock and reset
   initial begin
@@ -146,6 +149,10 @@ module hhb_tb;
       .samples_sent(samples_sent),
       .lines_sent  (lines_sent),
       .irq         (irq),
+      .axis_tvalid (m_axis_tvalid),
+      .axis_tready (m_axis_tready),
+      .axis_tlast  (m_axis_tlast),
+      .axis_status (m_axis_tuser[16]),
       .psel        (s_apb_psel),
       .penable     (s_apb_penable),
       .pwrite      (s_apb_pwrite),
@@ -174,10 +181,17 @@ module hhb_tb;
       .errors      (src_errors)
   );
 
+  // the sink sees the write of CTRL.SOFT_RESET and the last word of each record
+  assign soft_write = s_apb_psel && s_apb_penable && s_apb_pwrite && s_apb_pready &&
+      s_apb_paddr == CTRL_ADDR && s_apb_pwdata[0];
+  assign last_beat = m_axis_tvalid && m_axis_tready && m_axis_tlast;
+
   hhb_tb_sink u_sink (
-      .clk   (clk),
-      .rst_n (rst_n),
-      .tready(m_axis_tready)
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .soft_write(soft_write),
+      .last_beat (last_beat),
+      .tready    (m_axis_tready)
   );
 
   // a job from hhb_ctl is taken on the readies of the cycle before its offer

@@ -6,6 +6,10 @@ module hhb_tb_apb (
     input  wire    [47:0] samples_sent,
     input  integer        lines_sent,
     input  wire           irq,
+    input  wire           axis_tvalid,
+    input  wire           axis_tready,
+    input  wire           axis_tlast,
+    input  wire           axis_status,
     output reg            psel,
     output reg            penable,
     output reg            pwrite,
@@ -30,6 +34,7 @@ module hhb_tb_apb (
   localparam integer OP_AT_LINE = 6;
   localparam integer OP_WRITE_STROBE = 7;
   localparam integer OP_IRQ = 8;
+  localparam integer OP_AT_STATUS = 9;
   localparam integer POLL_LIMIT = 100000;
   localparam integer POLL_GAP = 8;
   localparam real SAMPLE_DELAY = 1.0;
@@ -61,10 +66,36 @@ module hhb_tb_apb (
   integer        writes;
   integer        waited_writes;
   integer        longest_wait;
+  reg            in_status;
+  reg            word0_held;
+  integer        word0_offers;
+  integer        word0_used;
+  integer        word0_edge;
+  integer        offer_edge;
 
   always @(posedge clk) begin
     edge_count <= edge_count + 1;
     if (rst_n !== 1'b1) push_stored = 1'b0;
+  end
+
+  // offers of status word 0 on m_axis, each counted in its first cycle
+  wire word0_now = rst_n === 1'b1 && axis_tvalid === 1'b1 && axis_status === 1'b1 && !in_status &&
+      !word0_held;
+
+  always @(posedge clk) begin
+    if (rst_n !== 1'b1) begin
+      in_status  <= 1'b0;
+      word0_held <= 1'b0;
+    end else begin
+      if (word0_now) begin
+        word0_offers <= word0_offers + 1;
+        word0_edge   <= edge_count;
+      end
+      word0_held <= (word0_now || word0_held) && axis_tready !== 1'b1;
+      if (axis_tvalid === 1'b1 && axis_tready === 1'b1) begin
+        in_status <= axis_status === 1'b1 && axis_tlast !== 1'b1;
+      end
+    end
   end
 
   // every APB signal changes at a falling edge, half a cycle away from the design's sampling
@@ -174,6 +205,11 @@ module hhb_tb_apb (
     writes        = 0;
     waited_writes = 0;
     longest_wait  = 0;
+    in_status     = 1'b0;
+    word0_held    = 1'b0;
+    word0_offers  = 0;
+    word0_used    = 0;
+    word0_edge    = 0;
     if (!$value$plusargs("vec=%s", dir)) dir = ".";
     if (!$value$plusargs("apb_verbose=%d", verbose)) verbose = 0;
     if (!$value$plusargs("apb_gap=%d", gap)) gap = 0;
@@ -244,6 +280,28 @@ module hhb_tb_apb (
           OP_WRITE_STROBE: begin
             access (1'b1, addr[11:0], value, mask[3:0]);
             check_err();
+          end
+          // the access cycle of the next access falls addr cycles after the first cycle in
+          // which status word 0 of the next record is offered
+          OP_AT_STATUS: begin
+            if (clk !== 1'b0) @(negedge clk);
+            polls = 0;
+            while (word0_offers <= word0_used && !word0_now && polls < POLL_LIMIT) begin
+              @(negedge clk);
+              polls = polls + 1;
+            end
+            // an offer of this cycle is counted at its end
+            offer_edge = word0_offers > word0_used ? word0_edge : edge_count;
+            word0_used = word0_used + 1;
+            if (polls == POLL_LIMIT) begin
+              $display("ERROR apb: command %0d found no status record on m_axis", line);
+              errors = errors + 1;
+            end else if (edge_count > offer_edge + addr - 1) begin
+              $display("ERROR apb: command %0d reached %0d cycles after status word 0, %0d asked",
+                       line, edge_count - offer_edge + 1, addr);
+              errors = errors + 1;
+            end
+            while (edge_count < offer_edge + addr - 1) @(negedge clk);
           end
           OP_IRQ: begin
             if (clk !== 1'b0) @(negedge clk);

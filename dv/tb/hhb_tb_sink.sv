@@ -6,6 +6,8 @@
 module hhb_tb_sink (
     input  wire clk,
     input  wire rst_n,
+    input  wire soft_write,
+    input  wire last_beat,
     output reg  tready
 );
 
@@ -18,6 +20,11 @@ module hhb_tb_sink (
   integer cycle;
   integer stall_left;
   integer draw;
+  integer soft_release;
+  integer soft_holds;
+  integer releases;
+  integer release_at;
+  reg     soft_held;
 
   initial begin
     if (!$value$plusargs("ready_pct=%d", ready_pct)) ready_pct = 100;
@@ -26,20 +33,37 @@ module hhb_tb_sink (
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     if (!$value$plusargs("hold_at=%d", hold_at)) hold_at = 0;
     if (!$value$plusargs("hold_for=%d", hold_for)) hold_for = 0;
+    if (!$value$plusargs("soft_release=%d", soft_release)) soft_release = 0;
+    if (!$value$plusargs("soft_holds=%d", soft_holds)) soft_holds = 1;
+    releases   = 0;
+    release_at = 0;
+    soft_held  = soft_release > 0;
     draw       = $urandom(seed);
     cycle      = 0;
     stall_left = 0;
     tready     = 1'b0;
   end
 
-  // random ready with periodic stalls and one long hold
+  // random ready with periodic stalls and one long hold. With soft_release, ready is also held
+  // from the start and after the last word of each record, and rises at the clock edge
+  // soft_release cycles after the end of the access cycle of a write of CTRL.SOFT_RESET, for
+  // soft_holds holds.
   always @(posedge clk) begin
+    if (soft_held && soft_write === 1'b1) release_at = cycle + soft_release + 1;
+    if (soft_release > 0 && !soft_held && last_beat === 1'b1 && releases < soft_holds) begin
+      soft_held  = 1'b1;
+      release_at = 0;
+    end
     cycle = cycle + 1;
+    if (soft_held && release_at > 0 && cycle >= release_at) begin
+      soft_held = 1'b0;
+      releases  = releases + 1;
+    end
     if (stall_every > 0 && cycle % stall_every == 0) stall_left = stall_len;
     draw = $urandom % 100;
     if (rst_n !== 1'b1) begin
       tready <= 1'b0;
-    end else if (cycle >= hold_at && cycle < hold_at + hold_for) begin
+    end else if (soft_held || (cycle >= hold_at && cycle < hold_at + hold_for)) begin
       tready <= 1'b0;
     end else if (stall_left > 0) begin
       stall_left = stall_left - 1;

@@ -8,7 +8,7 @@ from . import channel, codes, fx_ctl, fx_dil, fx_ldpc, fx_out, tx
 from .job import pack_job
 
 (OP_WRITE, OP_READ, OP_IDLE, OP_POLL, OP_AT_SAMPLE, OP_GO, OP_AT_LINE, OP_WRITE_STROBE,
- OP_IRQ) = range(9)
+ OP_IRQ, OP_AT_STATUS) = range(10)
 FULL_MASK = 0xFFFFFFFF
 ID_VALUE = 0x48420100
 PUSH_LATENCY = 24
@@ -63,6 +63,9 @@ class Apb:
 
     def irq(self, level):
         self.lines.append((OP_IRQ, 0, level, 0, 0))
+
+    def at_status(self, cycles):
+        self.lines.append((OP_AT_STATUS, cycles, 0, 0, 0))
 
     def save(self, path):
         with open(path, "w") as handle:
@@ -401,6 +404,15 @@ def lay_out(words, events):
             idle(GUARD)
         elif spec["type"] == "count":
             idle(2 * GUARD)
+        elif spec["type"] == "soft_reset" and "after_status" in spec:
+            # the write waits for status word 0 on m_axis, somewhere in a span without samples
+            if spec.get("again") or spec["after_status"] < 1:
+                raise ValueError("a soft reset after status word 0 takes one write, one cycle on")
+            # a few samples after the span, so the push after it is seen after the flush
+            idle(spec["span"])
+            feed(spec["at"] + GUARD)
+            mark["after"] = len(cycles)
+            idle(GUARD)
         elif spec["type"] == "soft_reset":
             # soft_rst is high from two cycles after the setup of the CTRL write, for 64 cycles
             # a second write "again" lines after the first restarts the 64 cycles
@@ -441,10 +453,14 @@ def event_commands(apb, mark, regs, case, bursts, pushes, samples_before, counts
     if kind == "count":
         count_reads(apb, line + GUARD // 2, counts)
     elif kind == "soft_reset":
-        # the soft reset meets a running gain calculation and starts another
-        apb.at_line(line - SOFT_RESET_DELAY - 1)
-        apb.write("PLL_LOOP", regs["PLL_LOOP"])
-        apb.at_line(line)
+        if "after_status" in mark:
+            apb.at_line(line)
+            apb.at_status(mark["after_status"])
+        else:
+            # the soft reset meets a running gain calculation and starts another
+            apb.at_line(line - SOFT_RESET_DELAY - 1)
+            apb.write("PLL_LOOP", regs["PLL_LOOP"])
+            apb.at_line(line)
         apb.write("CTRL", 1)
         apb.read("CTRL", 1, 1)
         apb.write("TIM_LOOP", regs["TIM_LOOP"])
