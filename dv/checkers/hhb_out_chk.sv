@@ -83,23 +83,32 @@ module hhb_out_chk #(
   assert property (@(posedge clk) disable iff (!rst_n)
       beat && m_axis_tuser[16] && status_index_reg == 3'd0 |-> m_axis_tdata[15:0] == m_axis_tuser[15:0]);
 
-  // one status record per job taken, apart from records closed by the soft reset
+  // status records begun and sent, kept across the soft reset
+  int tres_pops;
+  int kres_pops;
+  int full_records;
+  logic full_word0;
+  assign full_word0 = beat && m_axis_tuser[16] && status_index_reg == 3'd0 &&
+      !m_axis_tdata[ABORT_BIT];
+
+  // one status record per job taken, apart from records closed by the soft reset. A record
+  // begun before a soft reset can leave after it, so the soft reset keeps the records popped
+  // for and not yet sent in the count.
   int jobs_taken;
   int records_sent;
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       jobs_taken   <= 0;
       records_sent <= 0;
+    end else if (soft_rst) begin
+      jobs_taken   <= 0;
+      records_sent <= full_records + int'(full_word0) - tres_pops;
     end else begin
-      if (s_job_valid && s_job_ready && !soft_rst) begin
+      if (s_job_valid && s_job_ready) begin
         jobs_taken <= jobs_taken + 1;
       end
-      if (beat && m_axis_tuser[16] && status_index_reg == 3'd0 && !m_axis_tdata[ABORT_BIT]) begin
+      if (full_word0) begin
         records_sent <= records_sent + 1;
-      end
-      if (soft_rst) begin
-        jobs_taken   <= 0;
-        records_sent <= 0;
       end
     end
   end
@@ -150,9 +159,6 @@ module hhb_out_chk #(
   // exactly one pop of each FIFO per status record without ABORT. A record
   // begun before a soft reset still leaves afterwards, so these counts are
   // kept across the soft reset.
-  int tres_pops;
-  int kres_pops;
-  int full_records;
   logic [16:0] tres_used_reg;
   logic [16:0] kres_used_reg;
   logic record_abort_reg;
