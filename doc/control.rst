@@ -672,7 +672,7 @@ wait states, the marker and job rules above with the transfer decided from the
 readies of the cycle before, two cycles without an offer after each offer, the
 soft reset length and a shadow model of the queue. The head record and the
 start time of the entry behind it are compared with the shadow whenever they
-are loaded. Every staging
+are loaded, and the entry behind the head may be loaded before the head. Every staging
 word must stay unchanged until it has been stored, outside the soft reset. The
 queue may hold entries with the head record not loaded for at most 25 cycles in
 a row. The cycle in which an entry loaded from the macro is first seen must

@@ -281,7 +281,8 @@ module hhb_ctl_queue_chk #(
         end
       end
       if (next_ready) begin
-        a_next_exists : assert (shadow.size() > 1 && head_ready);
+        // the entry behind the head can be loaded while the head is still read from the macro
+        a_next_exists : assert (shadow.size() > 1);
         if (shadow.size() > 1) begin
           a_next_start : assert (next_start == shadow[1][START_W-1:0]);
         end
@@ -324,6 +325,9 @@ module hhb_ctl_queue_chk #(
   assert property (@(posedge clk) disable iff (!rst_n || flush) pop_ok |-> level != 0);
   a_pop_loaded :
   assert property (@(posedge clk) disable iff (!rst_n || flush) pop_ok |-> head_ready);
+
+  c_next_before_head :
+  cover property (@(posedge clk) disable iff (!rst_n || flush) next_ready && !head_ready);
 
   c_next_loading :
   cover property (@(posedge clk) disable iff (!rst_n || flush) pop_ok && level > 2 && !next_ready);
