@@ -11,6 +11,7 @@ module hhb_dil_chk (
     input logic [`HHB_KIND_W-1:0] s_llr_tkind,
     input logic s_job_valid,
     input logic s_job_ready,
+    input logic [`HHB_TRK_JOB_W-1:0] s_job_data,
     input logic m_job_valid,
     input logic m_job_ready,
     input logic [`HHB_DIL_JOB_W-1:0] m_job_data,
@@ -107,6 +108,11 @@ module hhb_dil_chk (
   assert property (@(posedge clk) disable iff (rst)
       m_job_valid && !m_job_ready |=> m_job_valid && $stable(
       m_job_data
+  ));
+  a_job_in_hold :
+  assert property (@(posedge clk) disable iff (rst)
+      s_job_valid && !s_job_ready |=> s_job_valid && $stable(
+      s_job_data
   ));
   a_sob_has_job :
   assert property (@(posedge clk) disable iff (rst) sob_take |-> job_pending != 2'd0);
@@ -315,6 +321,7 @@ bind hhb_dil hhb_dil_chk u_hhb_dil_chk (
     .s_llr_tkind (s_llr_tkind),
     .s_job_valid (s_job_valid),
     .s_job_ready (s_job_ready),
+    .s_job_data  (s_job_data),
     .m_job_valid (m_job_valid),
     .m_job_ready (m_job_ready),
     .m_job_data  (m_job_data),

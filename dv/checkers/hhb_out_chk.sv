@@ -10,6 +10,7 @@ module hhb_out_chk #(
     input logic s_cw_tready,
     input logic s_job_valid,
     input logic s_job_ready,
+    input logic [`HHB_DEC_JOB_W-1:0] s_job_data,
     input logic s_tres_valid,
     input logic s_tres_ready,
     input logic [16:0] s_tres_data,
@@ -117,7 +118,10 @@ module hhb_out_chk #(
   a_one_job_ahead :
   assert property (@(posedge clk) disable iff (!rst_n || soft_rst) jobs_taken <= records_sent + 1);
 
-  // result ports: held until ready, stable, never pushed past the depth
+  // job and result ports: held until ready, stable, never pushed past the depth
+  a_job_hold :
+  assert property (@(posedge clk) disable iff (!rst_n || soft_rst)
+      s_job_valid && !s_job_ready |=> s_job_valid && $stable(s_job_data));
   a_tres_hold :
   assert property (@(posedge clk) disable iff (!rst_n || soft_rst)
       s_tres_valid && !s_tres_ready |=> s_tres_valid && $stable(s_tres_data));
@@ -241,6 +245,7 @@ bind hhb_out hhb_out_chk #(
     .s_cw_tready  (s_cw_tready),
     .s_job_valid  (s_job_valid),
     .s_job_ready  (s_job_ready),
+    .s_job_data   (s_job_data),
     .s_tres_valid (s_tres_valid),
     .s_tres_ready (s_tres_ready),
     .s_tres_data  (s_tres_data),

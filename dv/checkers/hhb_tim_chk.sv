@@ -5,7 +5,9 @@ module hhb_tim_chk (
     input logic                  unit_rst,
     input logic                  s_smp_tvalid,
     input logic [           2:0] s_smp_tkind,
+    input logic                  s_job_valid,
     input logic                  s_job_ready,
+    input logic [`HHB_RSMP_JOB_W-1:0] s_job_data,
     input logic                  m_job_valid,
     input logic                  m_job_ready,
     input logic [`HHB_TIM_JOB_W-1:0] m_job_data,
@@ -18,6 +20,9 @@ module hhb_tim_chk (
     input logic [          16:0] m_res_data,
     input logic                  s_uw_valid,
     input logic                  s_uw_ready,
+    input logic                  s_uw_found,
+    input logic [          15:0] s_uw_pos,
+    input logic [          15:0] s_uw_frac,
     input logic                  busy,
     input logic                  mark_in_ready,
     input logic [          10:0] held,
@@ -65,6 +70,12 @@ module hhb_tim_chk (
   assert property (m_job_valid && !m_job_ready |=> m_job_valid && $stable(m_job_data));
   res_stable :
   assert property (m_res_valid && !m_res_ready |=> m_res_valid && $stable(m_res_data));
+  job_in_stable :
+  assert property (s_job_valid && !s_job_ready |=> s_job_valid && $stable(s_job_data));
+  uw_in_stable :
+  assert property (s_uw_valid && !s_uw_ready |=> s_uw_valid && $stable(
+      {s_uw_found, s_uw_pos, s_uw_frac}
+  ));
 
   // nothing is offered or accepted while either reset is asserted, nor in the cycle after
   reset_quiet :
@@ -277,7 +288,9 @@ bind hhb_tim hhb_tim_chk u_hhb_tim_chk (
     .unit_rst           (rst),
     .s_smp_tvalid       (s_smp_tvalid),
     .s_smp_tkind        (s_smp_tkind),
+    .s_job_valid        (s_job_valid),
     .s_job_ready        (s_job_ready),
+    .s_job_data         (s_job_data),
     .m_job_valid        (m_job_valid),
     .m_job_ready        (m_job_ready),
     .m_job_data         (m_job_data),
@@ -290,6 +303,9 @@ bind hhb_tim hhb_tim_chk u_hhb_tim_chk (
     .m_res_data         (m_res_data),
     .s_uw_valid         (s_uw_valid),
     .s_uw_ready         (s_uw_ready),
+    .s_uw_found         (s_uw_found),
+    .s_uw_pos           (s_uw_pos),
+    .s_uw_frac          (s_uw_frac),
     .busy               (busy),
     .mark_in_ready      (u_buf.mark_in_ready),
     .held               (u_buf.held),
