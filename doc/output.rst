@@ -324,8 +324,10 @@ Checks
 The bound checker ``dv/checkers/hhb_out_chk.sv`` holds the AXI4-Stream rules on
 ``m_axis``, six status words per record with TLAST on the last only and one tag
 throughout, ``status_valid`` on the last accepted status word, and one status
-record per job taken outside a soft reset. On the result ports it checks that
-valid is held until ready with the data stable, that no record is pushed into a
+record per job taken outside a soft reset. A record begun before a soft reset
+may be sent after it, so the soft reset keeps such a record in the count. On
+the job and result ports it checks that valid is held until ready with the
+data stable, and on the result ports that no record is pushed into a
 full FIFO, that each FIFO holds exactly the records pushed and not yet popped,
 and that exactly one record of each FIFO is popped per status record sent
 without ``ABORT``. It also checks that such a record carries ``TRUNC``, the

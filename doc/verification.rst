@@ -67,7 +67,7 @@ below.
    * - ``hhb_tb_src``
      - drives ``s_axis_tdata``, ``s_axis_tvalid``, ``sync`` and the mid-traffic ``rst_n`` from ``samples.txt``, one line per cycle, the 12-bit components sign-extended
    * - ``hhb_tb_sink``
-     - ``m_axis_tready`` from a seeded ``$urandom``, with optional periodic stalls and one long hold
+     - ``m_axis_tready`` from a seeded ``$urandom``, with optional periodic stalls, one long hold and holds ended by a soft reset
    * - ``hhb_tb_mon``
      - compares every transfer of one stream, in order, with its expected file
    * - ``hhb_tb_reset``
@@ -84,6 +84,12 @@ the stream, the beat index, and the expected and observed beat. A test fails on
 any mismatch, on a missing or extra beat, on an APB response that differs from
 its command, on a watchdog time-out, and on a failed assertion of a bound
 checker. It ends with one line, ``PASS <test>`` or ``FAIL <test>``.
+
+Every job and result port holds its valid and data until the transfer, except
+the job port of ``hhb_ctl``, whose offer is decided by the readies of the cycle
+before (`Control`, section Burst issue). The bound checker of each unit asserts
+this at every such port of the unit, on the sending and on the receiving side,
+outside the resets of the unit.
 
 The APB master holds the access phase for as long as PREADY is low and takes
 PRDATA and PSLVERR in the cycle that completes the transfer. It counts the wait
@@ -196,8 +202,14 @@ An ``rst_n`` event with ``cycles`` holds ``rst_n`` low for that many lines
 without a sample inside them, which gives pulses down to one cycle. A
 ``soft_reset`` event with ``again`` writes ``CTRL.SOFT_RESET`` a second time
 that many lines after the first (at most 63), which starts the 64 cycles
-again. An event with ``horizon`` takes that value in place of ``cut_horizon``
-for its own reset, so a burst between two resets is compared in full. A burst
+again. A ``soft_reset`` event with ``after_status`` n and ``span`` s is followed
+by s lines without a sample, and the master writes ``CTRL.SOFT_RESET`` so that
+its access cycle falls n cycles after the first cycle in which status word 0 of
+the next record is offered on ``m_axis`` (op 9), somewhere in those lines.
+Because no sample falls inside the span and the queue is empty, the model does
+not depend on the exact cycle. An event with ``horizon`` takes that value in
+place of ``cut_horizon`` for its own reset, so a burst between two resets is
+compared in full. A burst
 pushed by ``push_in`` after ``rst_n`` that starts more than 1,000 samples after
 the reset is still queued when the command file reads ``STATUS``, and the read
 expects a level of 1. The model refuses a start between 200 and 1,000 samples
@@ -301,6 +313,8 @@ error``.
      - write ``value`` to ``addr`` with PSTRB = ``mask`` [3:0], expect PSLVERR = ``error``
    * - 8
      - expect ``irq`` = ``value`` [0]
+   * - 9
+     - place the access cycle of the next access ``addr`` cycles after the first cycle in which status word 0 of the next record not yet used by op 9 is offered on ``m_axis``, an error if that cycle has passed or no record comes within 100,000 cycles
 
 The master takes PRDATA, PSLVERR and PREADY 1 ns into the access phase, ahead
 of the edge that completes the transfer, because the PSLVERR of a push depends
@@ -320,7 +334,10 @@ which an extra beat still fails the test, default 2,000), ``ready_pct``
 (probability of ``m_axis_tready`` in percent, default 100), ``stall_every`` and
 ``stall_len`` (a stall of ``stall_len`` cycles every ``stall_every`` cycles),
 ``hold_at`` and ``hold_for`` (ready held low for ``hold_for`` cycles from
-cycle ``hold_at``), ``seed``, ``random_init`` (1 fails the test unless
+cycle ``hold_at``), ``soft_release`` and ``soft_holds`` (ready held low from
+the start and again after the last word of each record, for ``soft_holds``
+holds, each ended at the clock edge ``soft_release`` cycles after the end of
+the access cycle of a write of ``CTRL.SOFT_RESET``), ``seed``, ``random_init`` (1 fails the test unless
 Verilator was started with ``+verilator+rand+reset+2``), ``dump`` (1 writes every observed transfer to
 ``<stream>.observed.txt`` in the vector folder), ``irq_low`` (1 by default, which fails the test if ``irq`` rises while no
 interrupt is enabled), ``apb_gap`` (idle cycles between APB transfers, 0 by
@@ -694,6 +711,12 @@ back, and the other top-level cases leave one idle cycle between transfers
    * - ``reset_back_to_back_20``
      - hub, soft
      - back-to-back one-codeword bursts at the 8-symbol guard, ``m_axis`` held for 1,000 cycles so that the third burst waits at the output with a beat offered while the fourth is tracked, a soft reset in that hold (in the hub build the third is closed with ``ABORT`` behind its two held words and the fourth is dropped), three bursts pushed in the first cycle after it, a one-cycle ``rst_n`` pulse while the last of them is tracked, then four bursts that must match the model
+   * - ``out_soft_reset_record``
+     - hub, soft
+     - three bursts of 150 samples without a signal, each of which sends its status only, with ``m_axis`` held from before status word 0 is offered. ``CTRL.SOFT_RESET`` is written 1, 1,500 and 3,000 cycles after word 0 is first offered, and ``m_axis_tready`` rises at the clock edge 64 cycles after the end of the access cycle of the write, so word 0 is accepted in the first cycle after the soft reset. Each record leaves whole and unchanged. A burst pushed in the first cycle after each soft reset follows, the last one a QPSK rate 1/2 burst at Z = 32 and 20 Msym/s that must match the model and decode. Reset rules at level 1
+   * - ``ctl_push_behind_head``
+     - hub, soft
+     - eight groups of four bursts at 20 Msym/s: A (START S, ``LEN`` 2), B (S + 3) and C (S + 40), all without a signal and pushed well ahead, and D, a QPSK rate 1/2 burst at Z = 32 starting at S + 300. The ``PUSH`` of D is accessed 3 to 10 lines after the line of B's start, from the cycle in which B is popped to 7 cycles after it, so D is loaded from the staging words as the entry behind C while C is still read from the macro (`Control`, section Storage). Every burst matches the model and D decodes
    * - ``reset_axis_first_cycle``
      - hub, soft
      - a one-cycle ``rst_n`` pulse while ``m_axis`` is held with a beat offered, after the last codeword of a 20 Msym/s burst is decoded, then a clean burst, with ``m_axis_tvalid`` checked in the first cycle of ``rst_n`` as well (``reset_rules`` 2)
