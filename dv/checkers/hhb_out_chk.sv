@@ -10,6 +10,7 @@ module hhb_out_chk #(
     input logic s_cw_tready,
     input logic s_job_valid,
     input logic s_job_ready,
+    input logic [`HHB_DEC_JOB_W-1:0] s_job_data,
     input logic s_tres_valid,
     input logic s_tres_ready,
     input logic [16:0] s_tres_data,
@@ -83,23 +84,32 @@ module hhb_out_chk #(
   assert property (@(posedge clk) disable iff (!rst_n)
       beat && m_axis_tuser[16] && status_index_reg == 3'd0 |-> m_axis_tdata[15:0] == m_axis_tuser[15:0]);
 
-  // one status record per job taken, apart from records closed by the soft reset
+  // status records begun and sent, kept across the soft reset
+  int tres_pops;
+  int kres_pops;
+  int full_records;
+  logic full_word0;
+  assign full_word0 = beat && m_axis_tuser[16] && status_index_reg == 3'd0 &&
+      !m_axis_tdata[ABORT_BIT];
+
+  // one status record per job taken, apart from records closed by the soft reset. A record
+  // begun before a soft reset can leave after it, so the soft reset keeps the records popped
+  // for and not yet sent in the count.
   int jobs_taken;
   int records_sent;
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       jobs_taken   <= 0;
       records_sent <= 0;
+    end else if (soft_rst) begin
+      jobs_taken   <= 0;
+      records_sent <= full_records + int'(full_word0) - tres_pops;
     end else begin
-      if (s_job_valid && s_job_ready && !soft_rst) begin
+      if (s_job_valid && s_job_ready) begin
         jobs_taken <= jobs_taken + 1;
       end
-      if (beat && m_axis_tuser[16] && status_index_reg == 3'd0 && !m_axis_tdata[ABORT_BIT]) begin
+      if (full_word0) begin
         records_sent <= records_sent + 1;
-      end
-      if (soft_rst) begin
-        jobs_taken   <= 0;
-        records_sent <= 0;
       end
     end
   end
@@ -108,7 +118,10 @@ module hhb_out_chk #(
   a_one_job_ahead :
   assert property (@(posedge clk) disable iff (!rst_n || soft_rst) jobs_taken <= records_sent + 1);
 
-  // result ports: held until ready, stable, never pushed past the depth
+  // job and result ports: held until ready, stable, never pushed past the depth
+  a_job_hold :
+  assert property (@(posedge clk) disable iff (!rst_n || soft_rst)
+      s_job_valid && !s_job_ready |=> s_job_valid && $stable(s_job_data));
   a_tres_hold :
   assert property (@(posedge clk) disable iff (!rst_n || soft_rst)
       s_tres_valid && !s_tres_ready |=> s_tres_valid && $stable(s_tres_data));
@@ -150,9 +163,6 @@ module hhb_out_chk #(
   // exactly one pop of each FIFO per status record without ABORT. A record
   // begun before a soft reset still leaves afterwards, so these counts are
   // kept across the soft reset.
-  int tres_pops;
-  int kres_pops;
-  int full_records;
   logic [16:0] tres_used_reg;
   logic [16:0] kres_used_reg;
   logic record_abort_reg;
@@ -235,6 +245,7 @@ bind hhb_out hhb_out_chk #(
     .s_cw_tready  (s_cw_tready),
     .s_job_valid  (s_job_valid),
     .s_job_ready  (s_job_ready),
+    .s_job_data   (s_job_data),
     .s_tres_valid (s_tres_valid),
     .s_tres_ready (s_tres_ready),
     .s_tres_data  (s_tres_data),
