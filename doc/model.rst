@@ -253,27 +253,48 @@ stop with a message when the cycle watchdog expires.
 Results
 -------
 
-The figures below were measured by ``make measure`` on the bit-accurate model
-with the reset gains (timing loop BnTs 0.01), no noise, 200 ppm clock offset
-for the EVM, and four bursts per rate. ``make test`` measures the same figures
-on the RTL (`Verification`, section Timing targets).
+The figures below are measured by ``make measure`` on the bit-accurate model
+with the reset gains (timing loop BnTs 0.01, damping 0.707), four bursts per
+rate and line. The EVM bursts carry no noise, a clock offset of 200 ppm, a
+carrier offset of 0.01 cycles per symbol and two QPSK codewords (768 data
+symbols) after a 32-symbol unique word. The EVM is taken over those 768
+symbols at the output of the acquisition unit, with the timing loop started
+from a zero integral. The BnTs bursts carry a rate step of 2,000 ppm. The
+input level is 32 LSB rms in the first line of each rate and 600 LSB rms in
+the second. ``make test`` measures the EVM and BnTs of the RTL (`Verification`,
+section Timing targets).
 
 .. list-table::
    :header-rows: 1
 
    * - Rate (Msym/s)
+     - Input level (LSB rms)
      - EVM, worst and mean
      - BnTs measured at 0.01
    * - 20
-     - -37.4 dB, -38.7 dB
-     - -5.5 %
+     - 32
+     - -38.6 dB, -39.2 dB
+     - -8.1 %
+   * - 20
+     - 600
+     - -40.1 dB, -41.0 dB
+     - -7.9 %
    * - 2.5
-     - -38.6 dB, -40.6 dB
-     - -5.9 %
+     - 32
+     - -39.6 dB, -40.9 dB
+     - -8.3 %
+   * - 2.5
+     - 600
+     - -39.9 dB, -41.4 dB
+     - -8.1 %
    * - 0.3125
-     - -33.7 dB, -37.9 dB
-     - -4.4 %
+     - 32
+     - -37.9 dB, -39.9 dB
+     - -7.2 %
+   * - 0.3125
+     - 600
+     - -38.0 dB, -40.0 dB
+     - -6.9 %
 
-The worst burst at 0.3125 Msym/s misses -35 dB. Its replay preset from the
-unique word is about 0.04 symbol off, and the first data symbols keep that
-error until the loop closes after the AGC start gain is in.
+Every burst is at or below the EVM target of -35 dB, and every BnTs is within
+10 % of the programmed value.
