@@ -77,6 +77,7 @@ measure:
 	$(PYTHON) dv/tests/unit_front.py --measure-acq detection --esn0 3 --bursts 40 --build-dir $(BUILD_DIR)/measure_acq
 	$(PYTHON) dv/tests/unit_front.py --measure-acq frequency --bursts 40 --build-dir $(BUILD_DIR)/measure_acq
 	$(PYTHON) dv/tests/unit_front.py --measure-acq threshold --bursts 40 --build-dir $(BUILD_DIR)/measure_acq
+	$(PYTHON) dv/tests/unit_front.py --measure-acq band --bursts 40 --build-dir $(BUILD_DIR)/measure_acq
 	$(PYTHON) dv/tests/measure_timing.py --bnts 0.002 0.01 0.02 --damping 0.5 0.707 1.0 --evm-bursts 0 \
 	  --jobs $(JOBS) --build-dir $(BUILD_DIR)/measure_grid
 	$(PYTHON) dv/tests/measure_pll.py

@@ -466,3 +466,65 @@ and the figure is reported but not required.
    * - HB = 0 (reported only)
      - -39.0 dB
      - R = 2, rf = 1
+
+The input is expected to be the channelizer's output band-limited to the
+carrier (abs(f) < 0.6 Rs about its centre). The halfbands pass noise up to
+about the Nyquist frequency of their output, rf Rs, and the Farrow interpolator
+resamples to two samples per symbol with no filter ahead of it, so noise
+between 1.4 Rs and rf Rs folds onto the band of the matched filter. Noise
+that is white over the 80 MHz input therefore lowers the SNR by an amount
+that grows with rf. The table gives the mean loss of the unique-word SNR
+estimate (`Acquisition`, section Phase, amplitude and noise) against the
+same estimate after an ideal matched filter on the same input at the exact
+symbol times. The bursts are QPSK at Es/N0 10 dB with 128-symbol words, 40 per
+line, on the bit-accurate model, as measured by ``make measure``
+(``unit_front.py --measure-acq band``). In the last column the noise has the
+same density inside abs(f) < 0.6 Rs and none outside.
+
+.. list-table::
+   :header-rows: 1
+
+   * - R, HB
+     - rf
+     - Loss, white noise
+     - Loss, noise band-limited to the carrier
+   * - 1, 1
+     - 1.0
+     - 0.12 dB
+     - 0.13 dB
+   * - 1, 1
+     - 1.4
+     - 0.17 dB
+     - 0.10 dB
+   * - 1, 1
+     - 1.7
+     - 0.65 dB
+     - 0.10 dB
+   * - 1, 1
+     - 2.0
+     - 1.82 dB
+     - 0.09 dB
+   * - 4, 2
+     - 1.0
+     - 0.14 dB
+     - 0.13 dB
+   * - 4, 2
+     - 1.7
+     - 0.57 dB
+     - 0.14 dB
+   * - 4, 2
+     - 2.0
+     - 1.73 dB
+     - 0.16 dB
+   * - 16, 2
+     - 1.0
+     - 0.19 dB
+     - 0.14 dB
+   * - 16, 2
+     - 2.0
+     - 1.76 dB
+     - 0.12 dB
+
+With noise band-limited to the carrier the loss is 0.1 to 0.2 dB at every
+rf. With white noise it stays within 0.1 dB of that up to rf 1.4 and grows to
+about 0.6 dB at rf 1.7 and 1.8 dB at rf 2, whatever R and HB.

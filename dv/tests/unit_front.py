@@ -23,8 +23,6 @@ KIND_DATA, KIND_SOB, KIND_EOB, KIND_SOR, KIND_CWE, KIND_EOP = range(6)
 SIMS = ("icarus", "verilator")
 SUITE = "front"
 
-# recommended rate split of the interface chapter
-SPLIT = {20e6: (1, 1), 10e6: (1, 2), 2.5e6: (4, 2), 0.3125e6: (16, 2)}
 
 BENCHES = {
     "tim": ("hhb_tim_tb", "hhb_tim"),
@@ -40,7 +38,9 @@ def rate_split(burst):
     if "cic_r" in burst:
         r, hb = burst["cic_r"], burst["hb"]
     else:
-        r, hb = SPLIT[rate]
+        # recommended split of the interface chapter
+        decimation = 40e6 / rate
+        r, hb = (min(16, int(decimation // 4)), 2) if decimation >= 4 else (1, 1)
     rf = 40e6 / rate / (r << hb)
     step = burst.get("step", int(round(rf * (1 << 22))))
     return r, hb, step
@@ -306,7 +306,7 @@ def measure_acq_timing(bursts):
           "128-symbol words" % (ACQ_RATE / 1e6, delay, bursts))
     print("  near: found within half a symbol; ideal: exact maximum of |C| of the "
           "sent waveform")
-    print("  length  near  rms error  max error  ideal rms  (symbols)")
+    print("  length  near  rms error  max error  above 0.02  ideal rms  (symbols)")
     for length in (2, 4, 8, 12, 16, 24, 32, 48, 64, 96, 128):
         errors = []
         ideal = []
@@ -322,11 +322,12 @@ def measure_acq_timing(bursts):
         near = np.array([e for e in errors if abs(e) < 0.5])
         ideal_rms = np.sqrt(np.mean(np.array(ideal) ** 2))
         if len(near):
-            print("  %6d  %2d/%d  %9.4f  %9.4f  %9.4f" % (
+            print("  %6d  %3d/%d  %9.4f  %9.4f  %10.3f  %9.4f" % (
                 length, len(near), bursts, np.sqrt(np.mean(near ** 2)),
-                np.max(np.abs(near)), ideal_rms))
+                np.max(np.abs(near)), np.mean(np.abs(near) > 0.02), ideal_rms))
         else:
-            print("  %6d   0/%d          -          -  %9.4f" % (length, bursts, ideal_rms))
+            print("  %6d    0/%d          -          -           -  %9.4f" % (
+                length, bursts, ideal_rms))
 
 
 def measure_acq_false(bursts, esn0):
@@ -477,6 +478,99 @@ def measure_acq_freq(bursts, esn0):
         print("  %11.3f  %9.3f" % (step, count / float(bursts)))
 
 
+# input-band measurement: (CIC ratio, halfbands, rf)
+BAND_SPLITS = ((1, 1, 1.0), (1, 1, 1.4), (1, 1, 1.7), (1, 1, 2.0), (4, 2, 1.0), (4, 2, 1.7),
+               (4, 2, 2.0), (16, 2, 1.0), (16, 2, 2.0))
+BAND_ESN0 = 10.0
+BAND_UW = 128
+
+
+def ideal_snr(words, on_air, first, length):
+    """SNR estimate of the word after an ideal matched filter at the exact symbol times."""
+    i_values, q_values = zip(*(channel.unpack_iq(word) for word in words))
+    wave = np.array(i_values, dtype=float) + 1j * np.array(q_values, dtype=float)
+    sps = on_air.samples_per_symbol()
+    products = []
+    for k in range(first, first + length):
+        centre = on_air.symbol_time(k)
+        n = np.arange(int(np.floor(centre - channel.PULSE_SPAN * sps)),
+                      int(np.ceil(centre + channel.PULSE_SPAN * sps)) + 1)
+        n = n[(n >= 0) & (n < len(wave))]
+        value = np.sum(wave[n] * channel.rrc((n - centre) / sps))
+        value *= np.exp(-1j * channel.carrier_phase(on_air, k))
+        products.append(value * np.conj(on_air.symbols[k]))
+    products = np.array(products)
+    signal_power = abs(np.sum(products)) ** 2
+    return signal_power / (len(products) * np.sum(np.abs(products) ** 2) - signal_power)
+
+
+def band_limited(words, rate, amplitude, esn0_db, seed):
+    """Input words with noise of the same density as white noise, inside +/-0.6 Rs only."""
+    i_values, q_values = zip(*(channel.unpack_iq(word) for word in words))
+    rng = np.random.default_rng(seed)
+    sigma2 = amplitude ** 2 * (channel.SAMPLE_RATE / rate) / 10.0 ** (esn0_db / 10.0)
+    noise = np.sqrt(sigma2 / 2.0) * (rng.standard_normal(len(words))
+                                     + 1j * rng.standard_normal(len(words)))
+    spectrum = np.fft.fft(noise)
+    outside = np.abs(np.fft.fftfreq(len(words), 1.0 / channel.SAMPLE_RATE)) > \
+        0.5 * (1.0 + channel.ROLL_OFF) * rate
+    spectrum[outside] = 0.0
+    noise = np.fft.ifft(spectrum)
+    return channel.pack_iq(channel.quantize(np.array(i_values) + noise.real),
+                           channel.quantize(np.array(q_values) + noise.imag))
+
+
+def band_burst(index, ratio, halfbands, rf, limited):
+    """SNR estimates of the model and of an ideal matched filter on one burst, in dB."""
+    rate = 40e6 / (rf * (ratio << halfbands))
+    burst = {"rate": rate, "cic_r": ratio, "hb": halfbands, "uw_len": BAND_UW, "lead": 12,
+             "amplitude": 150.0, "timing": (0.37 * index) % 1.0, "phase": 0.7 * index}
+    if not limited:
+        burst["esn0"] = BAND_ESN0
+    job, words, _, symbols = make_burst(index, burst, {"seed": 1300 + index})
+    if limited:
+        words = band_limited(words, rate, burst["amplitude"], BAND_ESN0, 1700 + index)
+    stream = [(KIND_SOB, job["tag"])] + [(KIND_DATA, w) for w in words] + \
+        [(KIND_EOB, job["tag"])]
+    rsmp_jobs, rsmp_stream = fx_rsmp.run([job], stream)
+    (_, rsmp_words), = fx_tim.split_bursts(rsmp_stream)
+    xi, xq = fx_tim.unpack(rsmp_words)
+    yi, yq = fx_tim.pass1(rsmp_jobs[0], xi, xq)
+    result = fx_acq.search(rsmp_jobs[0], list(zip(yi.tolist(), yq.tolist())))
+    if result is None or not result["found"]:
+        return None
+    answer = (result["found"], result["pos"] & 0xFFFF, result["frac"])
+    tim_jobs, mf_stream, _ = fx_tim.run(rsmp_jobs, rsmp_stream, [answer])
+    acq_jobs, _, _ = fx_acq.run(tim_jobs, mf_stream)
+    on_air = channel.Burst(symbols, rate, 0, amplitude=burst["amplitude"],
+                           phase=burst["phase"], timing=burst["timing"])
+    return (10.0 * np.log10(max(acq_jobs[0]["snr"], 1) / 256.0),
+            10.0 * np.log10(ideal_snr(words, on_air, burst["lead"], BAND_UW)))
+
+
+def measure_band(bursts):
+    """SNR estimate of the model against an ideal matched filter, by input noise band."""
+    print("SNR estimate, QPSK, Es/N0 %.1f dB, %d-symbol words, %d bursts per line"
+          % (BAND_ESN0, BAND_UW, bursts))
+    print("  white: noise white over the 80 MHz input; carrier: the same noise density "
+          "inside +/-0.6 Rs only")
+    print("  ideal: the same estimate after a matched filter on the input at the exact "
+          "symbol times; loss: ideal minus model, mean over the bursts")
+    print("     R  HB   rf  Msym/s  found  white model  white ideal  white loss  "
+          "carrier loss  (dB)")
+    for ratio, halfbands, rf in BAND_SPLITS:
+        rows = {}
+        for limited in (False, True):
+            pairs = [band_burst(index, ratio, halfbands, rf, limited) for index in range(bursts)]
+            rows[limited] = np.array([pair for pair in pairs if pair is not None])
+        white = rows[False]
+        found = min(len(rows[False]), len(rows[True]))
+        print("  %4d  %2d  %3.1f  %6.3f  %2d/%d  %11.2f  %11.2f  %10.2f  %12.2f" % (
+            ratio, halfbands, rf, 40e6 / (rf * (ratio << halfbands)) / 1e6, found, bursts,
+            np.mean(white[:, 0]), np.mean(white[:, 1]), np.mean(white[:, 1] - white[:, 0]),
+            np.mean(rows[True][:, 1] - rows[True][:, 0])))
+
+
 def sources(unit):
     units = sorted(os.path.relpath(p, ROOT)
                    for p in glob.glob(os.path.join(ROOT, "rtl", "%s*.v" % BENCHES[unit][1])))
@@ -536,24 +630,29 @@ def run_bench(exe, name, vec_dir, plusargs, out_dir, wall):
     return passed
 
 
-def measure_targets(gains, bursts_per_rate, bnts=0.01, amplitude=32.0):
-    """Recovered-symbol EVM and timing-loop BnTs of the model at three rates."""
-    rates = (20e6, 2.5e6, 0.3125e6)
-    print("EVM, no noise, 200 ppm, %s gains, input %.0f LSB rms" % (gains, amplitude))
+def measure_targets(gains, bursts_per_rate, bnts=0.01, amplitude=32.0,
+                    rates=(20e6, 2.5e6, 0.3125e6), codewords=2, evm_only=False):
+    """Recovered-symbol EVM and timing-loop BnTs of the model."""
+    print("EVM, no noise, 200 ppm, %s gains, input %.0f LSB rms, %d data symbols after a "
+          "32-symbol word" % (gains, amplitude, codewords * 384))
     for rate in rates:
         values = []
         for index in range(bursts_per_rate):
             case = {"seed": 40 + index, "gains": gains, "bnts": bnts}
             burst = {"rate": rate, "ppm": 200, "timing": (0.37 * index) % 1.0,
-                     "freq": 0.01, "ncw": 2, "lead": 4 + index % 8, "amplitude": amplitude}
+                     "freq": 0.01, "ncw": codewords, "lead": 4 + index % 8,
+                     "amplitude": amplitude}
             job, words, data, _ = make_burst(0, burst, case)
             stream = [(KIND_SOB, job["tag"])] + [(KIND_DATA, w) for w in words] + \
                 [(KIND_EOB, job["tag"])]
             out = fx_front.run([job], stream)
             symbols = measure.iq_symbols(out["sym"])
             values.append(measure.evm_db(symbols[:len(data)], data, lag=0))
-        print("  %9.4f Msym/s  worst %6.1f dB  mean %6.1f dB" %
-              (rate / 1e6, max(values), 10 * np.log10(np.mean(10 ** (np.array(values) / 10)))))
+        print("  %9.4f Msym/s  worst %6.1f dB  mean %6.1f dB  above -35 dB %d of %d" %
+              (rate / 1e6, max(values), 10 * np.log10(np.mean(10 ** (np.array(values) / 10))),
+               sum(value > -35.0 for value in values), len(values)))
+    if evm_only:
+        return
 
     step_ppm = 2000
     print("BnTs, programmed %.4f, rate step %d ppm, %s gains" % (bnts, step_ppm, gains))
@@ -602,7 +701,7 @@ def main():
     parser.add_argument("--all", action="store_true",
                         help="every case in every simulator it lists, as make regress runs them")
     parser.add_argument("--measure-acq",
-                        choices=("timing", "detection", "frequency", "threshold"),
+                        choices=("timing", "detection", "frequency", "threshold", "band"),
                         help="print an acquisition figure of the model")
     parser.add_argument("--esn0", type=float, default=12.0,
                         help="Es/N0 in dB of the noisy acquisition measurements")
@@ -612,6 +711,11 @@ def main():
     parser.add_argument("--bursts", type=int, default=8, help="bursts per rate to measure")
     parser.add_argument("--bnts", type=float, default=0.01, help="programmed timing-loop BnTs")
     parser.add_argument("--amplitude", type=float, default=32.0, help="input level, LSB rms")
+    parser.add_argument("--rates", type=float, nargs="+", default=[20.0, 2.5, 0.3125],
+                        help="symbol rates of --measure in Msym/s")
+    parser.add_argument("--codewords", type=int, default=2,
+                        help="codewords of 384 QPSK symbols in each EVM burst of --measure")
+    parser.add_argument("--evm-only", action="store_true", help="no BnTs bursts in --measure")
     parser.add_argument("--build-dir", default=os.path.join(ROOT, "build", "vfront"))
     args = parser.parse_args()
     out_dir = os.path.abspath(args.build_dir)
@@ -624,12 +728,16 @@ def main():
     if args.measure_acq == "threshold":
         measure_acq_threshold(args.bursts)
         return 0
+    if args.measure_acq == "band":
+        measure_band(args.bursts)
+        return 0
     if args.measure_acq == "frequency":
         measure_acq_freq(args.bursts, args.esn0)
         return 0
     if args.measure:
         measure_targets(None if args.measure == "control" else "chapter", args.bursts,
-                        args.bnts, args.amplitude)
+                        args.bnts, args.amplitude, [rate * 1e6 for rate in args.rates],
+                        args.codewords, args.evm_only)
         return 0
     if args.case_file:
         with open(args.case_file) as handle:
