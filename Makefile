@@ -73,7 +73,7 @@ gls:
 measure:
 	$(PYTHON) dv/tests/unit_front.py --measure control --bnts 0.01 --bursts 4 --amplitude 32
 	$(PYTHON) dv/tests/unit_front.py --measure control --bnts 0.01 --bursts 4 --amplitude 600
-	$(PYTHON) dv/tests/unit_front.py --measure-acq timing --bursts 40 --build-dir $(BUILD_DIR)/measure_acq
+	$(PYTHON) dv/tests/unit_front.py --measure-acq timing --bursts 640 --build-dir $(BUILD_DIR)/measure_acq
 	$(PYTHON) dv/tests/unit_front.py --measure-acq detection --esn0 3 --bursts 40 --build-dir $(BUILD_DIR)/measure_acq
 	$(PYTHON) dv/tests/unit_front.py --measure-acq frequency --bursts 40 --build-dir $(BUILD_DIR)/measure_acq
 	$(PYTHON) dv/tests/unit_front.py --measure-acq threshold --bursts 40 --build-dir $(BUILD_DIR)/measure_acq

@@ -548,18 +548,19 @@ The figures below come from the bit-accurate model at 2.5 Msym/s, with the
 resampler, interpolator and matched filter of the timing unit ahead of the
 search. Each table is printed by
 ``python3 dv/tests/unit_front.py --measure-acq NAME --bursts 40``, with the
-name given in its heading and, for the detection table, ``--esn0 3``.
-``make measure`` runs all four.
+name given in its heading, ``--bursts 640`` for the timing table and
+``--esn0 3`` for the detection table. ``make measure`` runs all four.
 
 Fractional timing (``timing``)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-Bursts carry no noise, a lead of 2 random QPSK symbols, QPSK data after the
-word, timing offsets spread over one symbol and carrier offsets up to 0.04
-cycles per symbol. The error is the found position in symbols minus the sent
-one, less the delay of the rate plan, which is taken as the mean offset of
-128-symbol words. Answers more than half a symbol off are counted as misses
-and left out of the error. The ideal column is the position at which the
+Bursts carry a random word of their own, no noise, a lead of 2 random QPSK
+symbols, QPSK data after the word, timing offsets spread over one symbol and
+carrier offsets up to 0.04 cycles per symbol, 640 bursts per length. The error
+is the found position in symbols minus the sent one, less the delay of the
+rate plan, which is taken as the mean offset of 128-symbol words. Answers more
+than half a symbol off are counted as misses and left out of the error and of
+the share above 0.02 symbol. The ideal column is the position at which the
 magnitude of C of the sent raised-cosine waveform is largest, found without
 sampling or rounding.
 
@@ -570,69 +571,84 @@ sampling or rounding.
      - Within half a symbol
      - RMS error (symbol)
      - Largest error (symbol)
+     - Above 0.02 symbol
      - Ideal maximum, RMS (symbol)
    * - 2
-     - 2 of 40
-     - 0.3641
-     - 0.4981
-     - 0.3774
+     - 23 of 640
+     - 0.4062
+     - 0.4996
+     - 100.0 %
+     - 0.5136
    * - 4
-     - 20 of 40
-     - 0.1210
-     - 0.2457
-     - 0.0715
+     - 347 of 640
+     - 0.1483
+     - 0.4626
+     - 89.0 %
+     - 0.0994
    * - 8
-     - 39 of 40
-     - 0.0681
-     - 0.2194
-     - 0.0339
+     - 627 of 640
+     - 0.0637
+     - 0.4158
+     - 69.4 %
+     - 0.0366
    * - 12
-     - 40 of 40
-     - 0.0307
-     - 0.0898
-     - 0.0194
+     - 639 of 640
+     - 0.0389
+     - 0.1949
+     - 54.9 %
+     - 0.0240
    * - 16
-     - 40 of 40
-     - 0.0230
-     - 0.0633
-     - 0.0153
+     - 640 of 640
+     - 0.0286
+     - 0.1310
+     - 43.1 %
+     - 0.0176
    * - 24
-     - 40 of 40
-     - 0.0175
-     - 0.0421
-     - 0.0107
+     - 640 of 640
+     - 0.0199
+     - 0.1113
+     - 28.1 %
+     - 0.0115
    * - 32
-     - 40 of 40
-     - 0.0130
-     - 0.0349
-     - 0.0079
+     - 640 of 640
+     - 0.0150
+     - 0.1047
+     - 14.2 %
+     - 0.0082
    * - 48
-     - 40 of 40
-     - 0.0095
-     - 0.0215
-     - 0.0050
+     - 640 of 640
+     - 0.0105
+     - 0.0481
+     - 6.7 %
+     - 0.0053
    * - 64
-     - 40 of 40
-     - 0.0074
-     - 0.0201
-     - 0.0031
+     - 640 of 640
+     - 0.0088
+     - 0.0474
+     - 3.3 %
+     - 0.0041
    * - 96
-     - 40 of 40
-     - 0.0052
-     - 0.0131
+     - 640 of 640
+     - 0.0063
+     - 0.0261
+     - 0.3 %
      - 0.0027
    * - 128
-     - 40 of 40
-     - 0.0046
-     - 0.0108
-     - 0.0013
+     - 640 of 640
+     - 0.0049
+     - 0.0159
+     - 0.0 %
+     - 0.0015
 
-The requirement of 0.01 symbol with no noise is met for words of 48 symbols or
-more, which is the supported range of that figure. The correlation around the
-peak holds cross terms of the word's own pattern and of the unknown symbols on
-either side of it. Their share falls with the length, and even the ideal
-maximum is more than 0.01 symbol off for words of 24 symbols or fewer, so no
-interpolation of the correlation magnitudes reaches the target there.
+The requirement of 0.01 symbol with no noise is met for words of 64 symbols or
+more, which is the supported range of that figure. At 48 symbols the RMS error
+is 0.0105 symbol, and 6.7 % of the bursts are more than 0.02 symbol off. The
+correlation around the peak holds cross terms of the word's own pattern and of
+the unknown symbols on either side of it. Their share falls with the length
+but depends on the word, so a few words of every length are off by several
+times the RMS error. Even the ideal maximum is more than 0.01 symbol off for
+words of 24 symbols or fewer, so no interpolation of the correlation
+magnitudes reaches the target there.
 
 Detection (``detection``)
 ~~~~~~~~~~~~~~~~~~~~~~~~~
