@@ -73,6 +73,9 @@ gls:
 measure:
 	$(PYTHON) dv/tests/unit_front.py --measure control --bnts 0.01 --bursts 4 --amplitude 32
 	$(PYTHON) dv/tests/unit_front.py --measure control --bnts 0.01 --bursts 4 --amplitude 600
+	$(PYTHON) dv/tests/unit_front.py --measure control --evm-only --bursts 40 --rates 20 10 7 5 2.5 1.25 0.625 0.47 0.3125
+	$(PYTHON) dv/tests/unit_front.py --measure control --evm-only --bursts 40 --codewords 1 --uw-length 64 \
+	  --rates 20 10 7 5 2.5 1.25 0.625 0.47 0.3125
 	$(PYTHON) dv/tests/unit_front.py --measure-acq timing --bursts 640 --build-dir $(BUILD_DIR)/measure_acq
 	$(PYTHON) dv/tests/unit_front.py --measure-acq detection --esn0 3 --bursts 40 --build-dir $(BUILD_DIR)/measure_acq
 	$(PYTHON) dv/tests/unit_front.py --measure-acq frequency --bursts 40 --build-dir $(BUILD_DIR)/measure_acq

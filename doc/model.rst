@@ -298,3 +298,28 @@ section Timing targets).
 
 Every burst is at or below the EVM target of -35 dB, and every BnTs is within
 10 % of the programmed value.
+
+Over 40 bursts per rate at 20, 10, 7, 5, 2.5, 1.25, 0.625, 0.47 and 0.3125
+Msym/s, with the same conditions at 32 LSB rms, a few bursts miss the target.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Data symbols
+     - Unique word (symbols)
+     - Bursts above -35 dB
+     - Worst EVM
+   * - 768
+     - 32
+     - 2 of 360
+     - -34.1 dB at 7 Msym/s
+   * - 384
+     - 64
+     - 11 of 360
+     - -32.0 dB at 7 Msym/s
+
+These misses come from the pull-in of the timing loop. Pass 2 starts from the
+fractional timing of the unique word, which some words put 0.02 symbol or more
+off (`Acquisition`, section Fractional timing), and the loop starts from a zero
+integral with the clock 200 ppm off. The error of those bursts is therefore
+held in their first data symbols, and it weighs more the shorter the burst.

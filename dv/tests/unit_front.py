@@ -631,17 +631,17 @@ def run_bench(exe, name, vec_dir, plusargs, out_dir, wall):
 
 
 def measure_targets(gains, bursts_per_rate, bnts=0.01, amplitude=32.0,
-                    rates=(20e6, 2.5e6, 0.3125e6), codewords=2, evm_only=False):
+                    rates=(20e6, 2.5e6, 0.3125e6), codewords=2, evm_only=False, uw_length=32):
     """Recovered-symbol EVM and timing-loop BnTs of the model."""
     print("EVM, no noise, 200 ppm, %s gains, input %.0f LSB rms, %d data symbols after a "
-          "32-symbol word" % (gains, amplitude, codewords * 384))
+          "%d-symbol word" % (gains, amplitude, codewords * 384, uw_length))
     for rate in rates:
         values = []
         for index in range(bursts_per_rate):
             case = {"seed": 40 + index, "gains": gains, "bnts": bnts}
             burst = {"rate": rate, "ppm": 200, "timing": (0.37 * index) % 1.0,
                      "freq": 0.01, "ncw": codewords, "lead": 4 + index % 8,
-                     "amplitude": amplitude}
+                     "amplitude": amplitude, "uw_len": uw_length}
             job, words, data, _ = make_burst(0, burst, case)
             stream = [(KIND_SOB, job["tag"])] + [(KIND_DATA, w) for w in words] + \
                 [(KIND_EOB, job["tag"])]
@@ -716,6 +716,8 @@ def main():
     parser.add_argument("--codewords", type=int, default=2,
                         help="codewords of 384 QPSK symbols in each EVM burst of --measure")
     parser.add_argument("--evm-only", action="store_true", help="no BnTs bursts in --measure")
+    parser.add_argument("--uw-length", type=int, default=32,
+                        help="unique-word symbols of each EVM burst of --measure")
     parser.add_argument("--build-dir", default=os.path.join(ROOT, "build", "vfront"))
     args = parser.parse_args()
     out_dir = os.path.abspath(args.build_dir)
@@ -737,7 +739,7 @@ def main():
     if args.measure:
         measure_targets(None if args.measure == "control" else "chapter", args.bursts,
                         args.bnts, args.amplitude, [rate * 1e6 for rate in args.rates],
-                        args.codewords, args.evm_only)
+                        args.codewords, args.evm_only, args.uw_length)
         return 0
     if args.case_file:
         with open(args.case_file) as handle:
