@@ -320,6 +320,6 @@ Msym/s, with the same conditions at 32 LSB rms, a few bursts miss the target.
 
 These misses come from the pull-in of the timing loop. Pass 2 starts from the
 fractional timing of the unique word, which some words put 0.02 symbol or more
-off (`Acquisition`, section Fractional timing), and the loop starts from a zero
+off (`Acquisition`, section Accuracy), and the loop starts from a zero
 integral with the clock 200 ppm off. The error of those bursts is therefore
 held in their first data symbols, and it weighs more the shorter the burst.
