@@ -73,10 +73,14 @@ gls:
 measure:
 	$(PYTHON) dv/tests/unit_front.py --measure control --bnts 0.01 --bursts 4 --amplitude 32
 	$(PYTHON) dv/tests/unit_front.py --measure control --bnts 0.01 --bursts 4 --amplitude 600
-	$(PYTHON) dv/tests/unit_front.py --measure-acq timing --bursts 40 --build-dir $(BUILD_DIR)/measure_acq
+	$(PYTHON) dv/tests/unit_front.py --measure control --evm-only --bursts 40 --rates 20 10 7 5 2.5 1.25 0.625 0.47 0.3125
+	$(PYTHON) dv/tests/unit_front.py --measure control --evm-only --bursts 40 --codewords 1 --uw-length 64 \
+	  --rates 20 10 7 5 2.5 1.25 0.625 0.47 0.3125
+	$(PYTHON) dv/tests/unit_front.py --measure-acq timing --bursts 640 --build-dir $(BUILD_DIR)/measure_acq
 	$(PYTHON) dv/tests/unit_front.py --measure-acq detection --esn0 3 --bursts 40 --build-dir $(BUILD_DIR)/measure_acq
 	$(PYTHON) dv/tests/unit_front.py --measure-acq frequency --bursts 40 --build-dir $(BUILD_DIR)/measure_acq
 	$(PYTHON) dv/tests/unit_front.py --measure-acq threshold --bursts 40 --build-dir $(BUILD_DIR)/measure_acq
+	$(PYTHON) dv/tests/unit_front.py --measure-acq band --bursts 40 --build-dir $(BUILD_DIR)/measure_acq
 	$(PYTHON) dv/tests/measure_timing.py --bnts 0.002 0.01 0.02 --damping 0.5 0.707 1.0 --evm-bursts 0 \
 	  --jobs $(JOBS) --build-dir $(BUILD_DIR)/measure_grid
 	$(PYTHON) dv/tests/measure_pll.py
