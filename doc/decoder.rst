@@ -646,6 +646,10 @@ are the largest iteration limits that keep up at 20 Msym/s:
      - 29
      - 21
 
+The decoder testbench checks every rate at its 16APSK and 8PSK limits, and
+rate 1/2 at its QPSK limit, against the codeword arrival interval (``make
+test``, cases ``ldpc_limit_*``).
+
 With rates mixed, D is that of the highest rate in flight, which lowers the
 limits of the lower rates. The budget also assumes one lifting size. With
 lifting sizes mixed, a codeword waits until an allocation of its own size is

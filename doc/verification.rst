@@ -760,6 +760,12 @@ back, and the other top-level cases leave one idle cycle between transfers
    * - ``ldpc_rate56_z32``, ``ldpc_rate56_z64``, ``ldpc_rate56_z128``
      - hub
      - decoder bench, rate 5/6 at 0 dB, 64, 32 and 16 codewords back to back, every one at the limit of 16, cycles per codeword at most 24 Z, the arrival interval of 16APSK at 20 Msym/s
+   * - ``ldpc_limit_rate12_16apsk_z32``, ``ldpc_limit_rate23_16apsk_z32``, ``ldpc_limit_rate34_16apsk_z32``, ``ldpc_limit_rate56_16apsk_z32``, ``ldpc_limit_rate12_16apsk_z128``, ``ldpc_limit_rate56_16apsk_z128``
+     - hub
+     - decoder bench, one rate at -3 dB, 64 codewords at Z = 32 or 16 at Z = 128 back to back, every one at the 16APSK limit of `Decoder` (section Cycle budget), 13, 16, 19 and 21 for rates 1/2 to 5/6, cycles per codeword at most 24 Z
+   * - ``ldpc_limit_rate12_8psk_z32``, ``ldpc_limit_rate23_8psk_z32``, ``ldpc_limit_rate34_8psk_z32``, ``ldpc_limit_rate56_8psk_z32``, ``ldpc_limit_rate12_qpsk_z32``
+     - hub
+     - the same at Z = 32 at the 8PSK limits 18, 22, 26 and 29, cycles per codeword at most 32 Z, and at the QPSK limit 29 of rate 1/2, at most 48 Z
    * - ``throughput``
      - hub
      - 16APSK rate 5/6 at 20 Msym/s, 5 dB Es/N0 with a 128-symbol UW, every codeword at the limit of 16 iterations, no OVF, 11 bursts at the 8-symbol guard: Z = 128 with 3 codewords, four Z = 32 and three Z = 64 bursts of one codeword, then Z = 32 with 8, Z = 64 with 4 and Z = 128 with 2
@@ -840,7 +846,7 @@ CI and regression
 test coverage formal`` and then ``make mutants``. ``make test`` runs one case
 of every feature and corner case of the requirements and of every cover point
 of the test plan, every case that a mutant row names, the decoder throughput
-cases ``ldpc_rate56_*``, the timing measurement on the RTL and the short FER
+cases ``ldpc_rate56_*`` and ``ldpc_limit_*``, the timing measurement on the RTL and the short FER
 check. ``make regress`` runs every case in every build and simulator that the
 case lists, and then the coverage report over those runs
 (``coverage_report.py --all``), with its results in ``build/coverage_regress``.
@@ -1399,6 +1405,8 @@ Cover points
      - ``throughput``, ``throughput_long``
    * - decoder throughput at the limit of 16 iterations, every Z
      - ``ldpc_rate56_z32``, ``ldpc_rate56_z64``, ``ldpc_rate56_z128``
+   * - decoder throughput at the largest iteration limits that keep up at 20 Msym/s, every rate
+     - ``ldpc_limit_rate12_16apsk_z32``, ``ldpc_limit_rate12_16apsk_z128``, ``ldpc_limit_rate12_8psk_z32``, ``ldpc_limit_rate12_qpsk_z32``, ``ldpc_limit_rate23_16apsk_z32``, ``ldpc_limit_rate23_8psk_z32``, ``ldpc_limit_rate34_16apsk_z32``, ``ldpc_limit_rate34_8psk_z32``, ``ldpc_limit_rate56_16apsk_z32``, ``ldpc_limit_rate56_16apsk_z128``, ``ldpc_limit_rate56_8psk_z32``
    * - slow then fast and fast then slow at the 8-symbol guard
      - ``guard_rates``
    * - input clipped at full scale through every CIC ratio and halfband count in use
@@ -2007,6 +2015,89 @@ Verilator), against the interval at which 16APSK codewords arrive at
      - 16
      - 2,075.1
      - 3,072
+
+The cases at the largest iteration limits of `Decoder` (section Cycle budget)
+gave the figures below (``make test``, cases ``ldpc_limit_*``, Verilator).
+Every codeword ran to the limit and every case passed. The bench offers the
+beats of a codeword back to back, so a slot loads in about 24 cycles rather
+than in the deinterleaver's drain time, and the cases do not exercise the
+allowance of 616 cycles for loading, waiting and retirement.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Rate
+     - Modulation
+     - Z
+     - Limit
+     - Cycles per codeword
+     - Arrival interval
+   * - 1/2
+     - 16APSK
+     - 32
+     - 13
+     - 679.1
+     - 768
+   * - 1/2
+     - 16APSK
+     - 128
+     - 13
+     - 2,637.9
+     - 3,072
+   * - 1/2
+     - 8PSK
+     - 32
+     - 18
+     - 919.1
+     - 1,024
+   * - 1/2
+     - QPSK
+     - 32
+     - 29
+     - 1,447.1
+     - 1,536
+   * - 2/3
+     - 16APSK
+     - 32
+     - 16
+     - 683.3
+     - 768
+   * - 2/3
+     - 8PSK
+     - 32
+     - 22
+     - 921.8
+     - 1,024
+   * - 3/4
+     - 16APSK
+     - 32
+     - 19
+     - 699.8
+     - 768
+   * - 3/4
+     - 8PSK
+     - 32
+     - 26
+     - 941.3
+     - 1,024
+   * - 5/6
+     - 16APSK
+     - 32
+     - 21
+     - 692.6
+     - 768
+   * - 5/6
+     - 16APSK
+     - 128
+     - 21
+     - 2,680.1
+     - 3,072
+   * - 5/6
+     - 8PSK
+     - 32
+     - 29
+     - 940.6
+     - 1,024
 
 ``throughput`` passes. Pass 2 of its fastest burst requests 699 interpolants
 in 791 clocks and the burst buffer peaks at 390 of 1,024 samples; with the
