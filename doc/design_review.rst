@@ -169,7 +169,7 @@ the faults below.
      - high
      - A five-tap prefilter ahead of the detector lowers its self-noise by 14.5 dB. ``make test`` measures EVM and BnTs on the RTL at 0.3125, 2.5 and 20 Msym/s.
      - ``measure_timing.py`` in ``make test`` (RTL) and ``make measure`` (model, four bursts per rate)
-     - RTL passes (worst -38.6 dB); the model's worst burst at 0.3125 Msym/s gives -36.1 dB, which also passes
+     - RTL passes (worst -39.3 dB of 3 bursts per rate); the model's worst of 4 bursts per rate is -37.9 dB, but over 40 bursts at each of nine rates 2 of 360 bursts of 768 data symbols are above -35 dB (worst -34.1 dB, known issue)
    * - Clipped 10 Msym/s QPSK burst with a -0.002 cycles per symbol carrier offset (``saturated``), and a frequency step of 0.002 cycles per symbol inside a burst (``pll_step``), with the PLL reset at BnTs 0.005. The PLL did not pull in the residual frequency error and slipped, so the codewords failed.
      - medium
      - ``PLL_LOOP`` resets to BnTs 0.01. BnTs 0.005 stays the better setting for low-SNR traffic with a small coarse frequency error.
@@ -199,7 +199,7 @@ the faults below.
      - low
      - The table is built from the mean correlation shape, which includes the term of the neighbouring symbols.
      - ``make measure`` (``--measure-acq timing`` and the EVM bursts)
-     - 0.0046 symbol at 128 symbols, worst model burst -36.1 dB
+     - 0.0049 symbol at 128 symbols over 640 random words; EVM as in the row of the prefilter above
    * - 16APSK at 10 Msym/s, timing phase 0.5, no noise (``apsk_levels_evm``): the first timing-detector outputs after the AGC start mix zero-gain and gained samples in the prefilter window (one output of 66,093 against about 3,000 in tracking), which moves the timing by 0.05 symbol for about 200 symbols and gives -29.6 dB EVM. QPSK at seven rates and both clock offsets (``ver_evm_rates``) shows the same kick.
      - high
      - The detector output is held at zero until symbol s0 + 2, the first whose prefilter window holds only gained samples (`Timing recovery`, section AGC).
@@ -455,3 +455,53 @@ The move of the descriptor queue from flops into one 2P 256x32 macro, and the re
      - A case named in full that the run does not take is reported as a failure.
      - ``run.py --case`` with a unit-bench case name
      - passes
+   * - While the job queue of ``hhb_acq`` is full, ``hhb_tim`` offers the next job with ``m_job_ready`` low. A sample dropped at the burst buffer, or the burst's end marker reaching the head of the marker FIFO, changed the ``OVF`` bit of ``m_job_data`` while ``m_job_valid`` stayed high (hub build with a decoder backlog at 20 Msym/s, soft build with ``m_axis`` held). The status records were right.
+     - medium
+     - ``OVF`` is fixed in the first cycle of the offer and held with the rest of the job until the transfer. A later drop reaches the status through the result record (`Timing recovery`, section Jobs). Every other job and result port was read for fields formed from live state while offered, and none was found.
+     - timing unit-bench case ``front_job_hold`` (fails on the previous design on ``job_stable``), top-level cases of the two traffic patterns (verification chapter)
+     - passes
+   * - A status record begun before a soft reset and accepted 64 or more cycles after the ``CTRL.SOFT_RESET`` write, with ``m_axis_tready`` low. The design finishes the record as the Output chapter (section Resets) states, but the output checker cleared its record counts during the soft reset and then counted the record's word 0, so ``a_record_has_job`` fired.
+     - low
+     - The checker keeps the records begun and not yet sent across the soft reset.
+     - ``out_soft_reset_record`` (hub and soft)
+     - passes
+   * - A push that lands as the entry behind a head that a pop has just moved and that is still being read from the queue macro. The design loads the entry from the staging words as the Control chapter (section Storage) states, but the queue checker's ``a_next_exists`` also required a loaded head.
+     - low
+     - The property requires only that the entry exists. The cover property ``c_next_before_head`` counts the cycles in which the entry behind is loaded and the head is not.
+     - ``ctl_push_behind_head`` (hub and soft)
+     - passes
+   * - The hold rule of the job ports was asserted on the sending side only at the job inputs of ``hhb_tim``, ``hhb_dil`` and ``hhb_out`` and at the answer input of ``hhb_tim``.
+     - low
+     - Receiving-side hold assertions added, so every job and result port except the control unit's is checked at both ends.
+     - ``short_qpsk``, ``back_to_back``, ``throughput``, ``bp_hold_past_20``, ``front_short``, ``dil_stall``
+     - passes
+   * - The Tracking chapter (section Loop bandwidth) promised the pull-in of a 0.002 cycles per symbol step for 16APSK at the reset PLL setting, while its own peak phase error for that step (about 19 degrees) passes the 15 degrees to the decision boundary of the outer ring.
+     - medium
+     - The chapter limits 16APSK to steps up to 0.001 cycles per symbol and states the clipping level and offsets for which the pull-in holds.
+     - none for 16APSK steps (known issue)
+     - open
+   * - The Acquisition chapter (section Fractional timing) met 0.01 symbol from 48-symbol words on 40 bursts, which hold too few of the outliers that random words produce.
+     - low
+     - The table is taken over 640 random words, and the supported range of the 0.01 figure starts at 64 symbols.
+     - ``make measure`` (``--measure-acq timing``)
+     - 0.0088 symbol at 64 symbols, 0.0105 at 48 (known issue)
+   * - The Interface chapter gave the counters the access RC, and every 128-bit unique word was legal, although a word with all symbols equal or a sign change at every symbol gives the differential correlator no timing peak.
+     - low
+     - The counters read "RO, a write clears". The Descriptor section requires a distinct autocorrelation peak and excludes those words.
+     - document change only
+     - closed
+   * - The Decoder chapter (section Cycle budget) promised only 16APSK rate 5/6 at 16 iterations, and said nothing of the other codes, of which 16APSK rate 1/2 at 16 iterations falls behind at 20 Msym/s.
+     - medium
+     - The chapter gives the largest iteration limit that keeps up for every modulation and rate, and states that traffic beyond it drops samples with OVF.
+     - decoder-bench cases ``ldpc_limit_*`` (each table entry at its limit within the cycle budget)
+     - passes
+   * - Noise white over the 80 MHz input folds onto the band through the Farrow interpolator, which has no filter ahead of it, and the Front end chapter did not say which input band is expected.
+     - medium
+     - The Front end chapter (section Response) requires an input band-limited to the carrier and gives the SNR loss of white noise against rf.
+     - ``make measure`` (``--measure-acq band``)
+     - 0.65 dB at rf 1.7, 1.82 dB at rf 2.0 with white noise (known issue)
+   * - The EVM figures named no burst length, while the timing loop pulls in from a zero integral at the start of every burst, so short bursts at 200 ppm can miss -35 dB.
+     - medium
+     - Every EVM figure names its burst length and the symbols it is taken over. The model measures 40 bursts at each of nine rates.
+     - ``make measure`` (EVM lines over nine rates)
+     - 11 of 360 bursts of 384 data symbols above -35 dB (known issue)
