@@ -55,7 +55,7 @@ minutes. Job counts follow `nproc`.
 | `coverage` | line and branch coverage of the RTL over the cases of `test`, and the test plan's cover points |
 | `formal` | SymbiYosys proofs of the queue, the deinterleaver addressing and the decoder's completion bound |
 | `mutants` | the committed mutant table applied one row at a time to a copy of the RTL, each row against its own test |
-| `measure` | EVM and BnTs of the bit-accurate model, the acquisition tables, the timing-loop BnTs grid on the RTL and the PLL bandwidth |
+| `measure` | EVM and BnTs of the bit-accurate model, its EVM over 40 bursts at nine rates, the acquisition tables, the SNR loss against the input band, the timing-loop BnTs grid on the RTL and the PLL bandwidth |
 | `fer` | long FER run of the decoder testbench against the floating-point model |
 | `synth` | Yosys synthesis of the hub build for SG13G2 with the SRAM macros, timed with OpenSTA at 80 MHz (`SYNTH_TOP=<unit>` for one unit) |
 | `pnr` | OpenROAD flow of one hardened block (`BLOCK=<name>`), with KLayout DRC and the figures of the run |
@@ -109,22 +109,26 @@ produced it. Targets are the requirements' figures.
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
-| Recovered-symbol EVM, no noise, 200 ppm, timing loop BnTs 0.01, RTL, worst of 3 bursts (20, 2.5, 0.3125 Msym/s) | at or below -35 dB | -39.3, -40.7, -39.6 dB | `make test` (`measure_timing.py`) |
+| Recovered-symbol EVM, no noise, 200 ppm, timing loop BnTs 0.01, RTL, worst of 3 bursts per rate of 768 QPSK data symbols after a 32-symbol unique word, taken over those symbols (20, 2.5, 0.3125 Msym/s) | at or below -35 dB | -39.3, -40.7, -39.6 dB | `make test` (`measure_timing.py`) |
 | Timing-loop BnTs, programmed 0.01, damping 0.707, RTL (20, 2.5, 0.3125 Msym/s) | within 10 % | -3.1, -1.4, -3.2 % | `make test` (`measure_timing.py`) |
 | Timing-loop BnTs, programmed 0.02, damping 0.5, RTL (20, 2.5, 0.3125 Msym/s) | within 10 % | -3.1, +1.5, -3.0 % | `make test` (`measure_timing.py`) |
 | Timing-loop BnTs over BnTs 0.002, 0.01, 0.02 and damping 0.5, 0.707, 1.0, RTL, rate pattern stepping every ceil(6 / BnTs) symbols, 28,000 symbols per setting | within 10 % | 20 Msym/s -2.8 to -6.4 %; 2.5 Msym/s -0.9 to -5.6 % at BnTs 0.01 and 0.02, -7.6, -9.7 and -10.8 % at BnTs 0.002 (damping 0.5, 0.707, 1.0, the last a known issue); 0.3125 Msym/s -4.6 to -7.3 % at BnTs 0.002 and -1.7 to +3.0 % at 0.01 and 0.02 | `make measure` (`measure_timing.py`, run one rate at a time) |
 | PLL noise bandwidth, bit-accurate model, reset setting (BnTs 0.01) and BnTs 0.05 | within 10 % | 0.00997 (-0.3 %) and 0.05021 (+0.4 %) | `make measure` (`measure_pll.py`) |
-| Recovered-symbol EVM at the top level, QPSK, no noise, +/-200 ppm, seven rates from 0.3125 to 20 Msym/s, 14 bursts | at or below -35 dB | every burst passes | `make test` (`ver_evm_rates`) |
+| Recovered-symbol EVM at the top level, QPSK, no noise, +/-200 ppm, seven rates from 0.3125 to 20 Msym/s, 14 bursts of 384 data symbols and three 2-symbol pilot blocks after a 64-symbol unique word, taken over the 390 symbols after the word | at or below -35 dB | every burst passes | `make test` (`ver_evm_rates`) |
 | Interpolation ratio 200 ppm beyond both ends of the rate plan, mu wrapping about three times a burst, RTL (20, 2.5 Msym/s below 1; 0.3125 Msym/s above 2) | EVM at or below -35 dB, mean timing error from symbol 400 at most 0.01 symbol | -41.5, -42.8, -37.0 dB; 0.0045, 0.0030, 0.0028 symbol | `make test` (`measure_timing.py`) |
 | Top-level bursts at 0.3125 Msym/s, ratio above 2, and 20 Msym/s, ratio below 1, at 200 and 900 ppm | EVM at or below -35 dB at 200 ppm | -45.2 and -46.5 dB at 200 ppm; -33.9 and -32.6 dB at 900 ppm (known issues, loop pull-in) | `make regress` (`farrow_*`) |
-| Recovered-symbol EVM, same conditions, bit-accurate model, worst of 4 bursts, 32 and 600 LSB rms | at or below -35 dB | -38.6, -39.6, -37.9 dB and -40.1, -39.9, -38.0 dB | `make measure` |
+| Recovered-symbol EVM, same conditions, bit-accurate model, worst of 4 bursts per rate of 768 data symbols after a 32-symbol word, 32 and 600 LSB rms | at or below -35 dB | -38.6, -39.6, -37.9 dB and -40.1, -39.9, -38.0 dB | `make measure` |
+| Recovered-symbol EVM, bit-accurate model, no noise, 200 ppm, 40 bursts at each of 20, 10, 7, 5, 2.5, 1.25, 0.625, 0.47 and 0.3125 Msym/s: 768 data symbols after a 32-symbol word; 384 after a 64-symbol word | at or below -35 dB | 2 of 360 above, worst -34.1 dB at 7 Msym/s; 11 of 360 above, worst -32.0 dB (known issue) | `make measure` |
 | Timing-loop BnTs, bit-accurate model, 2,000 ppm rate step, 32 and 600 LSB rms | within 10 % | -8.1, -8.3, -7.2 % and -7.9, -8.1, -6.9 % | `make measure` |
 | Required Es/N0 at FER 1e-2, QPSK 1/2, Z = 128, RTL against floating-point model, 2,000 bursts per point | within 0.3 dB | 1.73 dB against 1.71 dB, 0.02 dB (measured in an earlier revision; the decoder changes since, the group module and the narrower job record, leave every decoder case bit exact) | `make fer` |
 | The same at 200 bursts per point | within 0.3 dB | 1.75 dB against 1.68 dB, 0.07 dB | `make test` (`fer.py --bursts 200`) |
 | Decoder cycles per codeword, 16APSK 5/6, every codeword at 16 iterations (Z = 32, 64, 128) | at most 768, 1,536, 3,072 | 538, 1,058, 2,075 | `make test` (`ldpc_rate56_*`) |
+| Decoder cycles per codeword at the iteration limits of the decoder chapter's throughput table, every codeword at the limit: 16APSK 13, 16, 19, 21 (rates 1/2 to 5/6, Z = 32); 16APSK 13 and 21 (rates 1/2, 5/6, Z = 128); 8PSK 18, 22, 26, 29 (Z = 32); QPSK 29 (rate 1/2, Z = 32) | at most 768; 3,072; 1,024; 1,536 | 679, 683, 700, 693; 2,638, 2,680; 919, 922, 941, 941; 1,447 (codewords loaded back to back, not at the deinterleaver's pace) | `make test` (`ldpc_limit_*`) |
 | Holding `m_axis` low with back-to-back bursts (20, 2.5, 0.3125 Msym/s) | no sample lost inside the bound of the output chapter; OVF and record flags as specified past it | 1,024, 8,192 and 32,768 clocks held without loss; past the bound at 20 and 2.5 Msym/s sticky OVF, OVF records as specified, later bursts bit exact | `make test` (`bp_hold_*_20`, `bp_hold_inside_2_5`), `make regress` (`bp_hold_inside_0_3125`, `bp_hold_past_2_5`) |
 | Back-to-back one-codeword 16APSK bursts at 20 Msym/s, 128-symbol unique word, 8-symbol guard | no overflow | pass 2 at 699 interpolants in 791 clocks, buffer peak 390 of 1,024 samples | `make test` (`throughput`) |
 | The same with a 64-symbol search window | no overflow | 1,091 interpolants in 1,233 clocks, peak 523 | `make regress` (`throughput_search64`) |
+| Fractional timing of the unique-word search, no noise, bit-accurate model, 2.5 Msym/s, a random word per burst, 640 bursts per length (48, 64, 128 symbols) | 0.01 symbol rms | 0.0105, 0.0088, 0.0049 symbol (48 symbols a known issue) | `make measure` |
+| SNR estimate against an ideal matched filter, Es/N0 10 dB, 128-symbol words, bit-accurate model, rf 1.0, 1.7, 2.0 | reported | 0.12, 0.65, 1.82 dB lower with noise white over 80 MHz; 0.09 to 0.16 dB with noise band-limited to the carrier | `make measure` (`--measure-acq band`) |
 | `UW_THR` per word length 8, 16, 32, 64, 128, no false detection at 0 and 12 dB Es/N0 in 80 bursts | reported | 0.90, 0.70, 0.55, 0.35, 0.30 (misses in the acquisition chapter) | `make measure` |
 | Front-end chain ripple and alias rejection, every R and HB | contribution below -50 dB | worst -60.8 dB | `make test` (`check_frontend_response.py`) |
 | Bit-exact cases, unit benches, code and table checks | all pass | 9 generated tables match their generators; 87 top-level, decoder-bench and code-check runs pass; 12 timing and acquisition and 4 deinterleaver unit-bench runs pass; `measure_timing.py` 14 pass, no known issue | `make test` |
@@ -149,9 +153,14 @@ produced it. Targets are the requirements' figures.
 | Routing at macros | The router of `hhb_dil` starts with about 8,500 to 11,000 violations, because the macro placer aligns only 7 of the 264 pins of each macro to the routing tracks; the first attempt cleared them all in five passes. `hhb_rsmp` overflowed on Metal4 and Metal5 beside its two 2P macros with a 20 um halo; the halo is one value for every block. |
 | Netlist simulation | `make gls` passes on the synthesized netlists of the layout runs of `hhb_ctl`, `hhb_dil`, `hhb_rsmp`, `hhb_ldpc_group`, `hhb_tim_filter` and `hhb_trk`; `hhb_out` and `hhb_acq_corr_taps` passed only on netlists of the flow's synthesis step. The rests of `hhb_tim` and `hhb_acq` and of the decoder have no netlist run, because a parent's netlist holds its children as black boxes. Stream data outputs are checked for X only while their valid is high, the decoder group's slot outputs only while their slot holds a codeword, and the timing filter's data only on the beats that `hhb_tim` reads, because data registers are not reset. |
 | Timing-loop BnTs 0.002, damping 1.0, at 2.5 Msym/s | -10.8 % (`make measure`). A double-precision recovery reads the same as the RTL pair by pair on these bursts, which points at the data of this rate's bursts rather than the loop. Not measured with more pairs. |
-| Fractional timing of unique words shorter than 48 symbols | 0.013 symbol rms at 32 symbols, 0.023 at 16 and 0.068 at 8 with no noise, against 0.01 (`make measure`, acquisition timing table). The correlation maximum of the sent waveform is itself more than 0.01 symbol off at 24 symbols or fewer. A bias table per word is not built. |
+| Fractional timing of unique words shorter than 64 symbols | 0.0105 symbol rms at 48 symbols (6.7 % of bursts beyond 0.02 symbol, largest 0.048), 0.015 at 32, 0.029 at 16 and 0.064 at 8 with no noise, against 0.01 (`make measure`, acquisition timing table over 640 random words). The correlation maximum of the sent waveform is itself more than 0.01 symbol off at 24 symbols or fewer, and the cross terms of the word's own pattern put a few words of every length several times the RMS error off. A bias table per word is not built. |
 | Short unique words | No threshold keeps random symbols out of 8-symbol words and still finds most of them: at `UW_THR` 0.90, 57.5 % are missed at 12 dB and all at 0 dB. At 16 symbols, 0.70 misses 95 % at 0 dB (`make measure`, acquisition threshold table). At 12 dB Es/N0, 16-symbol words leave 2.5 % of bursts above 0.004 cycles per symbol of coarse frequency error. |
 | 8PSK frequency step (case `ver_pll_step_8psk`, known issue) | 8PSK rate 3/4 at 18 dB loses its codeword after a step of 0.002 cycles per symbol at the reset PLL BnTs of 0.01, because the peak phase error of the step response (about 19 degrees) comes close to the decision boundary. |
+| 16APSK frequency step | At the reset PLL BnTs of 0.01, 16APSK slips on a frequency step of 0.002 cycles per symbol, with or without pilots, because the peak phase error of the step response (about 19 degrees) passes the 15 degrees to the decision boundary of the outer ring. The tracking chapter (section Loop bandwidth) supports 16APSK steps up to 0.001 cycles per symbol. No case runs a 16APSK frequency step. |
+| EVM of short bursts at 200 ppm | On the bit-accurate model 11 of 360 bursts of 384 data symbols after a 64-symbol word are above -35 dB (worst -32.0 dB at 7 Msym/s), and 2 of 360 bursts of 768 symbols after a 32-symbol word (worst -34.1 dB), against -35 dB at every rate (`make measure`). The timing loop pulls in from a zero integral and from the unique word's timing, which some words put 0.02 symbol or more off, so the error sits in the first 100 or so data symbols. |
+| Input noise outside the carrier | The input must be band-limited to the carrier (front-end chapter, section Response). No filter precedes the Farrow interpolator, so noise white over the 80 MHz input folds onto the band and lowers the SNR by 0.65 dB at rf 1.7 and 1.82 dB at rf 2.0 (`make measure`). |
+| Decoder throughput beyond the cycle budget | At 20 Msym/s the decoder keeps up only within the iteration limits of the decoder chapter (section Cycle budget), for example 13 for 16APSK rate 1/2, and the budget does not bound traffic that mixes lifting sizes. Traffic beyond them drops samples at the burst buffer with OVF. The `ldpc_limit_*` cases load codewords back to back, not at the deinterleaver's pace, so they do not use the budget's load allowance. |
+| Clipped input at large carrier offsets | The PLL pull-in on clipped QPSK bursts is specified up to 2,800 LSB rms at carrier offsets up to 0.05 cycles per symbol, but the clipped cases (`saturated`, `ver_saturated`) keep their offsets within 0.003 cycles per symbol. |
 | Queue load latency | Entries behind the head are read from a 32-bit macro one word per cycle, so chained late pops delay each later descriptor by 10 cycles per load, and one pushed ahead of the counter can still be popped late (`Control`, section Storage). |
 | AGC bandwidth | The AGC delay correction holds the bandwidth within 3 % up to AGC BnTs 0.03 in the generator's loop model. No make target measures it, and the supported AGC range ends at 0.03. |
 | `make synth` before placement | Timed with an ideal clock and no wires, without hold, fast corner or reset timing. The worst path (+1.85 ns) runs from the job record's word length through the estimator's lag sum in `hhb_acq`. Synthesized alone, `hhb_acq_est` misses its 3.75 ns port budget by 0.61 ns on the same path, so a split of `hhb_acq` must keep the estimator with the register that drives it. |
