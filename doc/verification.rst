@@ -319,6 +319,9 @@ Plusargs are ``vec`` (vector folder), ``test`` (name on the result line),
 which an extra beat still fails the test, default 2,000), ``ready_pct``
 (probability of ``m_axis_tready`` in percent, default 100), ``stall_every`` and
 ``stall_len`` (a stall of ``stall_len`` cycles every ``stall_every`` cycles),
+``stall_min`` (each stall then lasts a random number of cycles from
+``stall_min`` to ``stall_len``), ``stall_end`` (no stall starts from this
+cycle on, 0 for none),
 ``hold_at`` and ``hold_for`` (ready held low for ``hold_for`` cycles from
 cycle ``hold_at``), ``seed``, ``random_init`` (1 fails the test unless
 Verilator was started with ``+verilator+rand+reset+2``), ``dump`` (1 writes every observed transfer to
@@ -440,7 +443,10 @@ without start samples leave g symbol periods between them. ``step_symbol``,
 ``phase_step`` (radians) and ``freq_step`` (cycles per symbol) add a carrier
 step from that symbol time on. ``air_uw`` (hexadecimal) sends another unique
 word than the descriptor holds, and ``same_as`` (a tag) sends the symbols of
-an earlier burst of the same format again. The noise of a burst covers its
+an earlier burst of the same format again. ``wrong_bits`` (a fraction) sends
+that share of the coded bits of every codeword inverted, at positions drawn
+from the case seed, so that its codewords fail and run to the iteration limit
+without noise. The noise of a burst covers its
 whole pulse span unless ``noise_window`` is ``len`` (for the case or the
 burst), which limits it to the burst's ``LEN`` samples. A slow burst's noise per input sample is far
 above that of a fast one, so without the window it would bury the first

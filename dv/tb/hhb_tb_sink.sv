@@ -12,6 +12,8 @@ module hhb_tb_sink (
   integer ready_pct;
   integer stall_every;
   integer stall_len;
+  integer stall_min;
+  integer stall_end;
   integer hold_at;
   integer hold_for;
   integer seed;
@@ -23,6 +25,8 @@ module hhb_tb_sink (
     if (!$value$plusargs("ready_pct=%d", ready_pct)) ready_pct = 100;
     if (!$value$plusargs("stall_every=%d", stall_every)) stall_every = 0;
     if (!$value$plusargs("stall_len=%d", stall_len)) stall_len = 0;
+    if (!$value$plusargs("stall_min=%d", stall_min)) stall_min = stall_len;
+    if (!$value$plusargs("stall_end=%d", stall_end)) stall_end = 0;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     if (!$value$plusargs("hold_at=%d", hold_at)) hold_at = 0;
     if (!$value$plusargs("hold_for=%d", hold_for)) hold_for = 0;
@@ -35,7 +39,10 @@ module hhb_tb_sink (
   // random ready with periodic stalls and one long hold
   always @(posedge clk) begin
     cycle = cycle + 1;
-    if (stall_every > 0 && cycle % stall_every == 0) stall_left = stall_len;
+    if (stall_every > 0 && cycle % stall_every == 0 && (stall_end == 0 || cycle < stall_end)) begin
+      stall_left = (stall_min < stall_len) ? stall_min + $urandom % (stall_len - stall_min + 1)
+                                           : stall_len;
+    end
     draw = $urandom % 100;
     if (rst_n !== 1'b1) begin
       tready <= 1'b0;

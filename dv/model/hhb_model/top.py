@@ -24,7 +24,7 @@ BURST_DEFAULTS = {
     "symbol_rate": 2.5e6, "cic_r": 4, "hb": 2, "step": 1 << 22, "mod": 0, "rate": 0,
     "zsel": 2, "depth": 3, "uw_len": 63, "search": 31, "ncw": 1, "pilot_np": 256,
     "pilot_lp": 4, "uw_thr": 0, "lead": 8, "amplitude": 400.0, "freq": 0.0, "phase": 0.0,
-    "ppm": 0.0, "timing": 0.0, "esn0_db": None, "push_at": None,
+    "ppm": 0.0, "timing": 0.0, "esn0_db": None, "push_at": None, "wrong_bits": 0.0,
 }
 
 
@@ -91,7 +91,7 @@ def on_air(burst, regs, rng):
     job = fx_ctl.make_job(burst, regs, False)
     z = codes.Z_OF_ZSEL[burst["zsel"]]
     infos = tx.random_info(rng, burst["rate"], z, burst["ncw"])
-    symbols = tx.frame(job, tx.data_symbols(job, infos))
+    symbols = tx.frame(job, tx.data_symbols(job, infos, burst["wrong_bits"], rng))
     sps = SAMPLE_RATE / burst["symbol_rate"]
     centre = burst["start"] + burst["lead"] * sps
     air = channel.Burst(symbols, burst["symbol_rate"], int(round(centre)),

@@ -56,8 +56,12 @@ def random_info(rng, rate, z, count):
     return [rng.integers(0, 2, k).astype(np.uint8) for _ in range(count)]
 
 
-def data_symbols(job, infos):
-    """Data symbols of a burst from the information bits of its codewords."""
+def data_symbols(job, infos, wrong=0.0, rng=None):
+    """Data symbols of a burst from the information bits of its codewords.
+
+    A fraction ``wrong`` of the coded bits of every codeword, drawn from ``rng``,
+    is sent inverted.
+    """
     rate, z, mod = job["rate"], codes.Z_OF_ZSEL[job["zsel"]], job["mod"]
     m = bits_per_symbol(mod)
     n, _k = codes.code_size(rate, z)
@@ -66,6 +70,9 @@ def data_symbols(job, infos):
     symbols = []
     for info in infos:
         word = codes.encode(info, rate, z)
+        if wrong:
+            word = word.copy()
+            word[rng.choice(n, int(round(wrong * n)), replace=False)] ^= 1
         sent = word[order].reshape(-1, m)
         labels = sum(sent[:, i].astype(int) << (m - 1 - i) for i in range(m))
         symbols.append(points[labels])
