@@ -1747,7 +1747,10 @@ The results below come from one run of ``make mutants`` with the default four
 jobs on an 8-core machine shared with other builds, which took 7 min 51 s and
 ended with ``28 passed, 0 failed`` and M09 and M29 waived. Of the 30 rows, 25
 are killed by their test, M02, M16 and M32 are proved equivalent, and M09 and
-M29 are waived.
+M29 are waived. M29 has since been given the test ``decoder_backlog_20``. That
+row alone was run (``dv/mutants/run.py --rows M29``) on the tree whose timing
+unit holds the OVF bit of an offered job, and it was killed. ``make mutants``
+was not run again, so M09 is now the only waived row.
 
 .. list-table::
    :header-rows: 1
@@ -1885,8 +1888,8 @@ M29 are waived.
    * - M29
      - out
      - control
-     - ``waived``
-     - waived
+     - ``decoder_backlog_20:verilator:hub``
+     - killed, bound checker (``a_ovf_from_record``), row run alone
    * - M30
      - tim
      - control
@@ -1938,10 +1941,15 @@ Short notes on the rows that needed more than the first case:
   the term, which the frequency estimate absorbs unless the burst is weak.
   ``front_estimates`` on the acquisition bench holds bursts of 4 to 12 LSB rms
   with frequency offsets near 4 % of the symbol rate, where it shows.
-* M29 keeps the OVF flag of the timing result out of the status record. The
-  flag is set only by a sample dropped at the burst buffer, and the content of
-  such a burst depends on cycle timing, so no bit-exact case can hold one. It
-  is waived.
+* M29 keeps the OVF flag of the timing result out of the status record, so a
+  burst shows OVF only when its job carries it. ``bp_hold_past_20`` does not
+  kill it in either build, because each of its bursts with OVF had lost a
+  sample before ``hhb_tim`` passed its job on. In ``decoder_backlog_20`` the
+  last burst starts to lose samples while its job waits on the job port, and
+  the job keeps the OVF bit of its first offered cycle (`Timing recovery`,
+  section Jobs), so that burst's OVF comes from the result record alone. The
+  output checker flags the missing flag, and the case also requires one record
+  with OVF.
 
 Runs
 ----
