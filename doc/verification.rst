@@ -732,10 +732,10 @@ back, and the other top-level cases leave one idle cycle between transfers
      - the same at 2.5 Msym/s with 16APSK rate 1/2 at Z = 128 and 20 dB, nine bursts with ``m_axis`` held for 160,000 cycles from the second, against 138,240 and 89,088 cycles for a certain drop in the hub and soft builds (two decoder codewords at Z = 128), then two bursts about 90,000 samples after the hold
    * - ``decoder_backlog_20``
      - hub
-     - ten back-to-back 16APSK bursts at 20 Msym/s and the 8-symbol guard, Z = 128, 32, 64, 32, 128, 64, 64, 32, 32, 128 at rates 1/2, 3/4, 2/3, 2/3, 1/2, 3/4, 5/6, 5/6, 1/2, 5/6 with 2, 1, 2, 3, 1, 1, 3, 1, 2 and 3 codewords, every other burst from the first with 12 % of its coded bits inverted at 20 dB, so its codewords run to the limit of 16, the others at 14 dB, where they decode in 2 to 4 iterations. The rate-1/2 codewords outrun the decoder and the backlog reaches the burst buffer, so the job of the last burst waits on the job port of ``hhb_tim`` while its samples are dropped. It must carry ``OVF`` from the result record alone, every record without ``OVF`` matches the model, and two bursts after the chain has drained match it as well
+     - ten back-to-back 16APSK bursts at 20 Msym/s and the 8-symbol guard, Z = 128, 32, 64, 32, 128, 64, 64, 32, 32, 128 at rates 1/2, 3/4, 2/3, 2/3, 1/2, 3/4, 5/6, 5/6, 1/2, 5/6 with 2, 1, 2, 3, 1, 1, 3, 1, 2 and 3 codewords, every other burst from the first with 12 % of its coded bits inverted at 20 dB, so its codewords run to the limit of 16, the others at 14 dB, where they decode in 2 to 4 iterations. The rate-1/2 codewords outrun the decoder and the backlog reaches the burst buffer, so the job of the last burst waits on the job port of ``hhb_tim`` while its samples are dropped. At least one record must carry ``OVF`` (that of the last burst, whose flag then comes from the result record alone), every record without ``OVF`` must match the model, and so must two bursts after the chain has drained. The model's decoded streams must run the inverted bursts to the limit and decode the others
    * - ``bp_hold_repeat_20``
      - soft
-     - 16 back-to-back bursts of one or two codewords at 20 Msym/s, QPSK to 16APSK, Z = 32 or 64, with ``m_axis_tready`` low for 2,000 to 16,000 cycles in every 20,000 (about every four bursts), which holds a job on the job port of ``hhb_tim`` while its burst overflows the buffer, then two bursts after the last stall. The records are judged as in ``bp_hold_past_20``, but no ``OVF`` is required, because these holds lie between the two bounds of `Output` (section Holding m_axis)
+     - 16 back-to-back bursts of one or two codewords at 20 Msym/s, QPSK to 16APSK, Z = 32 or 64, with ``m_axis_tready`` low for 2,000 to 16,000 cycles in every 20,000 (about every four bursts), which holds a job on the job port of ``hhb_tim`` while its burst overflows the buffer, then two bursts after the last stall. The records are judged as in ``bp_hold_past_20``, but no ``OVF`` is required, because `Output` (section Holding m_axis) makes a drop certain only for bursts that each hold more than 1,024 buffered samples
    * - ``random_init``
      - hub
      - ``short_qpsk`` with every flop random before ``rst_n`` (``+verilator+rand+reset+2``, seed 11, given in the case's ``sim_args``)
