@@ -333,6 +333,9 @@ Plusargs are ``vec`` (vector folder), ``test`` (name on the result line),
 which an extra beat still fails the test, default 2,000), ``ready_pct``
 (probability of ``m_axis_tready`` in percent, default 100), ``stall_every`` and
 ``stall_len`` (a stall of ``stall_len`` cycles every ``stall_every`` cycles),
+``stall_min`` (each stall then lasts a random number of cycles from
+``stall_min`` to ``stall_len``), ``stall_end`` (no stall starts from this
+cycle on, 0 for none),
 ``hold_at`` and ``hold_for`` (ready held low for ``hold_for`` cycles from
 cycle ``hold_at``), ``soft_release`` and ``soft_holds`` (ready held low from
 the start and again after the last word of each record, for ``soft_holds``
@@ -457,7 +460,10 @@ without start samples leave g symbol periods between them. ``step_symbol``,
 ``phase_step`` (radians) and ``freq_step`` (cycles per symbol) add a carrier
 step from that symbol time on. ``air_uw`` (hexadecimal) sends another unique
 word than the descriptor holds, and ``same_as`` (a tag) sends the symbols of
-an earlier burst of the same format again. The noise of a burst covers its
+an earlier burst of the same format again. ``wrong_bits`` (a fraction) sends
+that share of the coded bits of every codeword inverted, at positions drawn
+from the case seed, so that its codewords fail and run to the iteration limit
+without noise. The noise of a burst covers its
 whole pulse span unless ``noise_window`` is ``len`` (for the case or the
 burst), which limits it to the burst's ``LEN`` samples. A slow burst's noise per input sample is far
 above that of a fast one, so without the window it would bury the first
@@ -747,6 +753,12 @@ back, and the other top-level cases leave one idle cycle between transfers
    * - ``bp_hold_past_2_5``
      - hub, soft
      - the same at 2.5 Msym/s with 16APSK rate 1/2 at Z = 128 and 20 dB, nine bursts with ``m_axis`` held for 160,000 cycles from the second, against 138,240 and 89,088 cycles for a certain drop in the hub and soft builds (two decoder codewords at Z = 128), then two bursts about 90,000 samples after the hold
+   * - ``decoder_backlog_20``
+     - hub
+     - ten back-to-back 16APSK bursts at 20 Msym/s and the 8-symbol guard, Z = 128, 32, 64, 32, 128, 64, 64, 32, 32, 128 at rates 1/2, 3/4, 2/3, 2/3, 1/2, 3/4, 5/6, 5/6, 1/2, 5/6 with 2, 1, 2, 3, 1, 1, 3, 1, 2 and 3 codewords, every other burst from the first with 12 % of its coded bits inverted at 20 dB, so its codewords run to the limit of 16, the others at 14 dB, where they decode in 2 to 4 iterations. The rate-1/2 codewords outrun the decoder and the backlog reaches the burst buffer, so the job of the last burst waits on the job port of ``hhb_tim`` while its samples are dropped. At least one record must carry ``OVF`` (that of the last burst, whose flag then comes from the result record alone), every record without ``OVF`` must match the model, and so must two bursts after the chain has drained. The model's decoded streams must run the inverted bursts to the limit and decode the others
+   * - ``bp_hold_repeat_20``
+     - soft
+     - 16 back-to-back bursts of one or two codewords at 20 Msym/s, QPSK to 16APSK, Z = 32 or 64, with ``m_axis_tready`` low for 2,000 to 16,000 cycles in every 20,000 (about every four bursts), which holds a job on the job port of ``hhb_tim`` while its burst overflows the buffer, then two bursts after the last stall. The records are judged as in ``bp_hold_past_20``, but no ``OVF`` is required, because `Output` (section Holding m_axis) makes a drop certain only for bursts that each hold more than 1,024 buffered samples
    * - ``random_init``
      - hub
      - ``short_qpsk`` with every flop random before ``rst_n`` (``+verilator+rand+reset+2``, seed 11, given in the case's ``sim_args``)
@@ -1766,7 +1778,10 @@ The results below come from one run of ``make mutants`` with the default four
 jobs on an 8-core machine shared with other builds, which took 7 min 51 s and
 ended with ``28 passed, 0 failed`` and M09 and M29 waived. Of the 30 rows, 25
 are killed by their test, M02, M16 and M32 are proved equivalent, and M09 and
-M29 are waived.
+M29 are waived. M29 has since been given the test ``decoder_backlog_20``. That
+row alone was run (``dv/mutants/run.py --rows M29``) on the tree whose timing
+unit holds the OVF bit of an offered job, and it was killed. ``make mutants``
+was not run again, so M09 is now the only waived row.
 
 .. list-table::
    :header-rows: 1
@@ -1904,8 +1919,8 @@ M29 are waived.
    * - M29
      - out
      - control
-     - ``waived``
-     - waived
+     - ``decoder_backlog_20:verilator:hub``
+     - killed, bound checker (``a_ovf_from_record``), row run alone
    * - M30
      - tim
      - control
@@ -1957,10 +1972,15 @@ Short notes on the rows that needed more than the first case:
   the term, which the frequency estimate absorbs unless the burst is weak.
   ``front_estimates`` on the acquisition bench holds bursts of 4 to 12 LSB rms
   with frequency offsets near 4 % of the symbol rate, where it shows.
-* M29 keeps the OVF flag of the timing result out of the status record. The
-  flag is set only by a sample dropped at the burst buffer, and the content of
-  such a burst depends on cycle timing, so no bit-exact case can hold one. It
-  is waived.
+* M29 keeps the OVF flag of the timing result out of the status record, so a
+  burst shows OVF only when its job carries it. ``bp_hold_past_20`` does not
+  kill it in either build, because each of its bursts with OVF had lost a
+  sample before ``hhb_tim`` passed its job on. In ``decoder_backlog_20`` the
+  last burst starts to lose samples while its job waits on the job port, and
+  the job keeps the OVF bit of its first offered cycle (`Timing recovery`,
+  section Jobs), so that burst's OVF comes from the result record alone. The
+  output checker flags the missing flag, and the case also requires one record
+  with OVF.
 
 Runs
 ----
