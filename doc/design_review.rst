@@ -458,7 +458,7 @@ The move of the descriptor queue from flops into one 2P 256x32 macro, and the re
    * - While the job queue of ``hhb_acq`` is full, ``hhb_tim`` offers the next job with ``m_job_ready`` low. A sample dropped at the burst buffer, or the burst's end marker reaching the head of the marker FIFO, changed the ``OVF`` bit of ``m_job_data`` while ``m_job_valid`` stayed high (hub build with a decoder backlog at 20 Msym/s, soft build with ``m_axis`` held). The status records were right.
      - medium
      - ``OVF`` is fixed in the first cycle of the offer and held with the rest of the job until the transfer. A later drop reaches the status through the result record (`Timing recovery`, section Jobs). Every other job and result port was read for fields formed from live state while offered, and none was found.
-     - timing unit-bench case ``front_job_hold`` (fails on the previous design on ``job_stable``), top-level cases of the two traffic patterns (verification chapter)
+     - timing unit-bench case ``front_job_hold``, top-level cases ``decoder_backlog_20`` (hub) and ``bp_hold_repeat_20`` (soft), each of which fails on the previous design on ``job_stable``
      - passes
    * - A status record begun before a soft reset and accepted 64 or more cycles after the ``CTRL.SOFT_RESET`` write, with ``m_axis_tready`` low. The design finishes the record as the Output chapter (section Resets) states, but the output checker cleared its record counts during the soft reset and then counted the record's word 0, so ``a_record_has_job`` fired.
      - low
@@ -505,3 +505,8 @@ The move of the descriptor queue from flops into one 2P 256x32 macro, and the re
      - Every EVM figure names its burst length and the symbols it is taken over. The model measures 40 bursts at each of nine rates.
      - ``make measure`` (EVM lines over nine rates)
      - 11 of 360 bursts of 384 data symbols above -35 dB (known issue)
+   * - Mutant M29 (the status record's OVF flag, ``||`` changed to ``&&``) was waived because no bit-exact case was thought to hold a dropped sample, although ``bp_hold_past_20`` drops samples and a decoder backlog at 20 Msym/s drops samples after the timing unit has passed the job.
+     - low
+     - The row names ``decoder_backlog_20``, whose OVF of one burst comes from the timing unit's result record alone. ``bp_hold_past_20`` does not kill it, because every burst with OVF there already has the flag in its job.
+     - ``make mutants`` (row M29)
+     - killed

@@ -125,6 +125,8 @@ produced it. Targets are the requirements' figures.
 | Decoder cycles per codeword, 16APSK 5/6, every codeword at 16 iterations (Z = 32, 64, 128) | at most 768, 1,536, 3,072 | 538, 1,058, 2,075 | `make test` (`ldpc_rate56_*`) |
 | Decoder cycles per codeword at the iteration limits of the decoder chapter's throughput table, every codeword at the limit: 16APSK 13, 16, 19, 21 (rates 1/2 to 5/6, Z = 32); 16APSK 13 and 21 (rates 1/2, 5/6, Z = 128); 8PSK 18, 22, 26, 29 (Z = 32); QPSK 29 (rate 1/2, Z = 32) | at most 768; 3,072; 1,024; 1,536 | 679, 683, 700, 693; 2,638, 2,680; 919, 922, 941, 941; 1,447 (codewords loaded back to back, not at the deinterleaver's pace) | `make test` (`ldpc_limit_*`) |
 | Holding `m_axis` low with back-to-back bursts (20, 2.5, 0.3125 Msym/s) | no sample lost inside the bound of the output chapter; OVF and record flags as specified past it | 1,024, 8,192 and 32,768 clocks held without loss; past the bound at 20 and 2.5 Msym/s sticky OVF, OVF records as specified, later bursts bit exact | `make test` (`bp_hold_*_20`, `bp_hold_inside_2_5`), `make regress` (`bp_hold_inside_0_3125`, `bp_hold_past_2_5`) |
+| Soft build, 16 mixed bursts at 20 Msym/s with `m_axis` held for 2,000 to 16,000 clocks in every 20,000 | every job held while offered, records as specified | pass | `make test` (`bp_hold_repeat_20`) |
+| Hub build, ten 16APSK bursts back to back at 20 Msym/s, every other one with 12 % of its coded bits inverted so its codewords run to the limit, the decoder backlog reaching the burst buffer | every job held while offered, OVF in at least one record, later bursts bit exact | pass, one burst's OVF from the timing unit's result record alone | `make test` (`decoder_backlog_20`) |
 | Back-to-back one-codeword 16APSK bursts at 20 Msym/s, 128-symbol unique word, 8-symbol guard | no overflow | pass 2 at 699 interpolants in 791 clocks, buffer peak 390 of 1,024 samples | `make test` (`throughput`) |
 | The same with a 64-symbol search window | no overflow | 1,091 interpolants in 1,233 clocks, peak 523 | `make regress` (`throughput_search64`) |
 | Fractional timing of the unique-word search, no noise, bit-accurate model, 2.5 Msym/s, a random word per burst, 640 bursts per length (48, 64, 128 symbols) | 0.01 symbol rms | 0.0105, 0.0088, 0.0049 symbol (48 symbols a known issue) | `make measure` |
@@ -171,7 +173,7 @@ produced it. Targets are the requirements' figures.
 | Start refused after an R = 1 burst | A job offered with the first sample after an R = 1 burst that ends by its length is refused while the shadow copy still finishes an earlier burst, because that end is not known a cycle ahead (front-end chapter). No case reaches it. |
 | EVM at 900 ppm (`farrow_above_two`, `farrow_below_one`, known issues) | -33.9 and -32.6 dB, because the loop pulls in from a zero integral over the first 250 to 350 symbols; the double-precision loop gives the same. The requirement's figure is at 200 ppm, where both pass. |
 | Demapper widths | The demapper's narrowed widths rest on a range analysis over every `RING` value and on range checks in the model; no case drives a saturated symbol with `RING` near zero. |
-| Mutants waived | M09 (busy flag after reset, ignored by both callers; its induction proof did not conclude) and M29 (OVF of a dropped sample, which no bit-exact case can hold). |
+| Mutants waived | M09 (busy flag after reset, ignored by both callers; its induction proof did not conclude in 20 minutes). |
 | Soft build coverage of the sweeps | The modcod sweeps run in the hub build; the soft build runs the `ver_*` cases, `carrier_offsets`, `trunc_burst` and the older top-level cases. |
 | Icarus speed | Icarus runs the whole top level at a few hundred cycles per second, so `make test` runs `short_qpsk`, `ldpc_short`, `front_short` and `dil_stall` in Icarus, and `make regress` the other Icarus runs. |
 | CI time | `.ci/run` was timed on a shared 8-core machine only (55 min 27 s with up to seven layout runs beside it, 4,959 CPU seconds, against 3,030 CPU seconds two revisions before, when two cores took 57 min 43 s). Its two-core time was not measured on this revision and is at risk of the 60-minute limit. |
