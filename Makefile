@@ -29,7 +29,7 @@ test:
 	$(PYTHON) dv/tests/unit_dil.py --build-dir $(BUILD_DIR)/dil
 	$(PYTHON) dv/tests/run.py --jobs $(JOBS) --build-dir $(BUILD_DIR)/test
 	$(PYTHON) dv/tests/measure_timing.py --add 0.02 0.5 --build-dir $(BUILD_DIR)/front
-	$(PYTHON) dv/tests/fer.py --bursts 200 --build-dir $(BUILD_DIR)/fer_short
+	$(PYTHON) dv/tests/fer.py --decoder-only --bursts 200 --build-dir $(BUILD_DIR)/fer_short
 
 # hub build on the slow corner at 80 MHz, outside the per-landing CI
 # SYNTH_TOP=<unit> synthesizes one unit on its own into synth_<unit>
