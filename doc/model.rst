@@ -49,8 +49,8 @@ exactly as the chapters state them.
      - the four front-end units in sequence
    * - ``fx_dil.py``, ``fx_ldpc.py``, ``fx_out.py``
      - deinterleaver, decoder and output unit
-   * - ``fl_front.py``, ``fl_ldpc.py``
-     - floating-point front end and decoder
+   * - ``fl_front.py``, ``fl_tim.py``, ``fl_trk.py``, ``fl_ldpc.py``
+     - floating-point front end, timing loop, tracking and demapping, and decoder
    * - ``measure.py``
      - recovered-symbol EVM and measured timing-loop bandwidth
 
@@ -142,7 +142,20 @@ loop has the delays and gains of `Timing recovery`, and the estimates are the
 Luise-Reggiannini frequency over the lag ranges of `Acquisition` (section
 Frequency) and the correlation phase, amplitude and SNR. It returns the symbols
 that follow the unique word, the estimates and the symbols derotated by them.
-No make target imports it.
+The receiver FER measurement (``make fer``) takes its resampler, pass 1, search
+and estimates, with pass 2 from ``fl_tim``.
+
+Floating-point tracking
+-----------------------
+
+``fl_trk.codeword_llrs(job, symbols, estimates)`` turns the symbols that
+follow the unique word into natural LLRs in codeword order. It normalizes by
+the estimated amplitude, runs the PLL of `Tracking and demapping` on exact
+angles in cycles (the same pilot and data decisions, magnitude weight clamped
+just below 2.0, loop gains ``PLL_K1`` 2^-16 and ``PLL_K2`` 2^-22 and a loop
+delay of two symbols), derotates by the exact phase and forms max-log LLRs
+scaled by the estimated SNR, which is capped at the 65535 LSB ceiling of
+``SNR``. Data symbols that the burst lacks give zero LLRs.
 
 Measurements
 ------------

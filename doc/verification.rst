@@ -40,7 +40,9 @@ Model
    * - ``fx_out.py``
      - m_axis words and the status record
    * - ``fl_ldpc.py``
-     - the same layered schedule in double precision, the reference of the FER target
+     - the same layered schedule in double precision, the reference decoder of the FER target
+   * - ``fl_front.py``, ``fl_tim.py``, ``fl_trk.py``
+     - the front end, timing loop, estimates, tracking and demapper in double precision, the reference chain of the FER target
    * - ``demap.py``
      - the demapper metrics of `Tracking and demapping`, for the channel LLRs of the decoder tests
    * - ``vectors.py``, ``top.py``
@@ -840,8 +842,8 @@ CI and regression
 test coverage formal`` and then ``make mutants``. ``make test`` runs one case
 of every feature and corner case of the requirements and of every cover point
 of the test plan, every case that a mutant row names, the decoder throughput
-cases ``ldpc_rate56_*``, the timing measurement on the RTL and the short FER
-check. ``make regress`` runs every case in every build and simulator that the
+cases ``ldpc_rate56_*``, the timing measurement on the RTL and the short
+decoder-alone FER check. ``make regress`` runs every case in every build and simulator that the
 case lists, and then the coverage report over those runs
 (``coverage_report.py --all``), with its results in ``build/coverage_regress``.
 The measurements of ``make test`` are not repeated there. Both targets use the
@@ -928,7 +930,7 @@ and ``cov_rsmp_flush`` came later and are not in these figures.
    * - ``make test``, ``run.py``
      - 22 min, 13 of them bench builds
      - 52 runs and ``check_codes`` pass, ``53 passed, 0 failed``
-   * - ``make test``, ``measure_timing.py`` and ``fer.py --bursts 200``
+   * - ``make test``, ``measure_timing.py`` and ``fer.py --decoder-only --bursts 200``
      - 4 min
      - pass
    * - ``make coverage``
@@ -979,20 +981,76 @@ test ``check_codes``.
 FER target
 ----------
 
-``make fer`` runs ``dv/tests/fer.py``. At Es/N0 of 1.25, 1.5, 1.75, 2.0 and
-2.25 dB it sends 2,000 single-codeword bursts of QPSK rate 1/2 at Z = 128,
-iteration limit 16 and offset 1 through the decoder bench in Verilator, and
-decodes the same channel realizations with ``fl_ldpc`` on the unquantized
-max-log LLRs with an offset of 0.5, which is one LLR LSB in natural units. The
-required Es/N0 at FER 1e-2 is interpolated on log10 FER for both, and the run
-passes when the bench is bit exact at every point and its required Es/N0 is at
-most 0.3 dB above that of the floating-point decoder.
+The requirement is a burst-receiver figure, so ``make fer`` runs
+``dv/tests/fer.py`` on sampled bursts that pass through the whole chain. At
+each Es/N0 point 2,000 single-codeword bursts are drawn with ``channel.py``
+under the conditions below, and the same 12-bit input samples of every burst
+(the DATA beats that ``hhb_ctl`` cuts for it) enter both sides.
 
-``make test`` runs the same measurement with 200 bursts per point as a short
-check. It fails on any mismatch with the model and on a gap above 0.3 dB, but
-at that count its required Es/N0 rests on a few codeword errors per point, so
-only ``make fer`` gives the figure of the target. The short run gave 1.75 dB
-for the RTL and 1.68 dB for the floating-point decoder.
+.. list-table::
+   :header-rows: 1
+
+   * - Condition
+     - Value
+   * - Code and modulation
+     - QPSK, rate 1/2, Z = 128, ``NCW`` 1 (1,536 data symbols), ``DEPTH`` 3
+   * - Symbol rate and rate plan
+     - 20 Msym/s, ``CIC_R`` 1, ``HB`` 1, ``STEP`` 2^22 (rf 1.0)
+   * - Unique word
+     - 128 symbols (``UW_LEN`` 127), random per burst, ``UW_THR`` 19661 (0.30), ``SEARCH`` 31, 8 symbols of lead
+   * - Pilots
+     - 2 pilot symbols after every 32 data symbols (``PILOT_LP`` 2, ``PILOT_NP`` 32)
+   * - Carrier
+     - frequency offset uniform within +/-0.001 cycles per symbol, phase uniform
+   * - Clock
+     - no clock offset, timing offset uniform over one symbol
+   * - Input level
+     - symbol amplitude 400 LSB rms at the 12-bit input
+   * - Noise
+     - complex white Gaussian over the 80 MHz input band, from 8 symbols before the burst to 8 symbols after it, at the Es/N0 of an ideal matched filter
+   * - Loop registers
+     - ``TIM_LOOP``, ``AGC_LOOP`` and ``AGC_LEVEL`` at reset (timing loop BnTs 0.01, damping 0.707), ``PLL_LOOP`` 0x2D3F0148 (BnTs 0.005, damping 0.707)
+   * - Decoder
+     - ``DECODER`` at reset, iteration limit 16, offset 1
+
+The receiver side runs the bit-accurate model from ``hhb_ctl`` to
+``hhb_dil``, which matches the RTL bit for bit at every unit boundary in
+``make test``, and then the RTL decoder on the decoder bench in Verilator,
+which must be bit exact against ``fx_ldpc`` at every point. A burst whose
+unique word is not found counts as a frame error.
+
+The floating-point side runs the double-precision model of the same chain:
+the resampler, pass 1 and search of ``fl_front``, pass 2 of ``fl_tim`` with the
+integer loop gains of the job read as real gains, the unique-word estimates of
+``fl_front``, and the PLL, derotation and max-log demapper of ``fl_trk``
+followed by the deinterleaver order and ``fl_ldpc`` with an offset of 0.5,
+which is one LLR LSB in natural units. ``fl_trk`` follows `Tracking and
+demapping` with the same loop delay, weights and gains, but takes exact angles
+and rotations and neither rounds, saturates nor clips the LLRs. Its LLRs are
+scaled by the estimated SNR, as the receiver's are.
+
+The required Es/N0 at FER 1e-2 is interpolated on log10 FER for both sides,
+at the first pair of points that brackets it. The run passes when the decoder
+bench is bit exact at every point and the receiver needs at most 0.3 dB more
+than the floating-point chain. A receiver whose FER stays above 1e-2 at every
+point fails, and the lowest FER is printed.
+
+The default points are 5.0, 6.0, 6.5, 7.0 and 8.0 dB. Burst n of every point
+carries the same information, unique word, offsets and noise shape, so the
+points differ in the noise level alone. The results of each point are kept in
+chunks of 25 bursts under ``build/fer/receiver_<Es/N0>``, and a stopped run
+resumes from them. ``--bursts`` and ``--points`` choose the run, and up to
+three worker processes (``--workers``) run the models.
+
+``fer.py --decoder-only`` measures the decoder alone. At 1.25, 1.5, 1.75, 2.0
+and 2.25 dB it feeds the decoder bench with the demapper arithmetic applied to
+symbol-spaced AWGN, with perfect timing, carrier and amplitude and an LLR scale
+from the true Es/N0, and decodes the same channel values with ``fl_ldpc`` on
+the unquantized max-log LLRs. It holds none of the front end, acquisition,
+tracking or noise estimate, so it is not the receiver figure. ``make test``
+runs it with 200 bursts per point as a short check of the decoder. It fails on
+any mismatch with the model and on a gap above 0.3 dB, and prints every line
+as the decoder alone.
 
 Timing targets
 --------------
