@@ -1035,7 +1035,12 @@ bench is bit exact at every point and the receiver needs at most 0.3 dB more
 than the floating-point chain. A receiver whose FER stays above 1e-2 at every
 point fails, and the lowest FER is printed.
 
-The default points are 5.0, 6.0, 6.5, 7.0 and 8.0 dB. Burst n of every point
+Each point also decodes the receiver's own 6-bit LLRs with ``fl_ldpc`` (offset
+0.5), which tells a loss in the chain up to the decoder input from a loss in
+the decoder's arithmetic. This count is printed beside the two FERs and does
+not enter the pass criterion.
+
+The default points are 5.0, 5.5, 6.0, 6.25, 6.5, 7.0 and 8.0 dB. Burst n of every point
 carries the same information, unique word, offsets and noise shape, so the
 points differ in the noise level alone. The results of each point are kept in
 chunks of 25 bursts under ``build/fer/receiver_<Es/N0>``, and a stopped run
@@ -2025,7 +2030,7 @@ shared with layout runs, empty HOME, a clean clone) ``check_tables.py`` found
 all 9 generated tables equal to their generators, the runner reported 87
 passing top-level, decoder-bench and code-check runs with no failure, the
 timing and acquisition benches passed 12 runs and the deinterleaver bench 4,
-``measure_timing.py`` passed its 14 figures in 733 s, and the short FER check
+``measure_timing.py`` passed its 14 figures in 733 s, and the short decoder-alone FER check
 gave a gap of 0.07 dB. ``make coverage`` over those 96 runs gave 99.5 % of
 lines and 98.7 % of branches with 18 waivers, every test-plan cover point hit
 and five checker cover properties not hit (section Cover points). ``make

@@ -36,7 +36,7 @@ OFFSET = 1
 # one LLR LSB of the demapper is half a natural unit
 NATURAL_PER_LSB = 0.5
 DECODER_POINTS_DB = (1.25, 1.5, 1.75, 2.0, 2.25)
-RECEIVER_POINTS_DB = (5.0, 6.0, 6.5, 7.0, 8.0)
+RECEIVER_POINTS_DB = (5.0, 5.5, 6.0, 6.25, 6.5, 7.0, 8.0)
 SEED = 2027
 CHUNK = 25
 WORKERS = 3
@@ -176,13 +176,7 @@ def point_dir_of(out_dir, esn0):
     return os.path.join(out_dir, "receiver_%.2f" % esn0)
 
 
-def decode_point(exe, out_dir, esn0, bursts):
-    """RTL decoder on the receiver's codewords of one point, with the floating-point count."""
-    point_dir = point_dir_of(out_dir, esn0)
-    summary_path = os.path.join(point_dir, "result_%d.json" % bursts)
-    if os.path.exists(summary_path):
-        with open(summary_path) as handle:
-            return json.load(handle)
+def load_records(point_dir, bursts):
     records = []
     seconds = 0.0
     for first in range(0, bursts, CHUNK):
@@ -190,6 +184,41 @@ def decode_point(exe, out_dir, esn0, bursts):
             chunk = pickle.load(handle)
         records += chunk["records"][:bursts - first]
         seconds += chunk["seconds"] * min(CHUNK, bursts - first) / len(chunk["records"])
+    return records, seconds
+
+
+def beat_llrs(beats):
+    lanes = np.array([(beat >> (vectors.LLR_W * lane)) & vectors.LLR_MASK
+                      for beat in beats for lane in range(Z)])
+    return np.where(lanes >= 1 << (vectors.LLR_W - 1), lanes - (1 << vectors.LLR_W), lanes)
+
+
+def float_decoder_errors(records):
+    """Frame errors of the floating-point decoder on the receiver's own 6-bit LLRs."""
+    found = [record for record in records if record["beats"] is not None]
+    if not found:
+        return len(records)
+    soft = np.array([beat_llrs(record["beats"]) * NATURAL_PER_LSB for record in found])
+    sent = np.array([codes.encode(record["info"], RATE, Z) for record in found])
+    hard, _iterations, _passed = fl_ldpc.decode(soft, RATE, Z, MAX_ITER,
+                                                offset=OFFSET * NATURAL_PER_LSB)
+    return int((hard != sent).any(axis=1).sum()) + len(records) - len(found)
+
+
+def decode_point(exe, out_dir, esn0, bursts):
+    """RTL decoder on the receiver's codewords of one point, with the floating-point counts."""
+    point_dir = point_dir_of(out_dir, esn0)
+    summary_path = os.path.join(point_dir, "result_%d.json" % bursts)
+    if os.path.exists(summary_path):
+        with open(summary_path) as handle:
+            summary = json.load(handle)
+        if summary["failed"] or "float_decoder_errors" in summary:
+            return summary
+        summary["float_decoder_errors"] = float_decoder_errors(load_records(point_dir, bursts)[0])
+        with open(summary_path, "w") as handle:
+            json.dump(summary, handle, indent=1)
+        return summary
+    records, seconds = load_records(point_dir, bursts)
 
     jobs = []
     stream = []
@@ -225,6 +254,7 @@ def decode_point(exe, out_dir, esn0, bursts):
         "rtl_errors": counts[1], "receiver_errors": counts[1] + no_uw,
         "float_errors": sum(1 for record in records if record["float_error"]),
         "float_no_uw": sum(1 for record in records if not record["float_found"]),
+        "float_decoder_errors": float_decoder_errors(records),
         "model_seconds": seconds, "failed": False,
     }
     with open(summary_path, "w") as handle:
@@ -279,10 +309,11 @@ def receiver(args, out_dir, points):
         float_fer.append(summary["float_errors"] / summary["bursts"])
         print("Es/N0 %.2f dB, %d bursts: receiver FER %.4f (%d, of which %d without a unique "
               "word), floating-point chain FER %.4f (%d, of which %d without a unique word), "
-              "model %.2f s per burst" % (
+              "floating-point decoder on the receiver's LLRs %d errors, model %.2f s per burst" % (
                   esn0, summary["bursts"], rx_fer[-1], summary["receiver_errors"],
                   summary["no_uw"], float_fer[-1], summary["float_errors"],
-                  summary["float_no_uw"], summary["model_seconds"] / summary["bursts"]))
+                  summary["float_no_uw"], summary["float_decoder_errors"],
+                  summary["model_seconds"] / summary["bursts"]))
     print("run time %.0f s" % (time.time() - start))
     rx_req = required_esn0(points, rx_fer)
     float_req = required_esn0(points, float_fer)
