@@ -1997,15 +1997,68 @@ Short notes on the rows that needed more than the first case:
 Runs
 ----
 
-The FER measurement was run with the figures below (2,000 bursts per point,
-Verilator). The decoder bench was bit exact at every point.
+``make fer`` measured the receiver on 2,000 bursts per point under the
+conditions of section FER target. The decoder bench was bit exact against
+``fx_ldpc`` at every point, and every burst's unique word was found on both
+sides.
 
 .. list-table::
    :header-rows: 1
 
    * - Es/N0 (dB)
-     - FER, RTL
-     - FER, floating point
+     - FER, receiver
+     - FER, floating-point chain
+     - Errors of ``fl_ldpc`` on the receiver's LLRs
+   * - 5.00
+     - 0.0540
+     - 0.0430
+     - 84
+   * - 5.50
+     - 0.0330
+     - 0.0225
+     - 45
+   * - 6.00
+     - 0.0300
+     - 0.0140
+     - 27
+   * - 6.25
+     - 0.0610
+     - 0.0105
+     - 21
+   * - 6.50
+     - 0.1445
+     - 0.0070
+     - 15
+   * - 7.00
+     - 0.2515
+     - 0.0015
+     - 3
+   * - 8.00
+     - 0.0645
+     - 0
+     - 0
+
+The floating-point chain reaches FER 1e-2 at 6.28 dB. The receiver does not
+reach it at any point, its lowest FER being 0.030 at 6.0 dB, so the target is
+missed. The floating-point decoder on the receiver's own LLRs fails about as
+often as the floating-point chain, so the chain up to the decoder input loses
+nothing against double precision, and the gap lies in the decoder's arithmetic.
+Above 6 dB the LLRs, which the demapper scales by the estimated SNR, are far
+larger than near 1.5 dB, and the decoder fails on codewords that ``fl_ldpc``
+decodes from the same values. Below 6 dB both sides lose the same bursts ahead
+of the decoder in the specified synchronization, which is why the
+floating-point chain needs 6.28 dB against 1.71 dB for the decoder alone.
+
+The decoder-alone measurement (``fer.py --decoder-only``, 2,000 bursts per
+point, Verilator) was made on an earlier revision of the decoder, whose later
+changes leave every decoder case bit exact. It gave the figures below.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Es/N0 (dB)
+     - FER, RTL decoder
+     - FER, floating-point decoder
    * - 1.25
      - 0.5055
      - 0.4635
@@ -2022,8 +2075,9 @@ Verilator). The decoder bench was bit exact at every point.
      - 0
      - 0
 
-The required Es/N0 at FER 1e-2 is 1.73 dB for the RTL and 1.71 dB for the
-floating-point decoder, a gap of 0.02 dB against the 0.3 dB allowed.
+The decoder alone needs 1.73 dB at FER 1e-2 against 1.71 dB for the
+floating-point decoder, a gap of 0.02 dB. This is not the receiver figure of
+the target.
 
 ``check_codes`` passes. In the run of ``.ci/run`` on this revision (8 cores
 shared with layout runs, empty HOME, a clean clone) ``check_tables.py`` found
