@@ -510,3 +510,8 @@ The move of the descriptor queue from flops into one 2P 256x32 macro, and the re
      - The row names ``decoder_backlog_20``, whose OVF of one burst comes from the timing unit's result record alone. ``bp_hold_past_20`` does not kill it, because every burst with OVF there already has the flag in its job.
      - ``make mutants`` (row M29)
      - killed
+   * - The FER target was measured on the decoder alone, on symbol-spaced LLRs with ideal timing, carrier and amplitude, while the requirement is a receiver figure. Through the whole chain, QPSK 1/2 at Z = 128 gives FER 0.030 at 6.0 dB and 0.25 at 7.0 dB, against 0.014 and 0.0015 for the floating-point chain.
+     - high
+     - ``make fer`` measures the receiver on sampled bursts against a floating-point model of the same chain and states every burst condition (`Verification`, section FER target). The loss lies in the fixed-point decoder on the large LLRs of high SNR, not in the chain. Not fixed in this revision: a bound on the LLR scale or on the check-message magnitude must first be chosen in the specification.
+     - ``make fer``
+     - fails, known issue
