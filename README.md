@@ -134,7 +134,7 @@ produced it. Targets are the requirements' figures.
 | `UW_THR` per word length 8, 16, 32, 64, 128, no false detection at 0 and 12 dB Es/N0 in 80 bursts | reported | 0.90, 0.70, 0.55, 0.35, 0.30 (misses in the acquisition chapter) | `make measure` |
 | Front-end chain ripple and alias rejection, every R and HB | contribution below -50 dB | worst -60.8 dB | `make test` (`check_frontend_response.py`) |
 | Bit-exact cases, unit benches, code and table checks | all pass | 9 generated tables match their generators; 87 top-level, decoder-bench and code-check runs pass; 12 timing and acquisition and 4 deinterleaver unit-bench runs pass; `measure_timing.py` 14 pass, no known issue | `make test` |
-| Full case list | all pass | not run on this revision; on the revision before, 124 top-level, decoder-bench and code-check runs passed with `ver_pll_step_8psk` the one known issue | `make regress` |
+| Full case list | all pass | every step of `make regress` except its closing coverage report (`coverage_report.py --all`, not run): 9 generated tables match their generators, the front-end response check passes, 20 timing and acquisition and 4 deinterleaver unit-bench runs pass, and of 200 top-level, decoder-bench and code-check runs 195 pass and 5 are known issues (`farrow_above_two` and `farrow_below_one` in both builds, `ver_pll_step_8psk` in the hub build) | `make regress` (its steps, two jobs) |
 | Line and branch coverage of the RTL, both builds, each point once over instances and runs | 90 % | 99.5 % lines, 98.7 % branches over the 96 runs of `make test`, 18 waivers, every test-plan cover point hit, 5 checker cover properties not hit (listed below) | `make coverage` |
 | Proofs: queue order (k-induction), deinterleaver index walk (bounded, depth 52 at N = 24, 48, 96), decoder completion bound (k-induction) | pass | pass (four jobs) | `make formal` |
 | Mutants, 30 rows | killed or proved equivalent, at most two waived | 25 killed, 3 proved equivalent (M02, M16, M32), 2 waived (M09, M29), on the final tree after the M14 row was corrected | `make mutants` |
