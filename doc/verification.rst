@@ -715,7 +715,7 @@ back, and the other top-level cases leave one idle cycle between transfers
      - the 20 Msym/s cases above with other random points in each phase
    * - ``reset_burst_start_20``
      - hub, soft
-     - a soft reset, a one-cycle ``rst_n`` pulse and a three-cycle ``rst_n`` in turn, from the first sample of a burst to 11 samples after it, while its job passes from ``hhb_ctl`` to the units behind it, each followed by a burst that must match the model. QPSK rate 1/2, one codeword at Z = 32, 20 Msym/s. Verilator in ``make test``, Icarus as well in ``make regress`` (about 17 minutes a build)
+     - a soft reset, a one-cycle ``rst_n`` pulse and a three-cycle ``rst_n`` in turn, from the first sample of a burst to 11 samples after it, while its job passes from ``hhb_ctl`` to the units behind it, each followed by a burst that must match the model. QPSK rate 1/2, one codeword at Z = 32, 20 Msym/s. Verilator in ``make test``, Icarus as well in ``make regress``
    * - ``reset_back_to_back_20``
      - hub, soft
      - back-to-back one-codeword bursts at the 8-symbol guard, ``m_axis`` held for 1,000 cycles so that the third burst waits at the output with a beat offered while the fourth is tracked, a soft reset in that hold (in the hub build the third is closed with ``ABORT`` behind its two held words and the fourth is dropped), three bursts pushed in the first cycle after it, a one-cycle ``rst_n`` pulse while the last of them is tracked, then four bursts that must match the model
