@@ -2,7 +2,7 @@ set period 12.5
 create_clock -name clk -period $period [get_ports clk]
 
 # The neighbours on the die (channelizer, APB bridge, stream sink) launch and
-# capture in registers on the same clock. A third of the period is left to
+# capture in registers on the same clock. 30 % of the period is left to
 # their clock-to-output and the wiring, and 0.5 ns is their shortest path.
 set io_max [expr {0.3 * $period}]
 set io_min 0.5
