@@ -64,8 +64,8 @@ pnr:
 	  DESIGN_CONFIG=$(abspath syn/pnr/config.mk) BLOCK=$(BLOCK) PNR_RUNS=$(abspath $(PNR_RUNS)) \
 	  NUM_CORES=$(PNR_CORES) finish generate_abstract > flow.log 2>&1 \
 	  || { tail -5 $(PNR_RUNS)/$(BLOCK)/flow.log; echo "pnr: flow failed, see $(PNR_RUNS)/$(BLOCK)/flow.log"; exit 1; }
-	$(PYTHON) syn/pnr/drc.py $(PNR_RUNS)/$(BLOCK) --cores $(PNR_CORES)
-	$(PYTHON) syn/pnr/figures.py $(PNR_RUNS)/$(BLOCK)
+	$(PYTHON) syn/pnr/drc.py $(PNR_RUNS)/$(BLOCK) --cores $(PNR_CORES); drc=$$?; \
+	  $(PYTHON) syn/pnr/figures.py $(PNR_RUNS)/$(BLOCK) && exit $$drc
 
 gls:
 	$(PYTHON) syn/pnr/gls.py --block $(BLOCK) --run $(PNR_RUNS)/$(BLOCK) --build-dir $(BUILD_DIR)/gls_$(BLOCK)

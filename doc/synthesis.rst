@@ -579,9 +579,37 @@ natural boundary, so that every run finishes in about four hours on 8 cores.
 ``make pnr BLOCK=<block>`` runs the flow for one block in
 ``$(PNR_RUNS)/<block>``, by default ``../pnr-runs`` beside the checkout and
 outside the repository, with ``PNR_CORES`` threads (4 by default). It then runs
-the KLayout DRC of the block's GDS and prints the figures. ``make gls
-BLOCK=<block>`` simulates the block's netlist from that run. Neither target is
-part of the per-landing CI.
+the KLayout DRC of the block's GDS and prints the figures of the run. The
+target fails, and names the check, if any of the following holds:
+
+* the flow stops before its end, or a report that the checks read is missing or
+  has a line that cannot be parsed
+* the worst setup or hold slack after extraction is negative at the slow or the
+  fast corner
+* the detailed router leaves a DRC violation
+* a net is not routed
+* the KLayout deck reports a violation of any rule other than the minimum global
+  densities below
+
+The minimum global densities of Activ, GatPoly, Metal1 to Metal5, TopMetal1 and
+TopMetal2 (rules ``AFil.g``, ``GFil.g``, ``M1.j`` to ``M5.j``, ``TM1.c`` and
+``TM2.c``) are left to chip level, and ``figures.py`` holds their list. These
+rules take the density over the whole die, so a block's own figure does not
+decide them. The fill of the assembled chip covers the channels between the
+blocks as well, and is what must reach them. Every other rule of the deck
+applies to a block as it does to the chip.
+
+``drc.py`` fails on the KLayout check and ``figures.py`` on every check, so
+``make pnr`` runs both and prints the figures of a run that fails. The slacks
+come from ``6_corners.rpt``, which ``corners.tcl`` writes after extraction with
+the worst setup and hold slack at each corner, and the router's violations from
+the flow's metrics of detailed routing. The flow's metrics carry no count of
+unrouted nets. The flow itself stops after detailed routing if a net is not
+routed, and ``figures.py`` counts the nets of the final DEF that have two or
+more pins and no wiring.
+
+``make gls BLOCK=<block>`` simulates the block's netlist from that run. Neither
+target is part of the per-landing CI.
 
 .. list-table::
    :header-rows: 1
@@ -601,9 +629,9 @@ part of the per-landing CI.
    * - ``syn/pnr/corners.tcl``
      - slack per corner after extraction, run at the end of the flow
    * - ``syn/pnr/drc.py``
-     - pin layer copy and KLayout DRC with the PDK's deck
+     - pin layer copy and KLayout DRC with the PDK's deck, fails on a violation outside the chip-level rules
    * - ``syn/pnr/figures.py``
-     - figures of one or more runs, from the flow's and KLayout's reports
+     - figures and checks of one or more runs, from the flow's and KLayout's reports, and the list of chip-level rules
    * - ``syn/pnr/gls.py``
      - netlist simulation of a block in an existing testbench
 
@@ -1018,7 +1046,7 @@ one core and take longer than the rest together. Some versions of the flow
 write pin shapes on datatype 16 only, where the deck reads them on datatype 20,
 so ``drc.py`` first copies every datatype-16 shape to datatype 20. The flow
 used here writes its pins on datatype 2 with their labels on 25, and there was
-nothing to copy.
+nothing to copy. ``drc.py`` then prints the violations of each rule.
 
 Netlist simulation
 ~~~~~~~~~~~~~~~~~~

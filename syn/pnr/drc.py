@@ -6,9 +6,11 @@ import os
 import pathlib
 import subprocess
 import sys
+import xml.etree.ElementTree as ElementTree
 
 import klayout.db as db
 
+import figures
 import tables
 
 PLATFORM = "ihp-sg13g2"
@@ -73,14 +75,26 @@ def main():
     ]
     with open(drc_dir / "drc.log", "w") as log:
         result = subprocess.run(command, stdout=log, stderr=subprocess.STDOUT, check=False)
-    # run_drc.py also exits non-zero when it has found violations, which
-    # figures.py counts
+    # run_drc.py also exits non-zero when it has found violations
     found = "Violations were detected" in (drc_dir / "drc.log").read_text(errors="replace")
     if result.returncode != 0 and not found:
         print(f"drc: run_drc.py failed, see {drc_dir / 'drc.log'}", file=sys.stderr)
         return 1
-    if not list(drc_dir.glob("*.lyrdb")):
-        print(f"drc: no results in {drc_dir}", file=sys.stderr)
+    try:
+        rules = figures.klayout_violations(drc_dir)
+    except (figures.ReportError, ElementTree.ParseError) as error:
+        print(f"drc: {error}", file=sys.stderr)
+        return 1
+    if found != bool(rules):
+        print(f"drc: drc.log and the results in {drc_dir} disagree on violations", file=sys.stderr)
+        return 1
+    for rule, count in sorted(rules.items()):
+        level = "chip level" if rule in figures.CHIP_LEVEL_RULES else "block"
+        print(f"drc: {rule} {count} ({level})")
+    block_rules = figures.block_violations(rules)
+    if block_rules:
+        print(f"drc: fails, {sum(block_rules.values())} KLayout violations outside the chip-level "
+              f"density rules, see {drc_dir}", file=sys.stderr)
         return 1
     return 0
 

@@ -1,7 +1,8 @@
 #!/usr/bin/env python3
-"""Figures of laid-out blocks, read from the reports of the flow and of KLayout."""
+"""Figures and sign-off checks of laid-out blocks, from the reports of the flow and of KLayout."""
 
 import argparse
+import collections
 import json
 import pathlib
 import re
@@ -11,6 +12,10 @@ import xml.etree.ElementTree as ElementTree
 import tables
 
 PLATFORM = "ihp-sg13g2"
+CORNERS = ("slow", "fast")
+
+# minimum global densities, which the chip's own fill decides
+CHIP_LEVEL_RULES = ("AFil.g", "GFil.g", "M1.j", "M2.j", "M3.j", "M4.j", "M5.j", "TM1.c", "TM2.c")
 CORNER_LINE = re.compile(
     r"^(\w+) (max|min) worst_slack (-?[0-9.]+|-?inf) total_negative_slack (-?[0-9.]+|-?inf)$"
 )
@@ -19,6 +24,8 @@ CHILD_LINE = re.compile(
     r"^child (\S+) (\S+) (\w+) (max|min) inputs (-?[0-9.]+|none)(?: paths \d+)? "
     r"outputs (-?[0-9.]+|none)(?: paths \d+)?$"
 )
+NETS_LINE = re.compile(r"^NETS (\d+) ;$")
+PIN_GROUP = re.compile(r"\( \S+ \S+ \)")
 ELAPSED_LINE = re.compile(r"^Elapsed time: (?:(\d+):)?(\d+):(\d+(?:\.\d+)?)\[h:\]min:sec\.")
 
 
@@ -48,9 +55,10 @@ def corner_slacks(path):
             raise ReportError(f"{path}: unparsed line '{line}'")
         corner, check, worst, total = match.groups()
         slacks[(corner, check)] = (float(worst), float(total))
-    for needed in (("slow", "max"), ("fast", "min")):
-        if needed not in slacks:
-            raise ReportError(f"{path}: no {needed[1]} slack at the {needed[0]} corner")
+    for corner in CORNERS:
+        for check in ("max", "min"):
+            if (corner, check) not in slacks:
+                raise ReportError(f"{path}: no {check} slack at the {corner} corner")
     return slacks
 
 
@@ -103,28 +111,73 @@ def run_time(log_dir):
     return seconds
 
 
+def unrouted_nets(path):
+    # the flow's metrics carry no such count, so nets with two or more pins
+    # and no wiring are counted in the final DEF
+    if not path.is_file():
+        raise ReportError(f"missing {path}")
+    declared = None
+    nets = 0
+    unrouted = 0
+    statement = []
+    with path.open(errors="replace") as lines:
+        for line in lines:
+            line = line.strip()
+            if declared is None:
+                match = NETS_LINE.match(line)
+                declared = int(match.group(1)) if match else None
+                continue
+            if line == "END NETS":
+                break
+            if not statement and not line.startswith("- "):
+                raise ReportError(f"{path}: unparsed line '{line}' in NETS")
+            statement.append(line)
+            if line.endswith(";"):
+                text = " ".join(statement)
+                pins = len(PIN_GROUP.findall(text.split(" + ")[0]))
+                if pins > 1 and not re.search(r"\+ (ROUTED|FIXED|COVER) ", text):
+                    unrouted += 1
+                nets += 1
+                statement = []
+        else:
+            raise ReportError(f"{path}: no NETS section")
+    if nets != declared:
+        raise ReportError(f"{path}: {nets} nets read, {declared} declared")
+    return unrouted
+
+
 def klayout_violations(drc_dir):
+    # violations per rule, from the category of each item, which is quoted
+    # and joined to its parent categories by dots ('M1.j')
     databases = sorted(drc_dir.glob("*.lyrdb"))
     if not databases:
         raise ReportError(f"no KLayout DRC results in {drc_dir}")
-    count = 0
+    rules = collections.Counter()
     for database in databases:
         root = ElementTree.parse(database).getroot()
         items = root.find("items")
         if items is None:
             raise ReportError(f"{database}: no items section")
-        count += len(items.findall("item"))
-    return count
+        for item in items.findall("item"):
+            rule = item.findtext("category", "").split("'.'")[-1].strip("'")
+            if not rule:
+                raise ReportError(f"{database}: item without a rule")
+            rules[rule] += 1
+    return rules
+
+
+def block_violations(rules):
+    return {rule: count for rule, count in rules.items() if rule not in CHIP_LEVEL_RULES}
 
 
 def block_figures(run_dir, block):
     log_dir = run_dir / "logs" / PLATFORM / block / "base"
     report_dir = run_dir / "reports" / PLATFORM / block / "base"
+    result_dir = run_dir / "results" / PLATFORM / block / "base"
     finish_path = log_dir / "6_report.json"
     route_path = log_dir / "5_2_route.json"
     finish = read_json(finish_path)
     route = read_json(route_path)
-    slacks = corner_slacks(report_dir / "6_corners.rpt")
     modules = [tables.top_module(child) for child in tables.children(block)]
     children = child_slacks(report_dir / "6_children.rpt", modules) if modules else {}
     return {
@@ -133,14 +186,31 @@ def block_figures(run_dir, block):
         "cell_area": float(value(finish, "finish__design__instance__area__stdcell", finish_path)),
         "macro_area": float(value(finish, "finish__design__instance__area__macros", finish_path)),
         "utilization": float(value(finish, "finish__design__instance__utilization", finish_path)),
-        "setup_wns": slacks[("slow", "max")][0],
-        "setup_tns": slacks[("slow", "max")][1],
-        "hold_wns": slacks[("fast", "min")][0],
+        "slacks": corner_slacks(report_dir / "6_corners.rpt"),
         "route_drc": int(value(route, "detailedroute__route__drc_errors", route_path)),
-        "klayout_drc": klayout_violations(run_dir / "drc"),
+        "unrouted": unrouted_nets(result_dir / "6_final.def"),
+        "klayout": klayout_violations(run_dir / "drc"),
         "minutes": run_time(log_dir) / 60,
         "children": children,
     }
+
+
+def gate(figures):
+    failures = []
+    for corner in CORNERS:
+        for check, name in (("max", "setup"), ("min", "hold")):
+            worst = figures["slacks"][(corner, check)][0]
+            if worst < 0:
+                failures.append(f"{name} WNS {worst:+.3f} ns at the {corner} corner")
+    if figures["route_drc"]:
+        failures.append(f"{figures['route_drc']} router DRC violations")
+    if figures["unrouted"]:
+        failures.append(f"{figures['unrouted']} unrouted nets")
+    rules = block_violations(figures["klayout"])
+    if rules:
+        listed = ", ".join(f"{rule} {count}" for rule, count in sorted(rules.items()))
+        failures.append(f"KLayout violations outside the chip-level density rules ({listed})")
+    return failures
 
 
 def main():
@@ -148,8 +218,9 @@ def main():
     parser.add_argument("runs", nargs="+", help="run folders, each named after its block")
     args = parser.parse_args()
 
-    header = ("block", "cells", "cell um2", "macro um2", "util", "setup WNS", "setup TNS",
-              "hold WNS", "route DRC", "KLayout DRC", "minutes")
+    header = ("block", "cells", "cell um2", "macro um2", "util", "setup WNS slow", "setup WNS fast",
+              "setup TNS slow", "hold WNS slow", "hold WNS fast", "route DRC", "unrouted",
+              "KLayout DRC", "chip level", "minutes", "gate")
     print(" | ".join(header))
     failed = False
     for run in args.runs:
@@ -157,16 +228,25 @@ def main():
         try:
             figures = block_figures(run_dir, run_dir.name)
         except (ReportError, ElementTree.ParseError, json.JSONDecodeError) as error:
-            print(f"{run_dir.name}: {error}", file=sys.stderr)
+            print(f"{run_dir.name}: gate fails, {error}", file=sys.stderr)
             failed = True
             continue
+        slacks = figures["slacks"]
+        klayout = sum(figures["klayout"].values())
+        failures = gate(figures)
         print(f"{figures['block']} | {figures['cells']:,} | {figures['cell_area']:,.0f} | "
               f"{figures['macro_area']:,.0f} | {figures['utilization']:.2f} | "
-              f"{figures['setup_wns']:+.3f} | {figures['setup_tns']:.3f} | "
-              f"{figures['hold_wns']:+.3f} | {figures['route_drc']} | "
-              f"{figures['klayout_drc']} | {figures['minutes']:.0f}")
+              f"{slacks[('slow', 'max')][0]:+.3f} | {slacks[('fast', 'max')][0]:+.3f} | "
+              f"{slacks[('slow', 'max')][1]:.3f} | "
+              f"{slacks[('slow', 'min')][0]:+.3f} | {slacks[('fast', 'min')][0]:+.3f} | "
+              f"{figures['route_drc']} | {figures['unrouted']} | {klayout} | "
+              f"{klayout - sum(block_violations(figures['klayout']).values())} | "
+              f"{figures['minutes']:.0f} | {'fail' if failures else 'pass'}")
         for (inst, module, corner, check), (inputs, outputs) in sorted(figures["children"].items()):
             print(f"  {inst} ({module}) {corner} {check}: into {inputs:+.3f}, out of {outputs:+.3f}")
+        for failure in failures:
+            print(f"{figures['block']}: gate fails, {failure}", file=sys.stderr)
+        failed = failed or bool(failures)
     return 1 if failed else 0
 
 
