@@ -1229,12 +1229,13 @@ The pair in ``check_blocks.txt`` is a check of the flow and not a block of the
 hub. ``hhb_out_pack`` is the output packer ``hhb_out_pack_hub`` on its own, on
 a die of 200 um by 200 um, and ``hhb_out_hier`` is ``hhb_out`` with the packer
 as its child, on a die of 540 um by 540 um where the flat ``hhb_out`` has 480
-um. Both were laid out with ``make pnr BLOCK=hhb_out_pack PNR_CORES=2`` and
-then ``make pnr BLOCK=hhb_out_hier PNR_CORES=2``, one after the other, on the
-shared machine of the layout results below, with a load between 15 and 25. The
-columns are those of the results table. The run time is the sum of the flow's
-steps as ``figures.py`` gives it, and the wall time of the flow and of
-``drc.py`` is given beside it.
+um. The packer was laid out in this revision with ``make pnr
+BLOCK=hhb_out_pack PNR_CORES=2`` on the shared machine of the layout results
+below. The parent was laid out in the revision before with ``make pnr
+BLOCK=hhb_out_hier PNR_CORES=2`` after its child. Its run wrote the slow setup
+and fast hold slacks only, and its unrouted nets were not counted. The run
+time is the sum of the flow's steps as ``figures.py`` gives it, and the wall
+time of the flow and of ``drc.py`` is given beside it.
 
 .. list-table::
    :header-rows: 1
@@ -1244,43 +1245,50 @@ steps as ``figures.py`` gives it, and the wall time of the flow and of
      - Cell area (um²)
      - Macro area (um²)
      - Utilization
-     - Setup WNS, TNS (ns)
-     - Hold WNS (ns)
+     - Setup WNS slow, fast (ns)
+     - Hold WNS slow, fast (ns)
      - Router DRC
+     - Unrouted nets
      - KLayout DRC
      - Run time
+     - ``make pnr``
    * - ``hhb_out_pack``
      - 1,212
      - 19,877
      - 0
      - 0.80
-     - -2.199, -8.147
-     - +0.180
+     - -2.199, -1.628
+     - +0.210, +0.180
      - 0
-     - 8, all global density
-     - 20 min, 50 min wall, DRC 6 min
-   * - ``hhb_out_hier``
+     - 0
+     - 9, all chip level
+     - 8 min, 9 min wall, DRC 5 min
+     - fails on setup at both corners
+   * - ``hhb_out_hier``, revision before
      - 5,401
      - 95,771
      - 40,000 (the child)
      - 0.55
-     - +0.021, 0
-     - +0.192
+     - +0.021, not written
+     - not written, +0.192
      - 0
+     - not counted
      - 64, of which 58 TopMetal2 filler over the child
      - 40 min, 41 min wall, DRC 11 min
+     - would fail on the 58 filler violations
 
 The packer passes readies and valids through without a register (``s_tready``
 from ``word_ready``, ``word_valid`` from ``enable`` and ``drop``), which the
 budgets of a block do not allow. Its own run therefore misses setup on these
-paths alone (``word_ready`` to ``s_tready`` by 2.20 ns), while its worst path
-between registers has +8.91 ns. The eight KLayout violations are the minimum
-global densities of Activ, GatPoly, Metal1 to Metal5 and TopMetal1, as for
-``hhb_out``. Most of the wall time of the child's flow went into make itself.
-Make 4.4 expands every exported variable for each shell call, and
-``VERILOG_FILES`` and ``CORE_AREA`` held shell calls of their own. Both are now
-simple variables, and the parent's flow took 41 minutes of wall time for 40
-minutes in its steps.
+paths, by 2.20 ns from ``word_ready`` to ``s_tready`` at the slow corner, and
+``make pnr`` fails on it after printing the figures::
+
+   hhb_out_pack: gate fails, setup WNS -2.199 ns at the slow corner
+   hhb_out_pack: gate fails, setup WNS -1.628 ns at the fast corner
+
+The nine KLayout violations are the minimum global densities of Activ,
+GatPoly, Metal1 to Metal5, TopMetal1 and TopMetal2. TopMetal2 is among them
+because the fill of a child leaves that layer free for its parent's grid.
 
 In the parent, the packer is timed through its models. ``6_children.rpt`` lists
 both models of the packer, with 139 paths that end at its inputs and 158 that
@@ -1302,8 +1310,9 @@ stripes (``TM2Fil.c``, filler to TopMetal2 space of 3.0 um, 48 times, and
 ``TM2Fil.a1``, filler width over 10 um, 10 times), because the flow's metal
 fill of the child filled the TopMetal2 that its grid leaves free. A child's
 fill now leaves out TopMetal2 (``FILL_CONFIG`` is ``syn/pnr/fill_child.json``,
-the platform's rules less TopMetal2). The pair has not been laid out again with
-that change, so these 58 violations are still open.
+the platform's rules less TopMetal2), and the packer of this revision has no
+TopMetal2 fill. The parent has not been laid out on that packer, so these 58
+violations are still open.
 
 At the floorplan, the parent's grid has three TopMetal2 stripes of VDD and two
 of VSS across the packer, with four TopVia2 vias on each net onto the packer's
