@@ -251,6 +251,14 @@ numbers limited to -127..127. The function sat(x) returns -127 for x < -127,
 127 for x > 127 and x otherwise. Magnitudes are 7-bit unsigned numbers (0 to
 127). The offset o is ``OFFSET`` (0 to 15).
 
+Check-message magnitudes are limited to M_MAX = 31, a quarter of the posterior
+range. A posterior held at 127 by saturation is less than its channel LLR plus
+the messages it has received, and the next layer subtracts the old message from
+that clipped value. With messages up to 127 a reliable bit can lose its
+magnitude or change sign there, and at high Es/N0, where most channel LLRs are
+at their limit of 31, decoding then fails. With the limit, q stays at 96 or
+more for a posterior at 127.
+
 Initialization
 ~~~~~~~~~~~~~~
 
@@ -273,8 +281,8 @@ check lane l from 0 to Z - 1 of the layer, with v_e = (l + s_e) mod Z:
 4. min1 is the smallest a_e, and idx is the smallest e with a_e = min1. min2 is
    the smallest a_e over the edges other than idx, so min2 = min1 when the
    minimum occurs twice.
-5. S is the exclusive OR of all t_e. m1 = max(min1 - o, 0) and
-   m2 = max(min2 - o, 0).
+5. S is the exclusive OR of all t_e. m1 = min(max(min1 - o, 0), M_MAX) and
+   m2 = min(max(min2 - o, 0), M_MAX).
 6. The new message of edge e has magnitude m2 for e = idx and m1 otherwise,
    and is negative when S XOR t_e is 1.
 7. P[c_e][v_e] = sat(q_e + new message of edge e), written for every edge.
@@ -475,16 +483,16 @@ because every code has at least four layers.
 
 The search collects min1, min2, idx, S and the lane's parity in an accumulator
 of its own (21 bits per lane), which its first edge restarts. At the end of the
-window the accumulator, with the offset applied to min1 and min2, is copied
-into the update register for the update of the next window. The accumulator is
-needed because the other slot's update still reads the update register during
-the search. At rate 5/6 (D = 23), for example, slot 1 reads the update
-register at counts 0 to 23 and writes it to the minima store in counts 1
-to 10, its prefetch lands in counts 2 to 11, and slot 0 searches with its old
-record at counts 4 to 26 and accumulates its new minima at counts 6 to 28. S
-is held in the accumulator and then in the update register. It is not written
-to the minima store, because the message sign store already holds S XOR t_e
-for every edge.
+window the accumulator, with the offset and the limit M_MAX applied to min1
+and min2, is copied into the update register for the update of the next
+window. The accumulator is needed because the other slot's update still reads
+the update register during the search. At rate 5/6 (D = 23), for example,
+slot 1 reads the update register at counts 0 to 23 and writes it to the minima
+store in counts 1 to 10, its prefetch lands in counts 2 to 11, and slot 0
+searches with its old record at counts 4 to 26 and accumulates its new minima
+at counts 6 to 28. S is held in the accumulator and then in the update
+register. It is not written to the minima store, because the message sign
+store already holds S XOR t_e for every edge.
 
 The q buffer holds q and the hard decision read (9 bits per lane) for every
 edge of the layer being searched, one half per slot. The search writes one

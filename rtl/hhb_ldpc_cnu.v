@@ -41,6 +41,7 @@ module hhb_ldpc_cnu #(
   localparam integer QBUF_ADDR_W = EDGE_W + 1;
   localparam integer QBUF_DEPTH = 1 << QBUF_ADDR_W;
   localparam [MAG_W-1:0] MAG_MAX = {MAG_W{1'b1}};
+  localparam [MAG_W-1:0] MSG_MAX = 31;
   localparam signed [SUM_W-1:0] SAT_HIGH = (1 <<< (P_W - 1)) - 1;
   localparam signed [SUM_W-1:0] SAT_LOW = -((1 <<< (P_W - 1)) - 1);
 
@@ -196,7 +197,12 @@ module hhb_ldpc_cnu #(
       wire [MAG_W-1:0] m1_off = (min1_reg > off) ? (min1_reg - off) : {MAG_W{1'b0}};
       wire [MAG_W-1:0] m2_off = (min2_reg > off) ? (min2_reg - off) : {MAG_W{1'b0}};
 
-      assign new_rec[lane*REC_W+:REC_W]  = {sign_reg, idx_reg, m2_off, m1_off};
+      // messages limited to MSG_MAX, so a posterior clipped at its maximum less the old
+      // message still keeps most of its magnitude
+      wire [MAG_W-1:0] m1_msg = (m1_off > MSG_MAX) ? MSG_MAX : m1_off;
+      wire [MAG_W-1:0] m2_msg = (m2_off > MSG_MAX) ? MSG_MAX : m2_off;
+
+      assign new_rec[lane*REC_W+:REC_W]  = {sign_reg, idx_reg, m2_msg, m1_msg};
 
       assign qbuf_wr_data[lane*Q_W+:Q_W] = {d_h_reg[lane], d_q_reg[lane*P_W+:P_W]};
 

@@ -7,6 +7,7 @@ from . import codes
 KIND_DATA, KIND_SOB, KIND_EOB, KIND_SOR, KIND_CWE = range(5)
 LLR_W = 6
 POST_MAX = 127
+MSG_MAX = 31
 MAX_ITER = 32
 CWE_PASS = 8
 ZSEL_SHIFT = 16
@@ -60,8 +61,9 @@ def decode(llr, rate, z, max_iter, offset):
             at_idx = edges == idx[:, None, :]
             min2 = np.min(np.where(at_idx, POST_MAX + 1, magnitude), axis=1)
             total = np.bitwise_xor.reduce(negative, axis=1)
-            m1 = np.maximum(min1 - offset, 0)
-            m2 = np.maximum(min2 - offset, 0)
+            # messages kept well below the posterior limit
+            m1 = np.minimum(np.maximum(min1 - offset, 0), MSG_MAX)
+            m2 = np.minimum(np.maximum(min2 - offset, 0), MSG_MAX)
             size = np.where(at_idx, m2[:, None, :], m1[:, None, :])
             message = np.where(negative ^ total[:, None, :], -size, size)
             messages[layer][active] = message
