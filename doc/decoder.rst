@@ -257,7 +257,9 @@ the messages it has received, and the next layer subtracts the old message from
 that clipped value. With messages up to 127 a reliable bit can lose its
 magnitude or change sign there, and at high Es/N0, where most channel LLRs are
 at their limit of 31, decoding then fails. With the limit, q stays at 96 or
-more for a posterior at 127.
+more for a posterior at 127. The decoder-bench case ``ldpc_high_snr`` of
+``make test`` decodes 200 rate-1/2 codewords at 7 dB with no error, which
+fails without the limit.
 
 Initialization
 ~~~~~~~~~~~~~~

@@ -803,6 +803,9 @@ back, and the other top-level cases leave one idle cycle between transfers
    * - ``ldpc_limit_rate12_8psk_z32``, ``ldpc_limit_rate23_8psk_z32``, ``ldpc_limit_rate34_8psk_z32``, ``ldpc_limit_rate56_8psk_z32``, ``ldpc_limit_rate12_qpsk_z32``
      - hub
      - the same at Z = 32 at the 8PSK limits 18, 22, 26 and 29, cycles per codeword at most 32 Z, and at the QPSK limit 29 of rate 1/2, at most 48 Z
+   * - ``ldpc_high_snr``
+     - hub
+     - decoder bench, QPSK rate 1/2 at Z = 128 and 7 dB, 200 codewords in four bursts, most channel LLRs at their limit of 31, every codeword decoded equal to the sent bits (``max_errors`` 0 on the bench's FER line)
    * - ``throughput``
      - hub
      - 16APSK rate 5/6 at 20 Msym/s, 5 dB Es/N0 with a 128-symbol UW, every codeword at the limit of 16 iterations, no OVF, 11 bursts at the 8-symbol guard: Z = 128 with 3 codewords, four Z = 32 and three Z = 64 bursts of one codeword, then Z = 32 with 8, Z = 64 with 4 and Z = 128 with 2
@@ -1506,6 +1509,8 @@ Cover points
      - ``ldpc_rate56_z32``, ``ldpc_rate56_z64``, ``ldpc_rate56_z128``
    * - decoder throughput at the largest iteration limits that keep up at 20 Msym/s, every rate
      - ``ldpc_limit_rate12_16apsk_z32``, ``ldpc_limit_rate12_16apsk_z128``, ``ldpc_limit_rate12_8psk_z32``, ``ldpc_limit_rate12_qpsk_z32``, ``ldpc_limit_rate23_16apsk_z32``, ``ldpc_limit_rate23_8psk_z32``, ``ldpc_limit_rate34_16apsk_z32``, ``ldpc_limit_rate34_8psk_z32``, ``ldpc_limit_rate56_16apsk_z32``, ``ldpc_limit_rate56_16apsk_z128``, ``ldpc_limit_rate56_8psk_z32``
+   * - decoder at high Es/N0 with most channel LLRs at their limit, no codeword decoded wrong
+     - ``ldpc_high_snr``
    * - slow then fast and fast then slow at the 8-symbol guard
      - ``guard_rates``
    * - input clipped at full scale through every CIC ratio and halfband count in use

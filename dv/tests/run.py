@@ -128,17 +128,20 @@ def generate(case, build, out_dir):
 
 
 def frame_figures(limits, text):
-    """Cycles and iterations per codeword of a decoder bench run against the case's limits."""
-    match = re.search(r"FER frames (\d+) errors \d+ syndrome_fails \d+ undetected \d+ "
+    """Cycles, iterations and frame errors of a decoder bench run against the case's limits."""
+    match = re.search(r"FER frames (\d+) errors (\d+) syndrome_fails \d+ undetected \d+ "
                       r"iterations (\d+) cycles (\d+)", text)
     if not match or int(match.group(1)) == 0:
         return ["ERROR check: no FER line with frames in the log"]
-    frames, iterations, cycles = (int(value) for value in match.groups())
+    frames, errors, iterations, cycles = (int(value) for value in match.groups())
     lines = ["figure: %d codewords, %.1f cycles and %.2f iterations per codeword"
              % (frames, cycles / frames, iterations / frames)]
     if "max_cycles" in limits and cycles > limits["max_cycles"] * frames:
         lines.append("ERROR check: %.1f cycles per codeword above %d"
                      % (cycles / frames, limits["max_cycles"]))
+    if "max_errors" in limits and errors > limits["max_errors"]:
+        lines.append("ERROR check: %d of %d codewords decoded wrong, at most %d allowed"
+                     % (errors, frames, limits["max_errors"]))
     if "iterations" in limits and iterations != limits["iterations"] * frames:
         lines.append("ERROR check: %d iterations for %d codewords, expected %d each"
                      % (iterations, frames, limits["iterations"]))
