@@ -512,6 +512,11 @@ The move of the descriptor queue from flops into one 2P 256x32 macro, and the re
      - killed
    * - The FER target was measured on the decoder alone, on symbol-spaced LLRs with ideal timing, carrier and amplitude, while the requirement is a receiver figure. Through the whole chain, QPSK 1/2 at Z = 128 gives FER 0.030 at 6.0 dB and 0.25 at 7.0 dB, against 0.014 and 0.0015 for the floating-point chain.
      - high
-     - ``make fer`` measures the receiver on sampled bursts against a floating-point model of the same chain and states every burst condition (`Verification`, section FER target). The loss lies in the fixed-point decoder on the large LLRs of high SNR, not in the chain. Not fixed in this revision: a bound on the LLR scale or on the check-message magnitude must first be chosen in the specification.
+     - ``make fer`` measures the receiver on sampled bursts against a floating-point model of the same chain and states every burst condition (`Verification`, section FER target). The loss lay in the fixed-point decoder on the large LLRs of high Es/N0, fixed by the bound on check messages in the row below.
      - ``make fer``
-     - fails, known issue
+     - passes, 6.29 dB against 6.28 dB
+   * - Decoder alone, QPSK 1/2 at Z = 128: 56 of 200 codewords failed at 7 dB and 8 at 8 dB, none in the floating-point decoder. Posteriors saturate at 127 while check messages reached 127, so the layered update subtracted a large old message from a clipped posterior, and reliable bits lost their magnitude or changed sign.
+     - high
+     - Check-message magnitudes are limited to 31 where the offset is applied, in the design and the bit-accurate model (`Decoder`, section Values and saturation). The threshold at FER 1e-2 is unchanged.
+     - decoder-bench case ``ldpc_high_snr`` (fails with 40 of 200 codewords wrong without the limit), ``make fer``
+     - passes

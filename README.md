@@ -120,8 +120,9 @@ produced it. Targets are the requirements' figures.
 | Recovered-symbol EVM, same conditions, bit-accurate model, worst of 4 bursts per rate of 768 data symbols after a 32-symbol word, 32 and 600 LSB rms | at or below -35 dB | -38.6, -39.6, -37.9 dB and -40.1, -39.9, -38.0 dB | `make measure` |
 | Recovered-symbol EVM, bit-accurate model, no noise, 200 ppm, 40 bursts at each of 20, 10, 7, 5, 2.5, 1.25, 0.625, 0.47 and 0.3125 Msym/s: 768 data symbols after a 32-symbol word; 384 after a 64-symbol word | at or below -35 dB | 2 of 360 above, worst -34.1 dB at 7 Msym/s; 11 of 360 above, worst -32.0 dB (known issue) | `make measure` |
 | Timing-loop BnTs, bit-accurate model, 2,000 ppm rate step, 32 and 600 LSB rms | within 10 % | -8.1, -8.3, -7.2 % and -7.9, -8.1, -6.9 % | `make measure` |
-| Required Es/N0 at FER 1e-2, QPSK 1/2, Z = 128, one codeword per burst, receiver (bit-accurate chain to the decoder input, RTL decoder) against the floating-point chain on the same sampled bursts, 2,000 bursts per point; 20 Msym/s (`CIC_R` 1, `HB` 1, rf 1.0), 128-symbol unique word at `UW_THR` 0.30, 2 pilots after every 32 data symbols, carrier offset within +/-0.001 cycles per symbol, no clock offset, 400 LSB, noise white over the 80 MHz input at the Es/N0 of an ideal matched filter, timing loop at reset, `PLL_LOOP` BnTs 0.005 | within 0.3 dB | missed: the floating-point chain needs 6.28 dB; the receiver never reaches 1e-2 (FER 0.054, 0.033, 0.030, 0.061, 0.145, 0.252, 0.065 at 5.0, 5.5, 6.0, 6.25, 6.5, 7.0, 8.0 dB) | `make fer` |
+| Required Es/N0 at FER 1e-2, QPSK 1/2, Z = 128, one codeword per burst, receiver (bit-accurate chain to the decoder input, RTL decoder) against the floating-point chain on the same sampled bursts, 2,000 bursts per point; 20 Msym/s (`CIC_R` 1, `HB` 1, rf 1.0), 128-symbol unique word at `UW_THR` 0.30, 2 pilots after every 32 data symbols, carrier offset within +/-0.001 cycles per symbol, no clock offset, 400 LSB, noise white over the 80 MHz input at the Es/N0 of an ideal matched filter, timing loop at reset, `PLL_LOOP` BnTs 0.005 | within 0.3 dB | 6.29 dB against 6.28 dB, 0.01 dB (receiver FER 0.042, 0.0225, 0.0135, 0.0105, 0.0075, 0.0015, 0 at 5.0, 5.5, 6.0, 6.25, 6.5, 7.0, 8.0 dB) | `make fer` |
 | Required Es/N0 at FER 1e-2, QPSK 1/2, Z = 128, decoder alone on symbol-spaced AWGN LLRs with ideal synchronization, against the floating-point decoder on the same channel values, 200 bursts per point | reported (not the requirement's figure) | 1.75 dB against 1.68 dB, 0.07 dB | `make test` (`fer.py --decoder-only --bursts 200`) |
+| Decoder alone, QPSK 1/2, Z = 128, 7 dB, 200 codewords, most channel LLRs at their limit of 31 | no codeword decoded wrong | 0 of 200 | `make test` (`ldpc_high_snr`) |
 | Decoder cycles per codeword, 16APSK 5/6, every codeword at 16 iterations (Z = 32, 64, 128) | at most 768, 1,536, 3,072 | 538, 1,058, 2,075 | `make test` (`ldpc_rate56_*`) |
 | Decoder cycles per codeword at the iteration limits of the decoder chapter's throughput table, every codeword at the limit: 16APSK 13, 16, 19, 21 (rates 1/2 to 5/6, Z = 32); 16APSK 13 and 21 (rates 1/2, 5/6, Z = 128); 8PSK 18, 22, 26, 29 (Z = 32); QPSK 29 (rate 1/2, Z = 32) | at most 768; 3,072; 1,024; 1,536 | 679, 683, 700, 693; 2,638, 2,680; 919, 922, 941, 941; 1,447 (codewords loaded back to back, not at the deinterleaver's pace) | `make test` (`ldpc_limit_*`) |
 | Holding `m_axis` low with back-to-back bursts (20, 2.5, 0.3125 Msym/s) | no sample lost inside the bound of the output chapter; OVF and record flags as specified past it | 1,024, 8,192 and 32,768 clocks held without loss; past the bound at 20 and 2.5 Msym/s sticky OVF, OVF records as specified, later bursts bit exact | `make test` (`bp_hold_*_20`, `bp_hold_inside_2_5`), `make regress` (`bp_hold_inside_0_3125`, `bp_hold_past_2_5`) |
@@ -163,7 +164,7 @@ produced it. Targets are the requirements' figures.
 | Input noise outside the carrier | The input must be band-limited to the carrier (front-end chapter, section Response). No filter precedes the Farrow interpolator, so noise white over the 80 MHz input folds onto the band and lowers the SNR by 0.65 dB at rf 1.7 and 1.82 dB at rf 2.0 (`make measure`). |
 | Decoder throughput beyond the cycle budget | At 20 Msym/s the decoder keeps up only within the iteration limits of the decoder chapter (section Cycle budget), for example 13 for 16APSK rate 1/2, and the budget does not bound traffic that mixes lifting sizes. Traffic beyond them drops samples at the burst buffer with OVF. The `ldpc_limit_*` cases load codewords back to back, not at the deinterleaver's pace, so they do not use the budget's load allowance. |
 | Clipped input at large carrier offsets | The PLL pull-in on clipped QPSK bursts is specified up to 2,800 LSB rms at carrier offsets up to 0.05 cycles per symbol, but the clipped cases (`saturated`, `ver_saturated`) keep their offsets within 0.003 cycles per symbol. |
-| Receiver FER | QPSK 1/2 at Z = 128 never reaches FER 1e-2 in `make fer` (lowest 0.030 at 6.0 dB), while the floating-point chain needs 6.28 dB. Up to the decoder input the chain loses nothing against double precision: the floating-point decoder fails on the receiver's own LLRs as often as on the floating-point chain's. Above 6 dB the demapper's LLRs, scaled by the estimated SNR, sit at +/-31 on a growing share of bits, and the fixed-point decoder (RTL and model alike) fails on codewords that the floating-point decoder decodes from the same LLRs, so the FER rises with Es/N0. A bound on the LLR scale or on the check-message magnitude is the change to specify; not made in this revision. The specified synchronization costs about 4.5 dB against the decoder alone (6.28 dB against 1.71 dB). |
+| Synchronization loss at low Es/N0 | The specified receiver needs 6.29 dB for FER 1e-2 with QPSK 1/2 at Z = 128 (`make fer`), against about 1.7 dB for the decoder alone with ideal synchronization, because carrier slips, false frequency locks and a few timing slips of the specified loops fail bursts below about 6 dB. The floating-point model of the same chain loses the same, so the requirement's 0.3 dB is met, but the receiver is about 4.5 dB from the decoder's own threshold. |
 | Queue load latency | Entries behind the head are read from a 32-bit macro one word per cycle, so chained late pops delay each later descriptor by 10 cycles per load, and one pushed ahead of the counter can still be popped late (`Control`, section Storage). |
 | AGC bandwidth | The AGC delay correction holds the bandwidth within 3 % up to AGC BnTs 0.03 in the generator's loop model. No make target measures it, and the supported AGC range ends at 0.03. |
 | `make synth` before placement | Timed with an ideal clock and no wires, without hold, fast corner or reset timing. The worst path (+1.85 ns) runs from the job record's word length through the estimator's lag sum in `hhb_acq`. Synthesized alone, `hhb_acq_est` misses its 3.75 ns port budget by 0.61 ns on the same path, so a split of `hhb_acq` must keep the estimator with the register that drives it. |
