@@ -2067,44 +2067,41 @@ sides.
      - FER, floating-point chain
      - Errors of ``fl_ldpc`` on the receiver's LLRs
    * - 5.00
-     - 0.0540
+     - 0.0420
      - 0.0430
      - 84
    * - 5.50
-     - 0.0330
+     - 0.0225
      - 0.0225
      - 45
    * - 6.00
-     - 0.0300
+     - 0.0135
      - 0.0140
      - 27
    * - 6.25
-     - 0.0610
+     - 0.0105
      - 0.0105
      - 21
    * - 6.50
-     - 0.1445
+     - 0.0075
      - 0.0070
      - 15
    * - 7.00
-     - 0.2515
+     - 0.0015
      - 0.0015
      - 3
    * - 8.00
-     - 0.0645
+     - 0
      - 0
      - 0
 
-The floating-point chain reaches FER 1e-2 at 6.28 dB. The receiver does not
-reach it at any point, its lowest FER being 0.030 at 6.0 dB, so the target is
-missed. The floating-point decoder on the receiver's own LLRs fails about as
-often as the floating-point chain, so the chain up to the decoder input loses
-nothing against double precision, and the gap lies in the decoder's arithmetic.
-Above 6 dB the LLRs, which the demapper scales by the estimated SNR, are far
-larger than near 1.5 dB, and the decoder fails on codewords that ``fl_ldpc``
-decodes from the same values. Below 6 dB both sides lose the same bursts ahead
-of the decoder in the specified synchronization, which is why the
-floating-point chain needs 6.28 dB against 1.71 dB for the decoder alone.
+The receiver reaches FER 1e-2 at 6.29 dB and the floating-point chain at 6.28
+dB, a gap of 0.01 dB, so the target is met. The floating-point decoder on the
+receiver's own LLRs fails as often as the receiver, so neither the chain up to
+the decoder input nor the decoder's arithmetic loses against double precision.
+Both sides lose the same bursts below about 6 dB in the specified
+synchronization, which is why the chain needs 6.28 dB against about 1.7 dB for
+the decoder alone.
 
 The decoder-alone measurement (``fer.py --decoder-only``, 2,000 bursts per
 point, Verilator) was made on an earlier revision of the decoder, whose later
