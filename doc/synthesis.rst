@@ -154,7 +154,7 @@ unit's multipliers over the two clocks of a symbol, rebuilt the decoder's
 rotators per lane group and narrowed its job store to four words a job. Cells
 and area are counted in the Yosys netlist, before the buffers of
 ``repair_design``. A unit's figures include its flop-built stores. Flops and
-cell area are those of the last run.
+cell area are those of this revision's run.
 
 .. list-table::
    :header-rows: 1
@@ -164,6 +164,7 @@ cell area are those of the last run.
      - Cells, first rework
      - Cells, second rework
      - Cells, fit for hardening
+     - Cells, this revision
      - Flops
      - Cell area (um²)
    * - ``hhb_ctl``
@@ -171,33 +172,38 @@ cell area are those of the last run.
      - 20,280
      - 20,321
      - 20,214
+     - 19,900
      - 3,200
-     - 318,839
+     - 318,214
    * - ``hhb_rsmp``
      - 52,890
      - 36,044
      - 36,039
      - 35,943
+     - 35,823
      - 4,779
-     - 564,046
+     - 563,018
    * - ``hhb_tim``
      - 151,451
      - 107,888
      - 106,972
      - 106,860
-     - 10,683
-     - 1,568,495
+     - 106,767
+     - 10,685
+     - 1,570,030
    * - ``hhb_acq``
      - 230,090
      - 196,638
      - 166,228
      - 169,549
+     - 168,795
      - 22,020
-     - 2,576,230
+     - 2,575,789
    * - ``hhb_trk``
      - 70,907
      - 53,540
      - 47,044
+     - 47,445
      - 47,445
      - 4,935
      - 674,182
@@ -206,6 +212,7 @@ cell area are those of the last run.
      - 6,020
      - 5,981
      - 5,978
+     - 5,978
      - 1,605
      - 130,065
    * - ``hhb_ldpc``
@@ -213,12 +220,14 @@ cell area are those of the last run.
      - 127,863
      - 111,443
      - 112,913
+     - 113,542
      - 23,340
-     - 2,255,991
+     - 2,251,225
    * - ``hhb_out``
      - 3,945
      - 3,945
      - 3,920
+     - 3,944
      - 3,944
      - 1,033
      - 85,968
@@ -227,10 +236,11 @@ cell area are those of the last run.
      - 552,218
      - 497,948
      - 502,846
-     - 71,595
-     - 8,173,816
+     - 502,194
+     - 71,597
+     - 8,168,491
 
-The hub takes 502,846 cells against the target of 480,000, so the target is
+The hub takes 502,194 cells against the target of 480,000, so the target is
 missed after two reworks. The block fit added 4,898 cells, most of them the
 new boundary registers of the decoder groups and the tracking unit and the
 remapping of the correlator's gates when its tap chains became modules of
@@ -241,7 +251,7 @@ up with back-to-back bursts at 20 Msym/s), the Farrow power-term multipliers of
 ``hhb_tim``, which serve one interpolant per clock, and the decoder's four lane
 groups. Tap adders written as 4-bit slices took 9,007 further cells out of the
 correlator, but grew its Verilator model about 27 times and were not kept. The
-total area is 14.17 mm², of which the standard cells take 8.17 mm² and the 94
+total area is 14.16 mm², of which the standard cells take 8.17 mm² and the 94
 macros 5.99 mm².
 
 .. list-table::
@@ -275,8 +285,8 @@ macros 5.99 mm².
      - 37
      - 1,946,973
 
-The worst setup slack is +1.85 ns, with no failing endpoint. The 7 worst
-endpoints are in ``hhb_acq``, between +1.85 ns and +2.35 ns, and all run
+The worst setup slack is +1.78 ns, with no failing endpoint. The 10 worst
+endpoints are in ``hhb_acq``, between +1.78 ns and +2.46 ns, and all run
 from the unique-word length of the job record (``pair_delay_reg``) through the
 estimator's lag sum into its hold registers (``u_est.hold_b_re_reg``,
 ``u_est.hold_b_im_reg``).

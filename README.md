@@ -140,8 +140,8 @@ produced it. Targets are the requirements' figures.
 | Proofs: queue order (k-induction), deinterleaver index walk (bounded, depth 52 at N = 24, 48, 96), decoder completion bound (k-induction) | pass | pass (four jobs) | `make formal` |
 | Mutants, 30 rows | killed or proved equivalent, at most two waived | 25 killed, 3 proved equivalent (M02, M16, M32), 2 waived (M09, M29), on the final tree after the M14 row was corrected | `make mutants` |
 | `.ci/run` | within 60 min on two cores | on a clean clone with an empty HOME, 55 min 27 s on 8 cores shared with up to seven layout runs, 4,959 CPU seconds: lint, elab, test, coverage and formal passed, `make mutants` failed on one row that pointed at a moved line (corrected; `make mutants` then passed on the final tree); not timed on two cores | `.ci/run` |
-| Hub build, slow corner, 12.5 ns, before placement | 480,000 cells or fewer, no negative slack | 502,846 cells (678,806 at the start, 552,218 and 497,948 after the two reworks, then the block fit for hardening), 71,595 flops, 94 macros; +1.85 ns, 0 failing endpoints; 14.17 mm2 (macros 5.99 mm2) | `make synth` |
-| Cells per unit (ctl, rsmp, tim, acq, trk, dil, ldpc, out) | reported | 20,214; 35,943; 106,860; 169,549; 47,445; 5,978; 112,913; 3,944 | `make synth` |
+| Hub build, slow corner, 12.5 ns, before placement | 480,000 cells or fewer, no negative slack | 502,194 cells (678,806 at the start, 552,218 and 497,948 after the two reworks, 502,846 after the block fit for hardening), 71,597 flops, 94 macros; +1.78 ns, 0 failing endpoints; 14.16 mm2 (macros 5.99 mm2) | `make synth` |
+| Cells per unit (ctl, rsmp, tim, acq, trk, dil, ldpc, out) | reported | 19,900; 35,823; 106,767; 168,795; 47,445; 5,978; 113,542; 3,944 | `make synth` |
 | Layout of `hhb_out`, slow and fast corners | no negative slack, no DRC violation | revision before: 6,135 cells, utilization 0.58, setup WNS +0.144 ns, hold WNS +0.118 ns, 0 router DRC, 5 KLayout DRC (global density only, checked at chip level); this revision (`m_axis_tvalid` gated by `rst_n`) +0.121 / +0.204 ns after global routing (6,193 cells), detailed routing not finished | `make pnr BLOCK=hhb_out` |
 | Layouts of this revision, last step that reported timing (slow-corner setup WNS, fast-corner hold WNS) | no negative slack, no DRC violation | `hhb_ctl` after global routing +0.271 / +0.195 ns (27,467 cells); `hhb_dil` third attempt after global routing -0.191 / +0.200 ns on `soft_rst` to `s_llr_tready` (12,312 cells; detailed routing ended with no violation); `hhb_rsmp` at the clock tree -0.062 / +0.200 ns, global routing failed on congestion at its macros; `hhb_ldpc_group` at the clock tree +0.018 / +0.200 ns (42,526 cells, 2,300 um die); `hhb_tim_filter` after global routing -0.408 / +0.187 ns on `s_tok_window` into the pre-adders behind a hold delay cell (74,472 cells); `hhb_trk` after global routing -0.124 / +0.201 ns on `rst_n` to `m_job_valid` (63,362 cells). No run reached the end of the flow; figures and reasons in the synthesis chapter | `make pnr` |
 | Netlist simulation from unknown values of the synthesized netlists of the layout runs (`hhb_ctl`, `hhb_dil`, `hhb_rsmp`, `hhb_ldpc_group`, `hhb_tim_filter`, `hhb_trk`, `hhb_out`) | bit exact, no X on a checked output | every one passes (unit bench or `short_qpsk` per block, rules in the synthesis chapter) | `make gls` |
@@ -150,7 +150,7 @@ produced it. Targets are the requirements' figures.
 
 | Item | Reason |
 |---|---|
-| Front-end area | The hub takes 502,846 cells against 480,000 (`make synth`) after two reworks and the block fit for hardening. The correlator of `hhb_acq` (114,207 cells alone, 127 transposed taps that pass 1 updates at one sample per clock to keep up at 20 Msym/s), the Farrow power-term multipliers of `hhb_tim` at one interpolant per clock and the decoder's four lane groups hold it up. The correlator's differential products stay at 25 bits, because the burst level that a narrower product would need is first measured in pass 2. |
+| Front-end area | The hub takes 502,194 cells against 480,000 (`make synth`) after two reworks and the block fit for hardening. The correlator of `hhb_acq` (114,207 cells alone, 127 transposed taps that pass 1 updates at one sample per clock to keep up at 20 Msym/s), the Farrow power-term multipliers of `hhb_tim` at one interpolant per clock and the decoder's four lane groups hold it up. The correlator's differential products stay at 25 bits, because the burst level that a narrower product would need is first measured in pass 2. |
 | Layout | No block of this revision has finished `make pnr`; each run's last step with timing is in the measured results and the synthesis chapter. `hhb_dil` misses after three attempts (best: -0.19 ns after global routing on `soft_rst` to `s_llr_tready`, through buffers that the repair put on a net shared with registers). `hhb_rsmp` failed global routing on congestion at its two macros on its first attempt. The rests of `hhb_tim`, `hhb_acq` and the decoder need the hardened-child flow with abstracts of runs made with it, and `hhb_acq_corr_taps` and the top-level assembly were not run, so not every cell of the hub build lies in a laid-out block. |
 | Hold budget between blocks | The minimum input delay of 0.3 ns does not count the driving block's clock tree (about 1.2 ns after layout), so the flow adds about 1 ns of hold buffers on every input path to a register, and a hold buffer on a net shared with a port-to-port path, or in front of a long input path, delays that path (the misses of `hhb_dil` and `hhb_tim_filter`). A minimum input delay that counts the driving block's clock tree would remove these buffers; not changed in this revision because the runs of the revision were already started. |
 | Routing at macros | The router of `hhb_dil` starts with about 8,500 to 11,000 violations, because the macro placer aligns only 7 of the 264 pins of each macro to the routing tracks; the first attempt cleared them all in five passes. `hhb_rsmp` overflowed on Metal4 and Metal5 beside its two 2P macros with a 20 um halo; the halo is one value for every block. |
@@ -167,7 +167,7 @@ produced it. Targets are the requirements' figures.
 | Synchronization loss at low Es/N0 | The specified receiver needs 6.29 dB for FER 1e-2 with QPSK 1/2 at Z = 128 (`make fer`), against about 1.7 dB for the decoder alone with ideal synchronization, because carrier slips, false frequency locks and a few timing slips of the specified loops fail bursts below about 6 dB. The floating-point model of the same chain loses the same, so the requirement's 0.3 dB is met, but the receiver is about 4.5 dB from the decoder's own threshold. |
 | Queue load latency | Entries behind the head are read from a 32-bit macro one word per cycle, so chained late pops delay each later descriptor by 10 cycles per load, and one pushed ahead of the counter can still be popped late (`Control`, section Storage). |
 | AGC bandwidth | The AGC delay correction holds the bandwidth within 3 % up to AGC BnTs 0.03 in the generator's loop model. No make target measures it, and the supported AGC range ends at 0.03. |
-| `make synth` before placement | Timed with an ideal clock and no wires, without hold, fast corner or reset timing. The worst path (+1.85 ns) runs from the job record's word length through the estimator's lag sum in `hhb_acq`. Synthesized alone, `hhb_acq_est` misses its 3.75 ns port budget by 0.61 ns on the same path, so a split of `hhb_acq` must keep the estimator with the register that drives it. |
+| `make synth` before placement | Timed with an ideal clock and no wires, without hold, fast corner or reset timing. The worst path (+1.78 ns) runs from the job record's word length through the estimator's lag sum in `hhb_acq`. Synthesized alone, `hhb_acq_est` misses its 3.75 ns port budget by 0.61 ns on the same path, so a split of `hhb_acq` must keep the estimator with the register that drives it. |
 | Macro depth | The deinterleaver holds 49,152 bits for a 36,864-bit double buffer, and the output queue of `hhb_rsmp` and the unique-word buffer of `hhb_acq` use 256-word macros half empty, set by the macro shapes. |
 | Coverage points not reached | Saturation arms (event counters at 2^32, loop integrators, estimator limits) and rare handshakes, and five checker cover properties: two cannot be reached and three are not reached, with reasons in the verification chapter. |
 | Tracking unit's held end of burst | Not reached. `cov_trk_held` reaches the held job output in the soft build, but a held `m_axis` fills the burst buffer or the job queues before a later end of burst reaches the head of the tracking unit's output queue, as the output chapter (section Holding m_axis) predicts. |
