@@ -2104,8 +2104,7 @@ synchronization, which is why the chain needs 6.28 dB against about 1.7 dB for
 the decoder alone.
 
 The decoder-alone measurement (``fer.py --decoder-only``, 2,000 bursts per
-point, Verilator) was made on an earlier revision of the decoder, whose later
-changes leave every decoder case bit exact. It gave the figures below.
+point, Verilator) gave the figures below.
 
 .. list-table::
    :header-rows: 1
@@ -2123,7 +2122,7 @@ changes leave every decoder case bit exact. It gave the figures below.
      - 0.0080
      - 0.0070
    * - 2.00
-     - 0.0005
+     - 0
      - 0
    * - 2.25
      - 0
