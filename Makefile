@@ -87,6 +87,7 @@ measure:
 
 fer:
 	$(PYTHON) dv/tests/fer.py --build-dir $(BUILD_DIR)/fer
+	$(PYTHON) dv/tests/fer.py --decoder-only --build-dir $(BUILD_DIR)/fer_decoder
 
 coverage:
 	$(PYTHON) dv/tests/coverage_report.py --build-dir $(BUILD_DIR) --out $(BUILD_DIR)/coverage

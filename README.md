@@ -56,7 +56,7 @@ minutes. Job counts follow `nproc`.
 | `formal` | SymbiYosys proofs of the queue, the deinterleaver addressing and the decoder's completion bound |
 | `mutants` | the committed mutant table applied one row at a time to a copy of the RTL, each row against its own test |
 | `measure` | EVM and BnTs of the bit-accurate model, its EVM over 40 bursts at nine rates, the acquisition tables, the SNR loss against the input band, the timing-loop BnTs grid on the RTL and the PLL bandwidth |
-| `fer` | FER of the receiver on sampled bursts (bit-accurate chain to the decoder input, RTL decoder on its testbench) against a floating-point model of the same chain, 2,000 bursts per point; `fer.py --decoder-only` measures the decoder alone |
+| `fer` | FER of the receiver on sampled bursts (bit-accurate chain to the decoder input, RTL decoder on its testbench) against a floating-point model of the same chain, 2,000 bursts per point, then the decoder alone on symbol-spaced LLRs |
 | `synth` | Yosys synthesis of the hub build for SG13G2 with the SRAM macros, timed with OpenSTA at 80 MHz (`SYNTH_TOP=<unit>` for one unit) |
 | `pnr` | OpenROAD flow of one hardened block (`BLOCK=<name>`), with KLayout DRC and the figures of the run |
 | `gls` | the synthesized netlist of one block in place of its RTL in an existing bench, from unknown initial values |
@@ -121,7 +121,7 @@ produced it. Targets are the requirements' figures.
 | Recovered-symbol EVM, bit-accurate model, no noise, 200 ppm, 40 bursts at each of 20, 10, 7, 5, 2.5, 1.25, 0.625, 0.47 and 0.3125 Msym/s: 768 data symbols after a 32-symbol word; 384 after a 64-symbol word | at or below -35 dB | 2 of 360 above, worst -34.1 dB at 7 Msym/s; 11 of 360 above, worst -32.0 dB (known issue) | `make measure` |
 | Timing-loop BnTs, bit-accurate model, 2,000 ppm rate step, 32 and 600 LSB rms | within 10 % | -8.1, -8.3, -7.2 % and -7.9, -8.1, -6.9 % | `make measure` |
 | Required Es/N0 at FER 1e-2, QPSK 1/2, Z = 128, one codeword per burst, receiver (bit-accurate chain to the decoder input, RTL decoder) against the floating-point chain on the same sampled bursts, 2,000 bursts per point; 20 Msym/s (`CIC_R` 1, `HB` 1, rf 1.0), 128-symbol unique word at `UW_THR` 0.30, 2 pilots after every 32 data symbols, carrier offset within +/-0.001 cycles per symbol, no clock offset, 400 LSB, noise white over the 80 MHz input at the Es/N0 of an ideal matched filter, timing loop at reset, `PLL_LOOP` BnTs 0.005 | within 0.3 dB | 6.29 dB against 6.28 dB, 0.01 dB (receiver FER 0.042, 0.0225, 0.0135, 0.0105, 0.0075, 0.0015, 0 at 5.0, 5.5, 6.0, 6.25, 6.5, 7.0, 8.0 dB) | `make fer` |
-| Required Es/N0 at FER 1e-2, QPSK 1/2, Z = 128, decoder alone on symbol-spaced AWGN LLRs with ideal synchronization, against the floating-point decoder on the same channel values, 200 bursts per point | reported (not the requirement's figure) | 1.75 dB against 1.68 dB, 0.07 dB; 1.73 dB against 1.71 dB, 0.02 dB at 2,000 bursts per point | `make test` (`fer.py --decoder-only --bursts 200`); `fer.py --decoder-only` (no make target) |
+| Required Es/N0 at FER 1e-2, QPSK 1/2, Z = 128, decoder alone on symbol-spaced AWGN LLRs with ideal synchronization, against the floating-point decoder on the same channel values, 200 bursts per point | reported (not the requirement's figure) | 1.75 dB against 1.68 dB, 0.07 dB; 1.73 dB against 1.71 dB, 0.02 dB at 2,000 bursts per point | `make test` (`fer.py --decoder-only --bursts 200`); `make fer` |
 | Decoder alone, QPSK 1/2, Z = 128, 7 dB, 200 codewords, most channel LLRs at their limit of 31 | no codeword decoded wrong | 0 of 200 | `make test` (`ldpc_high_snr`) |
 | Decoder cycles per codeword, 16APSK 5/6, every codeword at 16 iterations (Z = 32, 64, 128) | at most 768, 1,536, 3,072 | 538, 1,058, 2,075 | `make test` (`ldpc_rate56_*`) |
 | Decoder cycles per codeword at the iteration limits of the decoder chapter's throughput table, every codeword at the limit: 16APSK 13, 16, 19, 21 (rates 1/2 to 5/6, Z = 32); 16APSK 13 and 21 (rates 1/2, 5/6, Z = 128); 8PSK 18, 22, 26, 29 (Z = 32); QPSK 29 (rate 1/2, Z = 32) | at most 768; 3,072; 1,024; 1,536 | 679, 683, 700, 693; 2,638, 2,680; 919, 922, 941, 941; 1,447 (codewords loaded back to back, not at the deinterleaver's pace) | `make test` (`ldpc_limit_*`) |
