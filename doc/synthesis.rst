@@ -1338,21 +1338,72 @@ is not reused.
 Results
 ~~~~~~~
 
-The runs below are the flow command of ``make pnr``, started one by one with
-``PNR_CORES=2`` on a copy of the source tree outside the repository, on a
-shared 8-core machine whose load stayed between 13 and 32. Up to seven runs and
-the simulations of the revision shared it, so run times are several times those
-of an idle machine. None of the runs of this revision reached the end of the
-flow before the revision closed, so each row gives the last step that reported
-timing. Setup is given at the slow corner and hold at the fast corner, from the
-flow's metrics of that step (``logs/ihp-sg13g2/<block>/base/*.json``). The
-``make gls`` column is the netlist simulation of the run's synthesized netlist
-(section Netlist simulation).
+The runs below were started with ``make pnr BLOCK=<block> PNR_CORES=2``, each
+on a clone of the source tree outside the repository taken when the run
+started, with at most four runs at once on a shared 8-core machine whose load
+stayed between 20 and 30. Run times are therefore several times those of an
+idle machine. The commit column names the tree of each run. The trees differ in
+their RTL only in ``hhb_tim_seq``, which holds the OVF bit of an offered job
+from ``395d0a2`` on. That module lies in the rest of ``hhb_tim`` and in none of
+these blocks, so every block's netlist is the same in all of them.
+
+A run that reached the end of the flow went through every check of ``make
+pnr`` (`Layout`_), with the slacks of both corners after extraction. The run
+time is the sum of the flow's steps as ``figures.py`` gives it.
 
 .. list-table::
    :header-rows: 1
 
    * - Block
+     - Commit
+     - Cells
+     - Cell area (um²)
+     - Macro area (um²)
+     - Utilization
+     - Setup WNS slow, fast (ns)
+     - Hold WNS slow, fast (ns)
+     - Router DRC
+     - Unrouted nets
+     - KLayout DRC, of which chip level
+     - Run time
+     - ``make pnr``
+   * - ``hhb_out``
+     - ``4bacd5e``
+     - 6,193
+     - 109,187
+     - 0
+     - 0.57
+     - +0.151, +0.434
+     - +0.275, +0.113
+     - 0
+     - 0
+     - 5, 5
+     - 47 min
+     - passes
+   * - ``hhb_dil``
+     - ``4bacd5e``
+     - 12,305
+     - 189,443
+     - 283,400
+     - 0.58
+     - -0.086, +0.336
+     - +0.133, +0.084
+     - 0
+     - 0
+     - 3,077, 4
+     - 97 min
+     - fails on slow setup and KLayout DRC
+
+A run that had not finished when the revision closed gives its last step that
+reported timing, from the flow's metrics of that step
+(``logs/ihp-sg13g2/<block>/base/*.json``). These metrics give setup and hold as
+the worst over both corners.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Block
+     - Commit
      - Step reached
      - Cells
      - Cell area (um²)
@@ -1360,8 +1411,8 @@ flow's metrics of that step (``logs/ihp-sg13g2/<block>/base/*.json``). The
      - Utilization
      - Setup WNS, TNS (ns)
      - Hold WNS (ns)
-     - ``make gls``
    * - ``hhb_ctl``
+     - ``4bacd5e``
      - global routing, detailed routing running
      - 27,467
      - 394,030
@@ -1369,44 +1420,8 @@ flow's metrics of that step (``logs/ihp-sg13g2/<block>/base/*.json``). The
      - 0.46
      - +0.271, 0
      - +0.195
-     - pass
-   * - ``hhb_dil``, third attempt
-     - global routing; detailed routing ended with no violation, antenna repair running
-     - 12,312
-     - 190,082
-     - 283,400
-     - 0.58
-     - -0.191, -0.410
-     - +0.200
-     - pass
-   * - ``hhb_rsmp``, first attempt
-     - clock tree; global routing failed on congestion
-     - 56,542
-     - 768,429
-     - 192,533
-     - 0.56
-     - -0.062, -0.101
-     - +0.200
-     - pass
-   * - ``hhb_ldpc_group``, second attempt
-     - clock tree, global routing running
-     - 42,526
-     - 635,033
-     - 1,166,300
-     - 0.35
-     - +0.018, 0
-     - +0.200
-     - pass
-   * - ``hhb_tim_filter``, first attempt
-     - global routing, detailed routing running
-     - 74,472
-     - 867,886
-     - 0
-     - 0.53
-     - -0.408, -1.786
-     - +0.187
-     - pass
-   * - ``hhb_trk``, first attempt
+   * - ``hhb_trk``
+     - ``e2e0ce5``
      - global routing, detailed routing running
      - 63,362
      - 848,604
@@ -1414,79 +1429,133 @@ flow's metrics of that step (``logs/ihp-sg13g2/<block>/base/*.json``). The
      - 0.37
      - -0.124, -0.416
      - +0.201
-     - pass
-   * - ``hhb_out``
-     - global routing, detailed routing running
-     - 6,193
-     - 109,187
+   * - ``hhb_rsmp``
+     - ``68e7784``
+     - clock tree; global routing failed on congestion
+     - 56,340
+     - 764,191
+     - 192,533
+     - 0.56
+     - -0.013, -0.013
+     - +0.181
+   * - ``hhb_ldpc_group``
+     - ``9f7b1b4``
+     - clock tree; global routing failed on congestion
+     - 42,526
+     - 635,033
+     - 1,166,300
+     - 0.35
+     - +0.018, 0
+     - +0.200
+   * - ``hhb_tim_filter``
+     - ``d5845a0``
+     - detailed placement, clock tree running
+     - 72,541
+     - 829,146
      - 0
-     - 0.57
-     - +0.121, 0
-     - +0.204
-     - pass
+     - 0.51
+     - +0.205, 0
+     - -0.146
+   * - ``hhb_acq_corr_taps``
+     - ``d5845a0``
+     - floorplan, global placement running
+     - 149,460
+     - 1,622,350
+     - 0
+     - 0.81
+     - -70.467, -353,239
+     - -0.188
 
-``hhb_ctl`` meets every budget after global routing. The first run of this
-revision missed by 0.60 ns on ``soft_rst``, whose flop left the block at
-1.85 ns, of which 1.17 ns was the block's own clock tree, against the 1.25 ns
-that the soft reset then had. The soft reset now has 20 % of the period to
-leave ``hhb_ctl`` and 10 % to cross the die (`Port budgets`_). Its router
-spent 40 minutes on pin access and had about 5,400 violations in its first
-pass when the revision closed.
+``hhb_out`` passes every check of ``make pnr``. Its five KLayout violations are
+the minimum global densities of Activ and Metal1 to Metal4.
 
-The third attempt of ``hhb_dil`` takes the readies of each beat kind from
-registers and meets the path from ``s_llr_tkind`` to ``s_llr_tready`` that the
-second attempt missed by 0.60 ns. It misses by 0.19 ns on the path from
-``soft_rst`` to ``s_llr_tready`` instead, whose budget is 3.75 ns. The repair
-placed a chain of about twenty single buffers between the reset gate and the
-ready's output buffer, on a net that also reaches registers of the block. The
-minimum input delay of 0.3 ns (`Port budgets`_) does not count the clock tree
-of the driving block, so every path from an input to a register needs about
-1 ns of hold delay in a block whose clock tree takes that long, and a hold
-buffer on a shared net delays the port path beside it. The block has missed
-timing on three attempts. Its best figures are those above, and the change
-that would remove the miss is a minimum input delay that counts the driving
-block's clock tree. Its router cleared about 8,500 violations to none, and
-the flow was repairing antennas (15 nets) when the revision closed.
+``hhb_dil`` misses setup at the slow corner by 0.086 ns on ``soft_rst`` to
+``m_job_valid``, a path from a reset input to a valid output. The minimum input
+delay of 0.3 ns (`Port budgets`_) does not count the clock tree of the driving
+block, so every path from an input to a register needs about 1 ns of hold
+delay, and a hold buffer on a net shared with such a port path delays that
+path. The router left no violation and no unrouted net. Of the 3,077 KLayout
+violations, four are minimum global densities. One is ``M2Fil.h``, the minimum
+Metal2 coverage of 25 % in an 800 um window, which the window over the four
+macros (0 to 800 um by 100 to 900 um) does not reach. The other 3,072 are
+``metal1_pin_Offgrid``, 768 in each of the four macros. Every SRAM macro GDS
+of the PDK carries Metal1 pin shapes of zero area off the 5 nm grid, so every
+block with macros fails this rule as well.
 
-``hhb_rsmp`` stopped in global routing on congestion after 30 extra
-iterations, with 676 overflows, 597 of them on Metal4 and Metal5, whose usage
-was below 3 %. The overflow is local to the two 2P macros and their power
-grid. A second attempt needs more room at the macros (a larger halo or die),
-which the block table gives per block only for the die.
+``hhb_rsmp`` and ``hhb_ldpc_group`` stopped in global routing on congestion.
+The overflow of ``hhb_rsmp`` (644, of which 561 on Metal4 and Metal5) lies at
+its two macros and their power grid. The overflow of ``hhb_ldpc_group``
+(13,042, of which 6,469 on Metal2 and 4,159 on Metal4) lies along the two
+stacks of macros at the left edge of the die and at its top. Both need more
+room at the macros (a larger halo or die, or a placement that spreads the
+macros), which the block table gives per block only for the die, and neither
+floorplan was changed in this revision.
 
-``hhb_ldpc_group`` now drives every output from a flop (`Partition`_), and
-the 4.52 ns port miss of its first attempt is gone at the clock tree. Its die
-grew from 1,800 um to 2,300 um square, because the first attempt stayed in
-global routing for hours. ``hhb_tim_filter`` met timing at the clock tree
-(+0.014 ns) and misses by 0.41 ns after global routing on paths from
-``s_tok_window`` into the pre-adders of the interpolator. The input arrives at
-5.625 ns, a hold delay cell sits on it (the minimum input delay above), and the
-adder that follows was built as a chain of and-or gates. ``hhb_trk`` misses by
-0.12 ns after global routing on ``rst_n`` to ``m_job_valid``, a reset-to-valid
-path of 0.625 ns.
+``hhb_trk`` misses by 0.12 ns after global routing on ``rst_n`` to
+``m_job_valid``, a reset-to-valid path of 0.625 ns. ``hhb_ctl`` meets every
+budget after global routing, and its router had about 24,000 violations to
+clear when the revision closed. ``hhb_tim_filter`` and ``hhb_acq_corr_taps``
+were started last and had not reached routing. The hold figures before the
+clock tree are those before hold repair.
 
-``hhb_out`` was laid out clean in the revision before (6,135 cells, setup
-+0.144 ns, hold +0.118 ns, no router violation, five KLayout violations that
-are all minimum global densities, 99 minutes). In this revision
-``m_axis_tvalid`` is gated by ``rst_n`` (`Output`, section Resets). A first
-run that also gated ``status_valid`` missed by 0.155 ns after global routing on
-``rst_n`` to ``status_valid``, a reset-to-valid path, so ``status_valid`` is
-not gated, and the run started again on that netlist meets every budget after
-global routing.
+``make gls`` was run on the netlist of the flow's synthesis step of each run
+(``1_2_yosys.v``), in the tree of the run.
 
-``make gls`` passes for every block above on the netlist of its run, bit for
-bit, with no X on a checked output after reset. For ``hhb_ctl``, ``hhb_dil``
-and ``hhb_rsmp`` the netlists come from the revision before the reset split
-moved into ``hhb_rst_port``, which holds the same logic.
+.. list-table::
+   :header-rows: 1
+
+   * - Block
+     - Tree
+     - Bench and case
+     - ``make gls``
+   * - ``hhb_out``
+     - ``4bacd5e``
+     - top level, ``short_qpsk``
+     - passes
+   * - ``hhb_ctl``
+     - ``4bacd5e``
+     - top level, ``short_qpsk``
+     - passes
+   * - ``hhb_dil``
+     - ``4bacd5e``
+     - deinterleaver unit, ``dil_stall``
+     - fails, X from ``u_drain.lane_reg[5]``
+   * - ``hhb_trk``
+     - ``e2e0ce5``
+     - top level, ``short_qpsk``
+     - passes
+   * - ``hhb_rsmp``
+     - ``68e7784``
+     - top level, ``short_qpsk``
+     - passes
+   * - ``hhb_ldpc_group``
+     - ``9f7b1b4``
+     - decoder, ``ldpc_short``
+     - passes
+   * - ``hhb_tim_filter``
+     - ``d5845a0``
+     - timing unit, ``front_short``
+     - TBD
+
+In the netlist of ``hhb_dil``, ``u_drain.lane_reg[5]`` never leaves X. Its next
+state is built as one ``a22oi`` cell that reads the flop's own output on two of
+its inputs. The cell gives the flop's value and-ed with a term that is 0 in
+reset, but Icarus carries the X through both inputs, so the X stays. It reaches the
+drain's control 37.6 us into the case, with the first codeword, and from then
+on the outputs of the block are X and the case stops on its watchdog. The
+silicon clears the flop in reset, so this is a pessimism of the netlist
+simulation, but the run fails and is listed as a known issue.
 
 Not laid out
 ~~~~~~~~~~~~
 
 The rests of ``hhb_tim`` and ``hhb_acq`` and of the decoder are laid out with
 their sub-blocks as hardened children (section Hardened children), which need
-the abstracts of their children's runs. The runs of this revision were started
-before that support and write no abstract, so none of the three was run.
-``hhb_acq_corr_taps`` was not laid out. The top-level assembly of the blocks
-(floorplan, block placement and the routes between the blocks) was not built,
-because the blocks it needs are not all laid out. Until then, not every cell of
-the hub build lies in a laid-out block.
+the abstracts of their children's runs and a line in ``children.txt``. The rest
+of ``hhb_tim`` needs the abstract of ``hhb_tim_filter``, which had not finished,
+so it cannot be laid out yet. The rest of ``hhb_acq`` needs that of
+``hhb_acq_corr_taps``, which had not finished either, and the decoder needs that
+of ``hhb_ldpc_group``, which failed global routing. None of the three was run.
+The top-level assembly of the blocks (floorplan, block placement and the routes
+between the blocks) was not built, because the blocks it needs are not all laid
+out. Until then, not every cell of the hub build lies in a laid-out block.
