@@ -1341,11 +1341,14 @@ Results
 The runs below were started with ``make pnr BLOCK=<block> PNR_CORES=2``, each
 on a clone of the source tree outside the repository taken when the run
 started, with at most four runs at once on a shared 8-core machine whose load
-stayed between 20 and 30. Run times are therefore several times those of an
+stayed between 10 and 30. Run times are therefore several times those of an
 idle machine. The commit column names the tree of each run. The trees differ in
 their RTL only in ``hhb_tim_seq``, which holds the OVF bit of an offered job
 from ``395d0a2`` on. That module lies in the rest of ``hhb_tim`` and in none of
-these blocks, so every block's netlist is the same in all of them.
+these blocks, so every block's netlist is the same in all of them. The bound
+on the decoder's check messages (``hhb_ldpc_cnu``, merged in ``96dd8dd``) came
+after the last run started, so the run of ``hhb_ldpc_group`` is of the decoder
+before it.
 
 A run that reached the end of the flow went through every check of ``make
 pnr`` (`Layout`_), with the slacks of both corners after extraction. The run
@@ -1449,22 +1452,22 @@ the worst over both corners.
      - +0.200
    * - ``hhb_tim_filter``
      - ``d5845a0``
-     - detailed placement, clock tree running
-     - 72,541
-     - 829,146
+     - global routing, detailed routing running
+     - 74,472
+     - 867,886
      - 0
-     - 0.51
-     - +0.205, 0
-     - -0.146
+     - 0.53
+     - -0.408, -1.786
+     - +0.187
    * - ``hhb_acq_corr_taps``
      - ``d5845a0``
-     - floorplan, global placement running
-     - 149,460
-     - 1,622,350
+     - clock tree, global routing running
+     - 82,964
+     - 1,189,160
      - 0
-     - 0.81
-     - -70.467, -353,239
-     - -0.188
+     - 0.59
+     - +0.137, 0
+     - +0.200
 
 ``hhb_out`` passes every check of ``make pnr``. Its five KLayout violations are
 the minimum global densities of Activ and Metal1 to Metal4.
@@ -1492,14 +1495,20 @@ macros), which the block table gives per block only for the die, and neither
 floorplan was changed in this revision.
 
 ``hhb_trk`` misses by 0.12 ns after global routing on ``rst_n`` to
-``m_job_valid``, a reset-to-valid path of 0.625 ns. ``hhb_ctl`` meets every
-budget after global routing, and its router had about 24,000 violations to
-clear when the revision closed. ``hhb_tim_filter`` and ``hhb_acq_corr_taps``
-were started last and had not reached routing. The hold figures before the
-clock tree are those before hold repair.
+``m_job_valid``, a reset-to-valid path of 0.625 ns, and its router had 36,622
+violations after its first pass. ``hhb_ctl`` meets every budget after global
+routing, and its router had 13,453 violations after its third pass.
+``hhb_tim_filter`` misses by 0.41 ns after global routing on paths from
+``s_tok_window`` into the pre-adders of the interpolator, which arrive at 5.625
+ns and carry a hold delay cell (the minimum input delay above).
+``hhb_acq_corr_taps`` meets every budget at the clock tree. ``hhb_tim_filter``
+and ``hhb_acq_corr_taps`` run ``make pnr`` with the checks above, because their
+trees hold them.
 
 ``make gls`` was run on the netlist of the flow's synthesis step of each run
-(``1_2_yosys.v``), in the tree of the run.
+(``1_2_yosys.v``), in the tree of the run. For the decoder group with the
+message bound, the flow's synthesis step alone was run on ``d06d545``, outside
+a layout run.
 
 .. list-table::
    :header-rows: 1
@@ -1532,10 +1541,14 @@ clock tree are those before hold repair.
      - ``9f7b1b4``
      - decoder, ``ldpc_short``
      - passes
+   * - ``hhb_ldpc_group``, synthesis only
+     - ``d06d545``
+     - decoder, ``ldpc_short``
+     - passes
    * - ``hhb_tim_filter``
      - ``d5845a0``
      - timing unit, ``front_short``
-     - TBD
+     - passes
 
 In the netlist of ``hhb_dil``, ``u_drain.lane_reg[5]`` never leaves X. Its next
 state is built as one ``a22oi`` cell that reads the flop's own output on two of
