@@ -1473,11 +1473,9 @@ the worst over both corners.
 the minimum global densities of Activ and Metal1 to Metal4.
 
 ``hhb_dil`` misses setup at the slow corner by 0.086 ns on ``soft_rst`` to
-``m_job_valid``, a path from a reset input to a valid output. The minimum input
-delay of 0.3 ns (`Port budgets`_) does not count the clock tree of the driving
-block, so every path from an input to a register needs about 1 ns of hold
-delay, and a hold buffer on a net shared with such a port path delays that
-path. The router left no violation and no unrouted net. Of the 3,077 KLayout
+``m_cw_tvalid``, a reset-to-valid path with 0.625 ns between its budgets. The
+path has five cells, and the flow's input and output buffers take 0.26 ns of
+it. The router left no violation and no unrouted net. Of the 3,077 KLayout
 violations, four are minimum global densities. One is ``M2Fil.h``, the minimum
 Metal2 coverage of 25 % in an 800 um window, which the window over the four
 macros (0 to 800 um by 100 to 900 um) does not reach. The other 3,072 are
@@ -1488,8 +1486,9 @@ block with macros fails this rule as well.
 ``hhb_rsmp`` and ``hhb_ldpc_group`` stopped in global routing on congestion.
 The overflow of ``hhb_rsmp`` (644, of which 561 on Metal4 and Metal5) lies at
 its two macros and their power grid. The overflow of ``hhb_ldpc_group``
-(13,042, of which 6,469 on Metal2 and 4,159 on Metal4) lies along the two
-stacks of macros at the left edge of the die and at its top. Both need more
+(13,042, of which 6,469 on Metal2 and 4,159 on Metal4) lies at its macros,
+mostly at those along the left edge, in the lower right corner and at the top
+of the die. Both need more
 room at the macros (a larger halo or die, or a placement that spreads the
 macros), which the block table gives per block only for the die, and neither
 floorplan was changed in this revision.
@@ -1553,11 +1552,11 @@ a layout run.
 In the netlist of ``hhb_dil``, ``u_drain.lane_reg[5]`` never leaves X. Its next
 state is built as one ``a22oi`` cell that reads the flop's own output on two of
 its inputs. The cell gives the flop's value and-ed with a term that is 0 in
-reset, but Icarus carries the X through both inputs, so the X stays. It reaches the
-drain's control 37.6 us into the case, with the first codeword, and from then
-on the outputs of the block are X and the case stops on its watchdog. The
-silicon clears the flop in reset, so this is a pessimism of the netlist
-simulation, but the run fails and is listed as a known issue.
+reset, but Icarus carries the X through both inputs, so the X stays. It
+reaches the drain's control 37.6 us into the case, with the first codeword,
+and from then on the outputs of the block are X and the case stops on its
+watchdog. The silicon clears the flop in reset, so this is a pessimism of the
+netlist simulation, but the run fails.
 
 Not laid out
 ~~~~~~~~~~~~
