@@ -1461,13 +1461,13 @@ the worst over both corners.
      - +0.187
    * - ``hhb_acq_corr_taps``
      - ``d5845a0``
-     - clock tree, global routing running
-     - 82,964
-     - 1,189,160
+     - global routing, detailed routing running
+     - 83,047
+     - 1,189,640
      - 0
      - 0.59
-     - +0.137, 0
-     - +0.200
+     - +0.040, 0
+     - +0.203
 
 ``hhb_out`` passes every check of ``make pnr``. Its five KLayout violations are
 the minimum global densities of Activ and Metal1 to Metal4.
@@ -1500,7 +1500,7 @@ routing, and its router had 13,453 violations after its third pass.
 ``hhb_tim_filter`` misses by 0.41 ns after global routing on paths from
 ``s_tok_window`` into the pre-adders of the interpolator, which arrive at 5.625
 ns and carry a hold delay cell (the minimum input delay above).
-``hhb_acq_corr_taps`` meets every budget at the clock tree. ``hhb_tim_filter``
+``hhb_acq_corr_taps`` meets every budget after global routing. ``hhb_tim_filter``
 and ``hhb_acq_corr_taps`` run ``make pnr`` with the checks above, because their
 trees hold them.
 
