@@ -520,3 +520,23 @@ The move of the descriptor queue from flops into one 2P 256x32 macro, and the re
      - Check-message magnitudes are limited to 31 where the offset is applied, in the design and the bit-accurate model (`Decoder`, section Values and saturation). The threshold at FER 1e-2 is unchanged.
      - decoder-bench case ``ldpc_high_snr`` (fails with 40 of 200 codewords wrong without the limit), ``make fer``
      - passes
+   * - ``make pnr`` exited 0 on a run with negative slack or KLayout violations: the figures script read only slow-corner setup and fast-corner hold and failed only on a missing report, the DRC script passed whatever the deck found, and nothing counted unrouted nets.
+     - medium
+     - The figures script reads all four slacks and fails, naming the check, on negative setup or hold at either corner, router DRC, unrouted nets counted in the final DEF, and KLayout violations outside the minimum global densities left to chip level (`Synthesis`, section Layout).
+     - ``make pnr BLOCK=hhb_out_pack`` (the check pair's packer, fails on setup at both corners), ``make pnr BLOCK=hhb_out`` (passes)
+     - passes
+   * - ``make pnr BLOCK=hhb_dil`` under the gate: setup -0.086 ns on ``soft_rst`` to ``m_cw_tvalid``, and 3,072 ``metal1_pin_Offgrid`` violations on zero-area Metal1 pins inside the PDK's SRAM macro GDS.
+     - medium
+     - Not fixed in this revision. The reset-to-valid path needs a register or a budget that counts the reset tree, and the macro views need clean pins or a waiver of that rule for them.
+     - ``make pnr BLOCK=hhb_dil``
+     - open
+   * - ``make gls BLOCK=hhb_dil`` on this revision's netlist: ``u_drain.lane_reg[5]`` stays X in Icarus, because its next-state cell reads the flop's own output and the cell model keeps the unknown where the logic clears it.
+     - low
+     - Not fixed in this revision. The hardware clears the flop; the RTL or the mapping needs an explicit clear that synthesis keeps.
+     - ``make gls BLOCK=hhb_dil``
+     - open
+   * - ``make pnr BLOCK=hhb_rsmp`` (second attempt) and ``BLOCK=hhb_ldpc_group``: global routing fails on congestion at the macros (644 and 13,042 overflows).
+     - medium
+     - Not fixed in this revision. The macros need more room than the 20 um halo that every block shares.
+     - ``make pnr``
+     - open

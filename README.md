@@ -58,7 +58,7 @@ minutes. Job counts follow `nproc`.
 | `measure` | EVM and BnTs of the bit-accurate model, its EVM over 40 bursts at nine rates, the acquisition tables, the SNR loss against the input band, the timing-loop BnTs grid on the RTL and the PLL bandwidth |
 | `fer` | FER of the receiver on sampled bursts (bit-accurate chain to the decoder input, RTL decoder on its testbench) against a floating-point model of the same chain, 2,000 bursts per point, then the decoder alone on symbol-spaced LLRs |
 | `synth` | Yosys synthesis of the hub build for SG13G2 with the SRAM macros, timed with OpenSTA at 80 MHz (`SYNTH_TOP=<unit>` for one unit) |
-| `pnr` | OpenROAD flow of one hardened block (`BLOCK=<name>`), with KLayout DRC and the figures of the run |
+| `pnr` | OpenROAD flow of one hardened block (`BLOCK=<name>`), with KLayout DRC and the figures of the run; fails on negative setup or hold slack at either corner, a router DRC violation, an unrouted net, or a KLayout violation outside the minimum global densities left to chip level |
 | `gls` | the synthesized netlist of one block in place of its RTL in an existing bench, from unknown initial values |
 
 ## Features
@@ -142,19 +142,19 @@ produced it. Targets are the requirements' figures.
 | `.ci/run` | within 60 min on two cores | on a clean clone with an empty HOME, 55 min 27 s on 8 cores shared with up to seven layout runs, 4,959 CPU seconds: lint, elab, test, coverage and formal passed, `make mutants` failed on one row that pointed at a moved line (corrected; `make mutants` then passed on the final tree); not timed on two cores | `.ci/run` |
 | Hub build, slow corner, 12.5 ns, before placement | 480,000 cells or fewer, no negative slack | 502,194 cells (678,806 at the start, 552,218 and 497,948 after the two reworks, 502,846 after the block fit for hardening), 71,597 flops, 94 macros; +1.78 ns, 0 failing endpoints; 14.16 mm2 (macros 5.99 mm2) | `make synth` |
 | Cells per unit (ctl, rsmp, tim, acq, trk, dil, ldpc, out) | reported | 19,900; 35,823; 106,767; 168,795; 47,445; 5,978; 113,542; 3,944 | `make synth` |
-| Layout of `hhb_out`, slow and fast corners | no negative slack, no DRC violation | revision before: 6,135 cells, utilization 0.58, setup WNS +0.144 ns, hold WNS +0.118 ns, 0 router DRC, 5 KLayout DRC (global density only, checked at chip level); this revision (`m_axis_tvalid` gated by `rst_n`) +0.121 / +0.204 ns after global routing (6,193 cells), detailed routing not finished | `make pnr BLOCK=hhb_out` |
-| Layouts of this revision, last step that reported timing (slow-corner setup WNS, fast-corner hold WNS) | no negative slack, no DRC violation | `hhb_ctl` after global routing +0.271 / +0.195 ns (27,467 cells); `hhb_dil` third attempt after global routing -0.191 / +0.200 ns on `soft_rst` to `s_llr_tready` (12,312 cells; detailed routing ended with no violation); `hhb_rsmp` at the clock tree -0.062 / +0.200 ns, global routing failed on congestion at its macros; `hhb_ldpc_group` at the clock tree +0.018 / +0.200 ns (42,526 cells, 2,300 um die); `hhb_tim_filter` after global routing -0.408 / +0.187 ns on `s_tok_window` into the pre-adders behind a hold delay cell (74,472 cells); `hhb_trk` after global routing -0.124 / +0.201 ns on `rst_n` to `m_job_valid` (63,362 cells). No run reached the end of the flow; figures and reasons in the synthesis chapter | `make pnr` |
-| Netlist simulation from unknown values of the synthesized netlists of the layout runs (`hhb_ctl`, `hhb_dil`, `hhb_rsmp`, `hhb_ldpc_group`, `hhb_tim_filter`, `hhb_trk`, `hhb_out`) | bit exact, no X on a checked output | every one passes (unit bench or `short_qpsk` per block, rules in the synthesis chapter) | `make gls` |
+| Layout of `hhb_out`, slow and fast corners | no negative slack, no DRC violation | 6,193 cells; setup WNS +0.151 ns slow, +0.434 ns fast; hold WNS +0.275 ns slow, +0.113 ns fast; 0 router DRC, 0 unrouted nets, 5 KLayout violations (minimum global densities only, checked at chip level); gate passes | `make pnr BLOCK=hhb_out` |
+| Layouts of this revision under the gate (setup WNS slow / fast, hold WNS slow / fast) | no negative slack, no DRC violation | `hhb_dil` finished and fails: -0.086 / +0.336 ns on `soft_rst` to `m_cw_tvalid`, +0.133 / +0.084 ns, 0 router DRC, 0 unrouted, 3,077 KLayout violations (3,072 `metal1_pin_Offgrid` on the zero-area pins of the PDK's SRAM macros, 1 `M2Fil.h`, 4 chip level). Not finished at the close, last timing over both corners: `hhb_ctl` +0.271 / hold +0.195 ns (detailed routing), `hhb_trk` -0.124 / +0.201 ns (detailed routing), `hhb_tim_filter` -0.408 / +0.187 ns (detailed routing), `hhb_acq_corr_taps` +0.040 / +0.203 ns (detailed routing). Global routing failed on congestion at the macros: `hhb_rsmp` (644 overflows, -0.013 / +0.181 ns at the clock tree), `hhb_ldpc_group` (13,042 overflows, +0.018 / +0.200 ns at the clock tree, netlist before the decoder's message bound) | `make pnr` |
+| Netlist simulation from unknown values of the synthesized netlists of the layout runs | bit exact, no X on a checked output | passes for `hhb_out`, `hhb_ctl`, `hhb_trk`, `hhb_rsmp`, `hhb_ldpc_group` (before and, on a synthesis-only netlist, after the message bound) and `hhb_tim_filter`; fails for `hhb_dil` (known issue) | `make gls` |
 
 ## Known issues
 
 | Item | Reason |
 |---|---|
 | Front-end area | The hub takes 502,194 cells against 480,000 (`make synth`) after two reworks and the block fit for hardening. The correlator of `hhb_acq` (114,207 cells alone, 127 transposed taps that pass 1 updates at one sample per clock to keep up at 20 Msym/s), the Farrow power-term multipliers of `hhb_tim` at one interpolant per clock and the decoder's four lane groups hold it up. The correlator's differential products stay at 25 bits, because the burst level that a narrower product would need is first measured in pass 2. |
-| Layout | No block of this revision has finished `make pnr`; each run's last step with timing is in the measured results and the synthesis chapter. `hhb_dil` misses after three attempts (best: -0.19 ns after global routing on `soft_rst` to `s_llr_tready`, through buffers that the repair put on a net shared with registers). `hhb_rsmp` failed global routing on congestion at its two macros on its first attempt. The rests of `hhb_tim`, `hhb_acq` and the decoder need the hardened-child flow with abstracts of runs made with it, and `hhb_acq_corr_taps` and the top-level assembly were not run, so not every cell of the hub build lies in a laid-out block. |
+| Layout | Only `hhb_out` passes `make pnr`. `hhb_dil` misses setup by 0.086 ns on `soft_rst` to `m_cw_tvalid` (a reset-to-valid path with 0.625 ns between its budgets) and fails KLayout's `metal1_pin_Offgrid` on the zero-area Metal1 pins that every SRAM macro GDS of the PDK carries off the 5 nm grid, so every block with macros fails that rule until the macro views are cleaned or the rule is waived for them; it also has one `M2Fil.h` violation over its macros. `hhb_rsmp` and `hhb_ldpc_group` fail global routing on congestion at their macros and need more room there. `hhb_ctl`, `hhb_trk`, `hhb_tim_filter` and `hhb_acq_corr_taps` were still in detailed routing at the close, `hhb_trk` and `hhb_tim_filter` behind on setup after global routing. The rest of `hhb_tim` (changed by the job hold) cannot be laid out before `hhb_tim_filter` has an abstract, the `hhb_ldpc_group` run predates the message bound, and the rests of `hhb_acq` and the decoder and the top-level assembly were not run, so not every cell of the hub build lies in a laid-out block. |
 | Hold budget between blocks | The minimum input delay of 0.3 ns does not count the driving block's clock tree (about 1.2 ns after layout), so the flow adds about 1 ns of hold buffers on every input path to a register, and a hold buffer on a net shared with a port-to-port path, or in front of a long input path, delays that path (the misses of `hhb_dil` and `hhb_tim_filter`). A minimum input delay that counts the driving block's clock tree would remove these buffers; not changed in this revision because the runs of the revision were already started. |
 | Routing at macros | The router of `hhb_dil` starts with about 8,500 to 11,000 violations, because the macro placer aligns only 7 of the 264 pins of each macro to the routing tracks; the first attempt cleared them all in five passes. `hhb_rsmp` overflowed on Metal4 and Metal5 beside its two 2P macros with a 20 um halo; the halo is one value for every block. |
-| Netlist simulation | `make gls` passes on the synthesized netlists of the layout runs of `hhb_ctl`, `hhb_dil`, `hhb_rsmp`, `hhb_ldpc_group`, `hhb_tim_filter` and `hhb_trk`; `hhb_out` and `hhb_acq_corr_taps` passed only on netlists of the flow's synthesis step. The rests of `hhb_tim` and `hhb_acq` and of the decoder have no netlist run, because a parent's netlist holds its children as black boxes. Stream data outputs are checked for X only while their valid is high, the decoder group's slot outputs only while their slot holds a codeword, and the timing filter's data only on the beats that `hhb_tim` reads, because data registers are not reset. |
+| Netlist simulation | `make gls BLOCK=hhb_dil` fails on this revision's netlist: `u_drain.lane_reg[5]` never leaves X in Icarus, because its next-state cell (an `a22oi`) reads the flop's own output and the cell model keeps the unknown where the logic clears it, so the drain's control turns X and the case stops on its watchdog. The rests of `hhb_tim`, `hhb_acq` and the decoder have no netlist run, because a parent's netlist holds its children as black boxes. Stream data outputs are checked for X only while their valid is high, the decoder group's slot outputs only while their slot holds a codeword, and the timing filter's data only on the beats that `hhb_tim` reads, because data registers are not reset. |
 | Timing-loop BnTs 0.002, damping 1.0, at 2.5 Msym/s | -10.8 % (`make measure`). A double-precision recovery reads the same as the RTL pair by pair on these bursts, which points at the data of this rate's bursts rather than the loop. Not measured with more pairs. |
 | Fractional timing of unique words shorter than 64 symbols | 0.0105 symbol rms at 48 symbols (6.7 % of bursts beyond 0.02 symbol, largest 0.048), 0.015 at 32, 0.029 at 16 and 0.064 at 8 with no noise, against 0.01 (`make measure`, acquisition timing table over 640 random words). The correlation maximum of the sent waveform is itself more than 0.01 symbol off at 24 symbols or fewer, and the cross terms of the word's own pattern put a few words of every length several times the RMS error off. A bias table per word is not built. |
 | Short unique words | No threshold keeps random symbols out of 8-symbol words and still finds most of them: at `UW_THR` 0.90, 57.5 % are missed at 12 dB and all at 0 dB. At 16 symbols, 0.70 misses 95 % at 0 dB (`make measure`, acquisition threshold table). At 12 dB Es/N0, 16-symbol words leave 2.5 % of bursts above 0.004 cycles per symbol of coarse frequency error. |
