@@ -134,12 +134,12 @@ produced it. Targets are the requirements' figures.
 | SNR estimate against an ideal matched filter, Es/N0 10 dB, 128-symbol words, bit-accurate model, rf 1.0, 1.7, 2.0 | reported | 0.12, 0.65, 1.82 dB lower with noise white over 80 MHz; 0.09 to 0.16 dB with noise band-limited to the carrier | `make measure` (`--measure-acq band`) |
 | `UW_THR` per word length 8, 16, 32, 64, 128, no false detection at 0 and 12 dB Es/N0 in 80 bursts | reported | 0.90, 0.70, 0.55, 0.35, 0.30 (misses in the acquisition chapter) | `make measure` |
 | Front-end chain ripple and alias rejection, every R and HB | contribution below -50 dB | worst -60.8 dB | `make test` (`check_frontend_response.py`) |
-| Bit-exact cases, unit benches, code and table checks | all pass | 9 generated tables match their generators; 87 top-level, decoder-bench and code-check runs pass; 12 timing and acquisition and 4 deinterleaver unit-bench runs pass; `measure_timing.py` 14 pass, no known issue | `make test` |
-| Full case list | all pass | every step of `make regress` except its closing coverage report (`coverage_report.py --all`, not run): 9 generated tables match their generators, the front-end response check passes, 20 timing and acquisition and 4 deinterleaver unit-bench runs pass, and of 200 top-level, decoder-bench and code-check runs 195 pass and 5 are known issues (`farrow_above_two` and `farrow_below_one` in both builds, `ver_pll_step_8psk` in the hub build) | `make regress` (its steps, two jobs) |
-| Line and branch coverage of the RTL, both builds, each point once over instances and runs | 90 % | 99.5 % lines, 98.7 % branches over the 96 runs of `make test`, 18 waivers, every test-plan cover point hit, 5 checker cover properties not hit (listed below) | `make coverage` |
+| Bit-exact cases, unit benches, code and table checks | all pass | 9 generated tables match their generators; 105 top-level, decoder-bench and code-check runs pass; 13 timing and acquisition and 4 deinterleaver unit-bench runs pass; `measure_timing.py` 14 pass, no known issue | `make test` |
+| Full case list | all pass | every step of `make regress` except its closing coverage report (`coverage_report.py --all`, not run), on the revision before the decoder's message bound: 9 generated tables match their generators, the front-end response check passes, 20 timing and acquisition and 4 deinterleaver unit-bench runs pass, and of 200 top-level, decoder-bench and code-check runs 195 pass and 5 are known issues (`farrow_above_two` and `farrow_below_one` in both builds, `ver_pll_step_8psk` in the hub build); after the bound its 32 decoder-bench runs and the top-level runs of `make test` passed again, its other top-level runs were not repeated | `make regress` (its steps, two jobs) |
+| Line and branch coverage of the RTL, both builds, each point once over instances and runs | 90 % | 99.5 % lines, 98.8 % branches over the 115 runs of `make test`, 18 waivers, every test-plan cover point hit, 5 checker cover properties not hit (listed below) | `make coverage` |
 | Proofs: queue order (k-induction), deinterleaver index walk (bounded, depth 52 at N = 24, 48, 96), decoder completion bound (k-induction) | pass | pass (four jobs) | `make formal` |
-| Mutants, 30 rows | killed or proved equivalent, at most two waived | 25 killed, 3 proved equivalent (M02, M16, M32), 2 waived (M09, M29), on the final tree after the M14 row was corrected | `make mutants` |
-| `.ci/run` | within 60 min on two cores | on a clean clone with an empty HOME, 55 min 27 s on 8 cores shared with up to seven layout runs, 4,959 CPU seconds: lint, elab, test, coverage and formal passed, `make mutants` failed on one row that pointed at a moved line (corrected; `make mutants` then passed on the final tree); not timed on two cores | `.ci/run` |
+| Mutants, 30 rows | killed or proved equivalent, at most two waived | 26 killed, 3 proved equivalent (M02, M16, M32), 1 waived (M09) | `make mutants` |
+| `.ci/run` | within 60 min on two cores | on a clean clone with an empty HOME, 21 min 58 s on 8 cores shared with four layout runs, 2,568 CPU seconds: lint, elab, test, coverage, formal and mutants passed; two-core time below | `.ci/run` |
 | Hub build, slow corner, 12.5 ns, before placement | 480,000 cells or fewer, no negative slack | 502,194 cells (678,806 at the start, 552,218 and 497,948 after the two reworks, 502,846 after the block fit for hardening), 71,597 flops, 94 macros; +1.78 ns, 0 failing endpoints; 14.16 mm2 (macros 5.99 mm2) | `make synth` |
 | Cells per unit (ctl, rsmp, tim, acq, trk, dil, ldpc, out) | reported | 19,900; 35,823; 106,767; 168,795; 47,445; 5,978; 113,542; 3,944 | `make synth` |
 | Layout of `hhb_out`, slow and fast corners | no negative slack, no DRC violation | 6,193 cells; setup WNS +0.151 ns slow, +0.434 ns fast; hold WNS +0.275 ns slow, +0.113 ns fast; 0 router DRC, 0 unrouted nets, 5 KLayout violations (minimum global densities only, checked at chip level); gate passes | `make pnr BLOCK=hhb_out` |
