@@ -2133,25 +2133,22 @@ floating-point decoder, a gap of 0.02 dB. This is not the receiver figure of
 the target.
 
 ``check_codes`` passes. In the run of ``.ci/run`` on this revision (8 cores
-shared with layout runs, empty HOME, a clean clone) ``check_tables.py`` found
-all 9 generated tables equal to their generators, the runner reported 87
-passing top-level, decoder-bench and code-check runs with no failure, the
-timing and acquisition benches passed 12 runs and the deinterleaver bench 4,
-``measure_timing.py`` passed its 14 figures in 733 s, and the short decoder-alone FER check
-gave a gap of 0.07 dB. ``make coverage`` over those 96 runs gave 99.5 % of
-lines and 98.7 % of branches with 18 waivers, every test-plan cover point hit
-and five checker cover properties not hit (section Cover points). ``make
-formal`` passed its four jobs. ``make mutants`` killed 24 rows, proved M02,
-M16 and M32 equivalent and waived M09 and M29, and failed on M14, whose row
-pointed at a line that the reset split of ``hhb_rsmp`` had moved. With the row
-corrected, ``make mutants`` on the final tree killed 25 rows, proved the same
-three equivalent and waived the same two. The output unit's gate of
-``status_valid`` was removed after that run, and the cases ``short_qpsk``,
-``ctl_resets``, ``reset_axis_first_cycle``, ``reset_rst_n_20`` and
-``bp_hold_inside_20`` passed on that change. ``make regress`` was not run on
-this revision. In the passing cases every internal stream, job port and result
-port matched the model bit for bit, every check held, and every case read
-``CNT_OVF`` as zero.
+shared with four layout runs, empty HOME, a clean clone, 21 min 58 s)
+``check_tables.py`` found all 9 generated tables equal to their generators,
+the runner reported 105 passing top-level, decoder-bench and code-check runs
+with no failure, the timing and acquisition benches passed 13 runs and the
+deinterleaver bench 4, ``measure_timing.py`` passed its 14 figures in 225 s,
+and the short decoder-alone FER check gave a gap of 0.07 dB. ``make coverage``
+over those 115 runs gave 99.5 % of lines and 98.8 % of branches with 18
+waivers, every test-plan cover point hit and five checker cover properties not
+hit (section Cover points). ``make formal`` passed its four jobs. ``make
+mutants`` killed 26 rows, proved M02, M16 and M32 equivalent and waived M09.
+The steps of ``make regress`` other than its coverage report ran on the
+revision before the decoder's message bound, with every run passing apart from
+the five known issues (``farrow_above_two`` and ``farrow_below_one`` in both
+builds, ``ver_pll_step_8psk``). After the bound its 32 decoder-bench runs
+passed again. In the passing cases every internal stream, job port and result
+port matched the model bit for bit and every check held.
 
 The decoder cases at the limit of 16 iterations gave the figures below
 (``make test``, cases ``ldpc_rate56_z32`` to ``ldpc_rate56_z128``, rate 5/6,
