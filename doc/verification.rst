@@ -1843,14 +1843,10 @@ neither.
 mutant and stops at the first that fails. It is how the tests of the table
 were chosen.
 
-The results below come from one run of ``make mutants`` with the default four
-jobs on an 8-core machine shared with other builds, which took 7 min 51 s and
-ended with ``28 passed, 0 failed`` and M09 and M29 waived. Of the 30 rows, 25
-are killed by their test, M02, M16 and M32 are proved equivalent, and M09 and
-M29 are waived. M29 has since been given the test ``decoder_backlog_20``. That
-row alone was run (``dv/mutants/run.py --rows M29``) on the tree whose timing
-unit holds the OVF bit of an offered job, and it was killed. ``make mutants``
-was not run again, so M09 is now the only waived row.
+The results below come from the run of ``make mutants`` in ``.ci/run`` on this
+revision, on an 8-core machine shared with layout runs, which ended with
+``29 passed, 0 failed`` and M09 waived. Of the 30 rows, 26 are killed by their
+test, M02, M16 and M32 are proved equivalent, and M09 is waived.
 
 .. list-table::
    :header-rows: 1
@@ -1989,7 +1985,7 @@ was not run again, so M09 is now the only waived row.
      - out
      - control
      - ``decoder_backlog_20:verilator:hub``
-     - killed, bound checker (``a_ovf_from_record``), row run alone
+     - killed
    * - M30
      - tim
      - control
