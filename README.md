@@ -93,7 +93,8 @@ minutes. Job counts follow `nproc`.
   four 1P 256x48 macros, banked by column parity.
 - Layered offset-min-sum decoder on the project's own QC codes (rates 1/2, 2/3,
   3/4, 5/6; Z = 32, 64, 128), four 32-lane groups (`hhb_ldpc_group`) with two
-  slots each, message signs and minima in separate deep macros, posteriors and
+  slots each, check messages limited to a quarter of the 8-bit posterior range,
+  message signs and minima in separate deep macros, posteriors and
   q buffers and a four-word-per-job store in macros, rotators that shift within
   each 32-lane group and then select the source group, exact early stop,
   completion tracked only over started groups.
