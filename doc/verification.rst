@@ -951,10 +951,12 @@ test`` that cover the same feature.
    * - ``ldpc_soft_reset`` and the six ``ldpc_reset_mid_*`` cases
      - ``ctl_resets``
 
-The times below come from one run of ``.ci/run`` on a clone of this revision
-with an empty ``HOME``, the whole run restricted to two cores with ``taskset -c
-0,1`` on an 8-core machine that other builds kept at a load average between 32
-and 49. The run took 57 min 43 s and 3,030 CPU seconds, so it had less than one
+On this revision ``.ci/run`` took 21 min 18 s and 2,175 CPU seconds on a clean
+clone with an empty ``HOME``, restricted to two cores with ``taskset -c 0,1``.
+Its step times were not recorded. The times below come from one run of
+``.ci/run`` on an earlier revision, with an empty ``HOME``, the whole run
+restricted to two cores on an 8-core machine that other builds kept at a load
+average between 32 and 49. The run took 57 min 43 s and 3,030 CPU seconds, so it had less than one
 core on average, and every step passed. Peak memory of all its processes
 together was 2.6 GB, with 2.0 GB in the largest one. The coverage cases
 ``cov_acq_edges``, ``cov_eop_found``, ``cov_push_pop``, ``cov_result_queues``
