@@ -1406,6 +1406,19 @@ time is the sum of the flow's steps as ``figures.py`` gives it.
      - 3,077, 4
      - 97 min
      - fails on slow setup and KLayout DRC
+   * - ``hhb_ctl``
+     - ``4bacd5e``
+     - 27,475
+     - 394,073
+     - 96,267
+     - 0.46
+     - +0.527, +1.651
+     - +0.216, +0.100
+     - 0
+     - 0
+     - 12, 5
+     - 166 min
+     - fails on KLayout DRC (``M1Fil.h`` 2, ``M2Fil.h`` 3, ``M3Fil.h`` 2)
 
 A run that had not finished when the revision closed gives its last step that
 reported timing, from the flow's metrics of that step
@@ -1424,15 +1437,6 @@ the worst over both corners.
      - Utilization
      - Setup WNS, TNS (ns)
      - Hold WNS (ns)
-   * - ``hhb_ctl``
-     - ``4bacd5e``
-     - global routing, detailed routing running
-     - 27,467
-     - 394,030
-     - 96,267
-     - 0.46
-     - +0.271, 0
-     - +0.195
    * - ``hhb_trk``
      - ``e2e0ce5``
      - global routing, detailed routing running
@@ -1505,8 +1509,9 @@ floorplan was changed in this revision.
 
 ``hhb_trk`` misses by 0.12 ns after global routing on ``rst_n`` to
 ``m_job_valid``, a reset-to-valid path of 0.625 ns, and its router had 36,622
-violations after its first pass. ``hhb_ctl`` meets every budget after global
-routing, and its router had 13,453 violations after its third pass.
+violations after its first pass. ``hhb_ctl`` finished with every slack
+positive at both corners and no router violation, and fails only on seven
+KLayout fill-density violations (``M1Fil.h`` to ``M3Fil.h``).
 ``hhb_tim_filter`` misses by 0.41 ns after global routing on paths from
 ``s_tok_window`` into the pre-adders of the interpolator, which arrive at 5.625
 ns and carry a hold delay cell (the minimum input delay above).

@@ -143,7 +143,7 @@ produced it. Targets are the requirements' figures.
 | Hub build, slow corner, 12.5 ns, before placement | 480,000 cells or fewer, no negative slack | 502,194 cells (678,806 at the start, 552,218 and 497,948 after the two reworks, 502,846 after the block fit for hardening), 71,597 flops, 94 macros; +1.78 ns, 0 failing endpoints; 14.16 mm2 (macros 5.99 mm2) | `make synth` |
 | Cells per unit (ctl, rsmp, tim, acq, trk, dil, ldpc, out) | reported | 19,900; 35,823; 106,767; 168,795; 47,445; 5,978; 113,542; 3,944 | `make synth` |
 | Layout of `hhb_out`, slow and fast corners | no negative slack, no DRC violation | 6,193 cells; setup WNS +0.151 ns slow, +0.434 ns fast; hold WNS +0.275 ns slow, +0.113 ns fast; 0 router DRC, 0 unrouted nets, 5 KLayout violations (minimum global densities only, checked at chip level); gate passes | `make pnr BLOCK=hhb_out` |
-| Layouts of this revision under the gate (setup WNS slow / fast, hold WNS slow / fast) | no negative slack, no DRC violation | `hhb_dil` finished and fails: -0.086 / +0.336 ns on `soft_rst` to `m_cw_tvalid`, +0.133 / +0.084 ns, 0 router DRC, 0 unrouted, 3,077 KLayout violations (3,072 `metal1_pin_Offgrid` on the zero-area pins of the PDK's SRAM macros, 1 `M2Fil.h`, 4 chip level). Not finished at the close, last timing over both corners: `hhb_ctl` +0.271 / hold +0.195 ns (detailed routing), `hhb_trk` -0.124 / +0.201 ns (detailed routing), `hhb_tim_filter` -0.408 / +0.187 ns (detailed routing), `hhb_acq_corr_taps` +0.040 / +0.203 ns (detailed routing). Global routing failed on congestion at the macros: `hhb_rsmp` (644 overflows, -0.013 / +0.181 ns at the clock tree), `hhb_ldpc_group` (13,042 overflows, +0.018 / +0.200 ns at the clock tree, netlist before the decoder's message bound) | `make pnr` |
+| Layouts of this revision under the gate (setup WNS slow / fast, hold WNS slow / fast) | no negative slack, no DRC violation | `hhb_ctl` finished: +0.527 / +1.651 ns, +0.216 / +0.100 ns, 0 router DRC, 0 unrouted, fails on 7 KLayout fill-density violations (`M1Fil.h` 2, `M2Fil.h` 3, `M3Fil.h` 2; 5 more chip level). `hhb_dil` finished and fails: -0.086 / +0.336 ns on `soft_rst` to `m_cw_tvalid`, +0.133 / +0.084 ns, 0 router DRC, 0 unrouted, 3,077 KLayout violations (3,072 `metal1_pin_Offgrid` on the zero-area pins of the PDK's SRAM macros, 1 `M2Fil.h`, 4 chip level). Not finished at the close, last timing over both corners: `hhb_trk` -0.124 / +0.201 ns (detailed routing), `hhb_tim_filter` -0.408 / +0.187 ns (detailed routing), `hhb_acq_corr_taps` +0.040 / +0.203 ns (detailed routing). Global routing failed on congestion at the macros: `hhb_rsmp` (644 overflows, -0.013 / +0.181 ns at the clock tree), `hhb_ldpc_group` (13,042 overflows, +0.018 / +0.200 ns at the clock tree, netlist before the decoder's message bound) | `make pnr` |
 | Netlist simulation from unknown values of the synthesized netlists of the layout runs | bit exact, no X on a checked output | passes for `hhb_out`, `hhb_ctl`, `hhb_trk`, `hhb_rsmp`, `hhb_ldpc_group` (before and, on a synthesis-only netlist, after the message bound) and `hhb_tim_filter`; fails for `hhb_dil` (known issue) | `make gls` |
 
 ## Known issues
@@ -151,7 +151,7 @@ produced it. Targets are the requirements' figures.
 | Item | Reason |
 |---|---|
 | Front-end area | The hub takes 502,194 cells against 480,000 (`make synth`) after two reworks and the block fit for hardening. The correlator of `hhb_acq` (114,207 cells alone, 127 transposed taps that pass 1 updates at one sample per clock to keep up at 20 Msym/s), the Farrow power-term multipliers of `hhb_tim` at one interpolant per clock and the decoder's four lane groups hold it up. The correlator's differential products stay at 25 bits, because the burst level that a narrower product would need is first measured in pass 2. |
-| Layout | Only `hhb_out` passes `make pnr`. `hhb_dil` misses setup by 0.086 ns on `soft_rst` to `m_cw_tvalid` (a reset-to-valid path with 0.625 ns between its budgets) and fails KLayout's `metal1_pin_Offgrid` on the zero-area Metal1 pins that every SRAM macro GDS of the PDK carries off the 5 nm grid, so every block with macros fails that rule until the macro views are cleaned or the rule is waived for them; it also has one `M2Fil.h` violation over its macros. `hhb_rsmp` and `hhb_ldpc_group` fail global routing on congestion at their macros and need more room there. `hhb_ctl`, `hhb_trk`, `hhb_tim_filter` and `hhb_acq_corr_taps` were still in detailed routing at the close, `hhb_trk` and `hhb_tim_filter` behind on setup after global routing. The rest of `hhb_tim` (changed by the job hold) cannot be laid out before `hhb_tim_filter` has an abstract, the `hhb_ldpc_group` run predates the message bound, and the rests of `hhb_acq` and the decoder and the top-level assembly were not run, so not every cell of the hub build lies in a laid-out block. |
+| Layout | Only `hhb_out` passes `make pnr`. `hhb_ctl` meets timing at both corners with no router violation but fails on seven KLayout fill-density violations (`M1Fil.h` to `M3Fil.h`). `hhb_dil` misses setup by 0.086 ns on `soft_rst` to `m_cw_tvalid` (a reset-to-valid path with 0.625 ns between its budgets) and fails KLayout's `metal1_pin_Offgrid` on the zero-area Metal1 pins that every SRAM macro GDS of the PDK carries off the 5 nm grid, so every block with macros fails that rule until the macro views are cleaned or the rule is waived for them; it also has one `M2Fil.h` violation over its macros. `hhb_rsmp` and `hhb_ldpc_group` fail global routing on congestion at their macros and need more room there. `hhb_trk`, `hhb_tim_filter` and `hhb_acq_corr_taps` were still in detailed routing at the close, `hhb_trk` and `hhb_tim_filter` behind on setup after global routing. The rest of `hhb_tim` (changed by the job hold) cannot be laid out before `hhb_tim_filter` has an abstract, the `hhb_ldpc_group` run predates the message bound, and the rests of `hhb_acq` and the decoder and the top-level assembly were not run, so not every cell of the hub build lies in a laid-out block. |
 | Hold budget between blocks | The minimum input delay of 0.3 ns does not count the driving block's clock tree (about 1.2 ns after layout), so the flow adds about 1 ns of hold buffers on every input path to a register, and a hold buffer on a net shared with a port-to-port path, or in front of a long input path, delays that path (the misses of `hhb_dil` and `hhb_tim_filter`). A minimum input delay that counts the driving block's clock tree would remove these buffers; not changed in this revision because the runs of the revision were already started. |
 | Routing at macros | The router of `hhb_dil` starts with about 8,500 to 11,000 violations, because the macro placer aligns only 7 of the 264 pins of each macro to the routing tracks; the first attempt cleared them all in five passes. `hhb_rsmp` overflowed on Metal4 and Metal5 beside its two 2P macros with a 20 um halo; the halo is one value for every block. |
 | Netlist simulation | `make gls BLOCK=hhb_dil` fails on this revision's netlist: `u_drain.lane_reg[5]` never leaves X in Icarus, because its next-state cell (an `a22oi`) reads the flop's own output and the cell model keeps the unknown where the logic clears it, so the drain's control turns X and the case stops on its watchdog. The rests of `hhb_tim`, `hhb_acq` and the decoder have no netlist run, because a parent's netlist holds its children as black boxes. Stream data outputs are checked for X only while their valid is high, the decoder group's slot outputs only while their slot holds a codeword, and the timing filter's data only on the beats that `hhb_tim` reads, because data registers are not reset. |
