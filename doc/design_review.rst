@@ -540,3 +540,8 @@ The move of the descriptor queue from flops into one 2P 256x32 macro, and the re
      - Not fixed in this revision. The macros need more room than the 20 um halo that every block shares.
      - ``make pnr``
      - open
+   * - ``make pnr BLOCK=hhb_ctl`` under the gate: every slack positive at both corners and no router violation, but seven KLayout fill-density violations (``M1Fil.h`` 2, ``M2Fil.h`` 3, ``M3Fil.h`` 2).
+     - low
+     - Not fixed in this revision. The block's metal fill must keep each layer's local density within the rule.
+     - ``make pnr BLOCK=hhb_ctl``
+     - open
