@@ -163,7 +163,7 @@ Measurements
 The recovered-symbol EVM is taken on the symbols of the acquisition-to-tracking
 stream against the transmitted data symbols. A least-squares fit of one
 complex gain g and one frequency f minimizes the sum of
-|r_k - g exp(j 2 pi f k) s_k|^2, and the EVM is that minimum relative to the
+``|r_k - g exp(j 2 pi f k) s_k|^2``, and the EVM is that minimum relative to the
 power of the fitted reference, in dB. The frequency is found from the peak of
 the spectrum of r_k s_k* and refined by a bounded scalar search.
 ``measure.evm_db()`` does this on any array of complex symbols, whether from the
