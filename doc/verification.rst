@@ -1089,10 +1089,13 @@ not enter the pass criterion.
 
 The default points are 5.0, 5.5, 6.0, 6.25, 6.5, 7.0 and 8.0 dB. Burst n of every point
 carries the same information, unique word, offsets and noise shape, so the
-points differ in the noise level alone. The results of each point are kept in
-chunks of 25 bursts under ``build/fer/receiver_<Es/N0>``, and a stopped run
-resumes from them. ``--bursts`` and ``--points`` choose the run, and up to
-three worker processes (``--workers``) run the models.
+points differ in the noise level alone. The model results of each point are
+kept in chunks of 25 bursts under ``build/fer/receiver_<digest>_<Es/N0>``, where
+the digest is taken over the model sources and the script, so a stopped run
+resumes from them and a changed model starts afresh. The decoder bench runs on
+every call, so its figure is always that of the current RTL. ``--bursts`` and
+``--points`` choose the run, and up to three worker processes (``--workers``)
+run the models.
 
 ``fer.py --decoder-only`` measures the decoder alone. At 1.25, 1.5, 1.75, 2.0
 and 2.25 dB it feeds the decoder bench with the demapper arithmetic applied to

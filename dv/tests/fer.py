@@ -9,7 +9,8 @@ and the same samples go through the floating-point model of the whole chain.
 
 import argparse
 import concurrent.futures
-import json
+import glob
+import hashlib
 import os
 import pickle
 import re
@@ -172,8 +173,22 @@ def chunk_path(point_dir, first):
     return os.path.join(point_dir, "chunk_%06d.pkl" % first)
 
 
+def model_digest():
+    """Digest of the model sources and this script, which the saved chunks depend on."""
+    paths = sorted(glob.glob(os.path.join(run.ROOT, "dv", "model", "hhb_model", "*.py")))
+    digest = hashlib.sha256()
+    for path in paths + [os.path.abspath(__file__)]:
+        with open(path, "rb") as handle:
+            digest.update(handle.read())
+    return digest.hexdigest()[:12]
+
+
+MODEL_DIGEST = model_digest()
+
+
 def point_dir_of(out_dir, esn0):
-    return os.path.join(out_dir, "receiver_%.2f" % esn0)
+    # a chunk saved by other model sources is never read back
+    return os.path.join(out_dir, "receiver_%s_%.2f" % (MODEL_DIGEST, esn0))
 
 
 def load_records(point_dir, bursts):
@@ -208,16 +223,6 @@ def float_decoder_errors(records):
 def decode_point(exe, out_dir, esn0, bursts):
     """RTL decoder on the receiver's codewords of one point, with the floating-point counts."""
     point_dir = point_dir_of(out_dir, esn0)
-    summary_path = os.path.join(point_dir, "result_%d.json" % bursts)
-    if os.path.exists(summary_path):
-        with open(summary_path) as handle:
-            summary = json.load(handle)
-        if summary["failed"] or "float_decoder_errors" in summary:
-            return summary
-        summary["float_decoder_errors"] = float_decoder_errors(load_records(point_dir, bursts)[0])
-        with open(summary_path, "w") as handle:
-            json.dump(summary, handle, indent=1)
-        return summary
     records, seconds = load_records(point_dir, bursts)
 
     jobs = []
@@ -257,16 +262,10 @@ def decode_point(exe, out_dir, esn0, bursts):
         "float_decoder_errors": float_decoder_errors(records),
         "model_seconds": seconds, "failed": False,
     }
-    with open(summary_path, "w") as handle:
-        json.dump(summary, handle, indent=1)
     return summary
 
 
-def receiver(args, out_dir, points):
-    exe = run.compile_bench("verilator", 1, "ldpc", os.path.join(out_dir, "ldpc-verilator-hub"))
-    if exe is None:
-        print("FAIL fer: no decoder testbench build")
-        return 1
+def receiver(args, exe, out_dir, points):
     print("receiver FER, %d bursts per point, %g Msym/s, UW %d symbols at threshold %.2f, "
           "%d pilots per %d data symbols, carrier offset within %g cycles per symbol, "
           "PLL_LOOP 0x%08X" % (args.bursts, SYMBOL_RATE / 1e6, BURST["uw_len"] + 1,
@@ -337,11 +336,7 @@ def receiver(args, out_dir, points):
 
 # decoder alone
 
-def decoder_alone(args, out_dir, points):
-    exe = run.compile_bench("verilator", 1, "ldpc", os.path.join(out_dir, "ldpc-verilator-hub"))
-    if exe is None:
-        print("FAIL fer: no decoder testbench build")
-        return 1
+def decoder_alone(args, exe, out_dir, points):
     print("decoder alone: LLRs of symbol-spaced AWGN with ideal synchronization, "
           "not the receiver figure")
     rtl_fer = []
@@ -399,9 +394,13 @@ def main():
     out_dir = os.path.abspath(args.build_dir)
     defaults = DECODER_POINTS_DB if args.decoder_only else RECEIVER_POINTS_DB
     points = [float(p) for p in args.points.split(",")] if args.points else list(defaults)
+    exe = run.compile_bench("verilator", 1, "ldpc", os.path.join(out_dir, "ldpc-verilator-hub"))
+    if exe is None:
+        print("FAIL fer: no decoder testbench build")
+        return 1
     if args.decoder_only:
-        return decoder_alone(args, out_dir, points)
-    return receiver(args, out_dir, points)
+        return decoder_alone(args, exe, out_dir, points)
+    return receiver(args, exe, out_dir, points)
 
 
 if __name__ == "__main__":
