@@ -286,13 +286,19 @@ def pass1_samples(index, burst, seed, sent=None):
     job, words, _, symbols = make_burst(index, burst, {"seed": seed})
     if sent is not None:
         sent.append(symbols)
+    rsmp_jobs, _rsmp_stream, samples = front_pass1(job, words)
+    return rsmp_jobs[0], samples
+
+
+def front_pass1(job, words):
+    """Resampler jobs and stream of one burst's input words, and its pass-1 samples."""
     stream = [(KIND_SOB, job["tag"])] + [(KIND_DATA, w) for w in words] + \
         [(KIND_EOB, job["tag"])]
     rsmp_jobs, rsmp_stream = fx_rsmp.run([job], stream)
     (_, rsmp_words), = fx_tim.split_bursts(rsmp_stream)
     xi, xq = fx_tim.unpack(rsmp_words)
     yi, yq = fx_tim.pass1(rsmp_jobs[0], xi, xq)
-    return rsmp_jobs[0], list(zip(yi.tolist(), yq.tolist()))
+    return rsmp_jobs, rsmp_stream, list(zip(yi.tolist(), yq.tolist()))
 
 
 def uw_offset(result, burst):
@@ -565,13 +571,8 @@ def band_burst(index, ratio, halfbands, rf, limited):
     job, words, _, symbols = make_burst(index, burst, {"seed": 1300 + index})
     if limited:
         words = band_limited(words, rate, burst["amplitude"], BAND_ESN0, 1700 + index)
-    stream = [(KIND_SOB, job["tag"])] + [(KIND_DATA, w) for w in words] + \
-        [(KIND_EOB, job["tag"])]
-    rsmp_jobs, rsmp_stream = fx_rsmp.run([job], stream)
-    (_, rsmp_words), = fx_tim.split_bursts(rsmp_stream)
-    xi, xq = fx_tim.unpack(rsmp_words)
-    yi, yq = fx_tim.pass1(rsmp_jobs[0], xi, xq)
-    result = fx_acq.search(rsmp_jobs[0], list(zip(yi.tolist(), yq.tolist())))
+    rsmp_jobs, rsmp_stream, samples = front_pass1(job, words)
+    result = fx_acq.search(rsmp_jobs[0], samples)
     if result is None or not result["found"]:
         return None
     answer = (result["found"], result["pos"] & 0xFFFF, result["frac"])
