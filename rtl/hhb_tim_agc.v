@@ -349,18 +349,17 @@ module hhb_tim_agc #(
   end
 
   // one multiplier takes the error times the loop gain in stage 7 and the gain times the
-  // normalized error in stage 8, which are adjacent clocks of one symbol
+  // normalized error in stage 8, adjacent clocks of one symbol, each from registers
+  // the rounded quotient is the floored one plus bit 13 of the product, so stage 8 multiplies
+  // the floored quotient and stage 9 adds the gain once more where that bit is set; a positive
+  // error is at most the 16-bit target, so the quotient never wraps
   reg g_valid_reg;
   reg g_hold_reg;
   reg signed [NORM_PROD_W-1:0] g_norm_prod_reg;
   reg [GAIN_W-1:0] g_gain_reg;
-  localparam [NORM_PROD_W-1:0] NORM_ROUND = 1 << (NORM_SHIFT - 1);
-  // verilator lint_off UNUSEDSIGNAL
-  // the low bits are dropped by the rounding shift
-  wire signed [NORM_PROD_W-1:0] norm_sum = g_norm_prod_reg + $signed(NORM_ROUND);
-  // verilator lint_on UNUSEDSIGNAL
-  wire signed [NORM_W-1:0] norm = norm_sum[NORM_PROD_W-1:NORM_SHIFT];
-  wire signed [NORM_W-1:0] loop_factor = g_valid_reg ? norm :
+  wire signed [NORM_W-1:0] norm_floor = g_norm_prod_reg[NORM_PROD_W-1:NORM_SHIFT];
+  wire norm_carry = g_norm_prod_reg[NORM_SHIFT-1];
+  wire signed [NORM_W-1:0] loop_factor = g_valid_reg ? norm_floor :
       {{(NORM_W - ERROR_W) {f_error_reg[ERROR_W-1]}}, f_error_reg};
   wire [GAIN_W-1:0] loop_scale = g_valid_reg ? g_gain_reg : {{(GAIN_W - 16) {1'b0}}, agc_k};
   wire signed [GAIN_PROD_W-1:0] loop_prod = loop_factor * $signed({1'b0, loop_scale});
@@ -377,10 +376,11 @@ module hhb_tim_agc #(
     g_gain_reg <= f_gain_reg;
   end
 
-  // stage 8: gain times normalized error
+  // stage 8: gain times the floored normalized error, and the gain for its rounding carry
   reg h_valid_reg;
   reg h_hold_reg;
   reg signed [GAIN_PROD_W-1:0] h_prod_reg;
+  reg [GAIN_W-1:0] h_carry_gain_reg;
 
   always @(posedge clk) begin
     if (rst || clear) begin
@@ -390,13 +390,15 @@ module hhb_tim_agc #(
     end
     h_hold_reg <= g_hold_reg;
     h_prod_reg <= loop_prod;
+    h_carry_gain_reg <= norm_carry ? g_gain_reg : {GAIN_W{1'b0}};
   end
 
   // stage 9: gain change
   localparam [GAIN_PROD_W-1:0] CHANGE_ROUND = 1 << (STEP_SHIFT - 1);
   // verilator lint_off UNUSEDSIGNAL
   // the low bits are dropped by the rounding shift
-  wire signed [GAIN_PROD_W-1:0] change_sum = h_prod_reg + $signed(CHANGE_ROUND);
+  wire signed [GAIN_PROD_W-1:0] change_sum = h_prod_reg +
+      $signed({{(GAIN_PROD_W - GAIN_W) {1'b0}}, h_carry_gain_reg}) + $signed(CHANGE_ROUND);
   // verilator lint_on UNUSEDSIGNAL
 
   assign step_push = h_valid_reg;

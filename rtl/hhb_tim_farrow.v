@@ -56,22 +56,25 @@ module hhb_tim_farrow #(
   assign m_side  = side_pipe_reg[LATENCY-2];
 
   // powers of t = mu - 1/2, floored to 16 fractional bits
-  // mu goes straight into a register, so the cube is ready only for the last
-  // stage and its term is multiplied there
+  // mu comes from a register of the read engine, so the square is taken in the first stage
+  // and the cube in the second, in time for the power terms of the third
+  wire signed [MU_W-1:0] t_in = {!s_mu[MU_W-1], s_mu[MU_W-2:0]};
   reg signed [MU_W-1:0] t_a_reg;
   reg signed [MU_W-1:0] t_b_reg;
-  reg [SQUARE_W-1:0] square_reg;
+  reg [SQUARE_W-1:0] square_a_reg;
+  reg [SQUARE_W-1:0] square_b_reg;
   reg signed [CUBE_W-1:0] cube_reg;
   // verilator lint_off UNUSEDSIGNAL
   // the low halves are dropped by the floor, and the top bits only repeat the sign
-  wire signed [POWER_PROD_W-1:0] square_prod = t_a_reg * t_a_reg;
-  wire signed [POWER_PROD_W-1:0] cube_prod = $signed({1'b0, square_reg}) * t_b_reg;
+  wire signed [POWER_PROD_W-1:0] square_prod = t_in * t_in;
+  wire signed [POWER_PROD_W-1:0] cube_prod = $signed({1'b0, square_a_reg}) * t_a_reg;
   // verilator lint_on UNUSEDSIGNAL
 
   always @(posedge clk) begin
-    t_a_reg <= {!s_mu[MU_W-1], s_mu[MU_W-2:0]};
+    t_a_reg <= t_in;
     t_b_reg <= t_a_reg;
-    square_reg <= square_prod[MU_W+SQUARE_W-1:MU_W];
+    square_a_reg <= square_prod[MU_W+SQUARE_W-1:MU_W];
+    square_b_reg <= square_a_reg;
     cube_reg <= cube_prod[MU_W+CUBE_W-1:MU_W];
   end
 
@@ -88,9 +91,9 @@ module hhb_tim_farrow #(
       reg signed [SUM_W-1:0] branch_sum[0:ORDER-1];
       reg signed [BRANCH_W-1:0] branch_reg[0:ORDER-1];
       reg signed [BRANCH_W-1:0] v0_reg;
-      reg signed [BRANCH_W-1:0] v3_reg;
       reg signed [TERM_W-1:0] term1_reg;
       reg signed [TERM_W-1:0] term2_reg;
+      reg signed [TERM_W-1:0] term3_reg;
       reg signed [SMP_W-1:0] out_reg;
 
       integer pair;
@@ -153,19 +156,18 @@ module hhb_tim_farrow #(
       // power terms
       always @(posedge clk) begin
         v0_reg <= branch_reg[0];
-        v3_reg <= branch_reg[3];
         term1_reg <= branch_reg[1] * t_b_reg;
-        term2_reg <= branch_reg[2] * $signed({1'b0, square_reg});
+        term2_reg <= branch_reg[2] * $signed({1'b0, square_b_reg});
+        term3_reg <= branch_reg[3] * cube_reg;
       end
 
       // one rounding for the whole polynomial
-      wire signed [TERM_W-1:0] term3_prod = v3_reg * cube_reg;
       wire signed [TOTAL_W-1:0] term0 = {
         {(TOTAL_W - BRANCH_W - MU_W) {v0_reg[BRANCH_W-1]}}, v0_reg, {MU_W{1'b0}}
       };
       wire signed [TOTAL_W-1:0] term1 = {{(TOTAL_W - TERM_W) {term1_reg[TERM_W-1]}}, term1_reg};
       wire signed [TOTAL_W-1:0] term2 = {{(TOTAL_W - TERM_W) {term2_reg[TERM_W-1]}}, term2_reg};
-      wire signed [TOTAL_W-1:0] term3 = {{(TOTAL_W - TERM_W) {term3_prod[TERM_W-1]}}, term3_prod};
+      wire signed [TOTAL_W-1:0] term3 = {{(TOTAL_W - TERM_W) {term3_reg[TERM_W-1]}}, term3_reg};
       wire signed [TOTAL_W-1:0] total = term0 + term1 + term2 + term3 + $signed(OUT_ROUND);
 
       always @(posedge clk) begin

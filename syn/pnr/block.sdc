@@ -23,6 +23,11 @@ set block_min 0.3
 set reset_out [expr {0.2 * $clk_period}]
 set reset_in [expr {0.3 * $clk_period}]
 
+# A hardened child takes every data input straight from a flop of its parent,
+# so its inputs arrive like the soft reset, at 30 %. The parent times each such
+# path whole, through the child's model.
+set is_child [expr {[info exists ::env(PNR_IS_CHILD)] && $::env(PNR_IS_CHILD)}]
+
 set chip_names {}
 set chip_patterns rst_n
 if {[info exists ::env(PNR_CHIP_PORTS)]} {
@@ -62,7 +67,11 @@ foreach port $data_inputs {
       set_input_delay -clock clk -min $block_min $port
     }
     block {
-      set_input_delay -clock clk -max [expr {$block_out + $block_wire}] $port
+      if {$is_child} {
+        set_input_delay -clock clk -max $reset_in $port
+      } else {
+        set_input_delay -clock clk -max [expr {$block_out + $block_wire}] $port
+      }
       set_input_delay -clock clk -min $block_min $port
     }
   }
