@@ -911,11 +911,21 @@ within 30 % of the period.
      - 10 % (1.25 ns), buffer tree across the die
      - 3.75 ns
      - 10.0 ns
+   * - data and valid into a hardened child
+     - 20 % (2.5 ns), a flop of the parent
+     - 10 % (1.25 ns)
+     - 3.75 ns
+     - not applicable
    * - chip boundary, and ``rst_n``
      - 30 % (3.75 ns)
      - included
      - 3.75 ns
      - 3.75 ns
+
+Every data and valid input of a hardened child (`Hardened children`_) comes
+straight from a flop of its parent, so it arrives like the soft reset. The
+parent times each such path whole, through the child's model, so the split
+only sets how much of the period the child's own run may use.
 
 The chip-boundary ports (``s_apb_*``, ``s_axis_*``, ``sync`` and ``irq`` of
 ``hhb_ctl``, ``m_axis_*`` of ``hhb_out``) keep the budgets of the chip's SDC,

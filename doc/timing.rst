@@ -155,8 +155,10 @@ The sum of the coefficient magnitudes of any branch is below 2.8, so the
 branch saturation never acts. The polynomial is summed in the power basis with
 one rounding rather than in Horner form, because the powers of t are formed
 while the branch filters run and the interpolator then takes four clock
-cycles. mu is registered before any arithmetic, so t2 is formed in the branch
-stage, t3 in the power-term stage, and v_3 t3 is multiplied in the final sum. Against the exact polynomial of the same branch outputs the error is
+cycles. mu comes from a register of the read engine and is squared in the
+pre-add stage, so t2 is ready for the branch stage and t3 for the power-term
+stage, which registers all three power products before the final sum. Against
+the exact polynomial of the same branch outputs the error is
 at most 0.5 + abs(v_2) / 2 + 3 abs(v_3) / 4 output LSB (v_p in real units), from the
 output rounding and the floors of the powers of t.
 
@@ -589,7 +591,7 @@ multipliers serves two products of a symbol on two clocks, as follows.
      - scaled on-time output, for p_s
    * - AGC loop multiplier
      - K_agc d_s
-     - g_s m_s
+     - g_s floor(K_agc d_s, 14), with g_s added once more in the next clock where bit 13 of K_agc d_s is set, which gives g_s m_s
    * - detector product, one per component
      - previous on-time input times the midpoint, at the midpoint
      - midpoint times the new on-time input, at the on-time input

@@ -21,6 +21,10 @@ export VERILOG_FILES := $(addprefix $(REPO_DIR)/,$(filter-out +%,$(shell cat $(R
 export VERILOG_INCLUDE_DIRS = $(REPO_DIR)/rtl $(REPO_DIR)/rtl/gen
 export SYNTH_HDL_FRONTEND = slang
 export SYNTH_ARGS = -noabc
+# the flow's mapping buffers every net for an assumed load, which doubles the
+# cell count of the large blocks; floorplanning removes those buffers and the
+# placement-aware repairs buffer again
+export REMOVE_ABC_BUFFERS = 1
 # constant tables (the sine tables of hhb_trk_pll, 7,680 bits each) are read-only
 # memories that synthesis turns into logic; writable stores over 4,096 bits are
 # refused by make synth
