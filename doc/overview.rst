@@ -81,7 +81,10 @@ Every unit's outputs depend only on its input sequence and its job. Loops apply
 their corrections with delays counted in symbols or samples, and the replay
 point is a sample index. The bit-accurate model follows the same arithmetic and
 matches the RTL bit for bit on every stream at every unit boundary. Every
-multiply is registered at its inputs and at its output.
+multiply of two signals is registered at its inputs and at its output. A
+shared multiplier selects between registered operands. A product with a
+constant coefficient is summed with the other products of its filter before
+the register.
 
 Changes to the reviewed plan
 ----------------------------
@@ -115,3 +118,6 @@ The plan was changed in the places below, for the reasons given.
    * - The AGC of the timing detector starts from a fixed gain.
      - Each pass 2 starts the AGC at a gain computed from the level of the first eight unique-word symbols.
      - A fixed start gain saturated the detector above about -36 dBFS, and the loop slipped.
+   * - Every multiply is registered at its inputs and its output.
+     - A product with a constant coefficient, which synthesis builds from shifted copies of its operand, is summed with the other products of its filter before the register.
+     - Registering each constant product would add a clock to the interpolator, whose four clocks hold the pass-2 rate above the required 0.83 samples per clock (`Timing recovery`, section Throughput), and a register per tap to every filter.

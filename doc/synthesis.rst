@@ -810,9 +810,9 @@ synthesis gives 1.4 cells for each cell of ``make synth``, they take about
 about 92,000 (65,799 cells of the interpolator, the matched filter and the AGC
 in ``make synth`` runs of their own). Every output of
 ``hhb_tim_filter`` leaves a flop, and ``make ports SYNTH_TOP=hhb_tim_filter``
-finds no path from an input to an output. An input passes at most the
-interpolator's 17-bit pre-add before its first flop, and mu goes straight into
-a register. The worst path of the block in ``make synth
+finds no path from an input to an output. A window input passes the
+interpolator's 17-bit pre-add before its first flop, and mu the 16-bit squarer
+of the powers of t. The worst path of the block in ``make synth
 SYNTH_TOP=hhb_tim_filter`` lies between registers, with +3.82 ns of slack.
 ``hhb_tim`` drives every input of the block from a flop.
 
@@ -913,8 +913,8 @@ within 30 % of the period.
      - 10.0 ns
    * - data and valid into a hardened child
      - 20 % (2.5 ns), a flop of the parent
-     - 10 % (1.25 ns)
-     - 3.75 ns
+     - included
+     - 2.5 ns
      - not applicable
    * - chip boundary, and ``rst_n``
      - 30 % (3.75 ns)
@@ -923,9 +923,10 @@ within 30 % of the period.
      - 3.75 ns
 
 Every data and valid input of a hardened child (`Hardened children`_) comes
-straight from a flop of its parent, so it arrives like the soft reset. The
-parent times each such path whole, through the child's model, so the split
-only sets how much of the period the child's own run may use.
+straight from a flop of its parent, with no logic between, and the parent
+times each such path whole, through the child's model. The split therefore
+only sets how much of the period the child's own run may use, and the child
+takes 80 % of it because mu enters the interpolator's squarer at the pin.
 
 The chip-boundary ports (``s_apb_*``, ``s_axis_*``, ``sync`` and ``irq`` of
 ``hhb_ctl``, ``m_axis_*`` of ``hhb_out``) keep the budgets of the chip's SDC,

@@ -24,8 +24,9 @@ set reset_out [expr {0.2 * $clk_period}]
 set reset_in [expr {0.3 * $clk_period}]
 
 # A hardened child takes every data input straight from a flop of its parent,
-# so its inputs arrive like the soft reset, at 30 %. The parent times each such
-# path whole, through the child's model.
+# which may take 20 % of the period for its clock tree, the flop and the wire
+# to the pin. The parent times each such path whole, through the child's model.
+set child_in [expr {0.2 * $clk_period}]
 set is_child [expr {[info exists ::env(PNR_IS_CHILD)] && $::env(PNR_IS_CHILD)}]
 
 set chip_names {}
@@ -68,7 +69,7 @@ foreach port $data_inputs {
     }
     block {
       if {$is_child} {
-        set_input_delay -clock clk -max $reset_in $port
+        set_input_delay -clock clk -max $child_in $port
       } else {
         set_input_delay -clock clk -max [expr {$block_out + $block_wire}] $port
       }
