@@ -46,7 +46,7 @@ module hhb_rsmp_fir (
       reg signed [SMP_W-1:0] tap_reg[0:TAPS-1];
       reg signed [SMP_W-1:0] tap_next[0:TAPS-1];
       reg signed [PAIR_W-1:0] pair_reg[0:UNIQUE-1];
-      reg signed [SUM_W-1:0] partial_reg[0:1];
+      reg [UNIQUE*SUM_W-1:0] prod_reg;
       reg signed [SUM_W-1:0] total_reg;
       wire [SMP_W-1:0] rounded;
 
@@ -97,10 +97,13 @@ module hhb_rsmp_fir (
         );
       end
 
+      // products registered before the sum
       always @(posedge clk) begin
-        partial_reg[0] <= prod_ext[0] + prod_ext[1];
-        partial_reg[1] <= prod_ext[2] + prod_ext[3] + ROUND;
-        total_reg <= partial_reg[0] + partial_reg[1];
+        for (k = 0; k < UNIQUE; k = k + 1) begin
+          prod_reg[k*SUM_W+:SUM_W] <= prod_ext[k];
+        end
+        total_reg <= prod_reg[0*SUM_W+:SUM_W] + prod_reg[1*SUM_W+:SUM_W] +
+            prod_reg[2*SUM_W+:SUM_W] + prod_reg[3*SUM_W+:SUM_W] + ROUND;
       end
 
       // round and saturate
