@@ -120,9 +120,10 @@ module hhb_rsmp_post (
 
   // fine gain, G_R lies in 2^14..2^15 - 1 and so is a positive 16-bit coefficient
   reg                      gain_valid_reg;
-  reg signed  [ SMP_W-1:0] gain_out_reg   [0:1];
+  reg signed  [PROD_W-1:0] gain_prod_reg  [0:1];
   wire signed [PROD_W-1:0] gain_prod      [0:1];
   reg signed  [PROD_W-1:0] rounded        [0:1];
+  reg signed  [ SMP_W-1:0] gain_out       [0:1];
 
   always @(posedge clk) begin
     if (rst) begin
@@ -147,20 +148,23 @@ module hhb_rsmp_post (
     end
   endgenerate
 
-  always @(*) begin
+  always @(posedge clk) begin
     for (part = 0; part < 2; part = part + 1) begin
-      rounded[part] = (gain_prod[part] + (1 <<< (GAIN_SHIFT - 1))) >>> GAIN_SHIFT;
+      gain_prod_reg[part] <= gain_prod[part];
     end
   end
 
-  always @(posedge clk) begin
+  // The rounding and saturation of the gain run in the input clock of the FIR,
+  // so the product is registered as it leaves the multiplier.
+  always @(*) begin
     for (part = 0; part < 2; part = part + 1) begin
+      rounded[part] = (gain_prod_reg[part] + (1 <<< (GAIN_SHIFT - 1))) >>> GAIN_SHIFT;
       if (rounded[part] > SAT_MAX) begin
-        gain_out_reg[part] <= SAT_MAX[SMP_W-1:0];
+        gain_out[part] = SAT_MAX[SMP_W-1:0];
       end else if (rounded[part] < SAT_MIN) begin
-        gain_out_reg[part] <= SAT_MIN[SMP_W-1:0];
+        gain_out[part] = SAT_MIN[SMP_W-1:0];
       end else begin
-        gain_out_reg[part] <= rounded[part][SMP_W-1:0];
+        gain_out[part] = rounded[part][SMP_W-1:0];
       end
     end
   end
@@ -174,7 +178,7 @@ module hhb_rsmp_post (
       .rst    (rst),
       .coef   (cfg_coef),
       .s_valid(gain_valid_reg),
-      .s_data ({gain_out_reg[1], gain_out_reg[0]}),
+      .s_data ({gain_out[1], gain_out[0]}),
       .m_valid(fir_valid),
       .m_data (fir_data)
   );
