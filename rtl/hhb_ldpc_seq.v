@@ -204,13 +204,15 @@ module hhb_ldpc_seq #(
 
   // the slot updating now searches next, so its next layer's minima are fetched
   wire [LAYER_W-1:0] upd_layer = layer_reg[upd_slot];
-  wire [LAYER_W-1:0] upd_next_layer = (upd_layer == last_layer(
-      rate_reg[upd_slot]
-  )) ? {LAYER_W{1'b0}} : upd_layer + 1'b1;
+  wire upd_wrap = (upd_layer == last_layer(rate_reg[upd_slot]));
+
+  // the wrap selects between two bases, which keeps the compare out of the times ten
+  wire [MIN_ADDR_W-1:0] upd_first_base = record_base(upd_slot, {LAYER_W{1'b0}});
+  wire [MIN_ADDR_W-1:0] upd_next_base = record_base(upd_slot, upd_layer + 1'b1);
 
   always @(posedge clk) begin
     if (win_start) begin
-      mn_rd_base_reg <= record_base(upd_slot, upd_next_layer);
+      mn_rd_base_reg <= upd_wrap ? upd_first_base : upd_next_base;
       mn_wr_base_reg <= record_base(upd_slot, upd_layer);
     end
   end
