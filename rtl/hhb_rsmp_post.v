@@ -154,8 +154,7 @@ module hhb_rsmp_post (
     end
   end
 
-  // The rounding and saturation of the gain run in the input clock of the FIR,
-  // so the product is registered as it leaves the multiplier.
+  // rounding and saturation in the input clock of the fir
   always @(*) begin
     for (part = 0; part < 2; part = part + 1) begin
       rounded[part] = (gain_prod_reg[part] + (1 <<< (GAIN_SHIFT - 1))) >>> GAIN_SHIFT;
