@@ -239,8 +239,11 @@ non-adjacent form.
 
 The combs and every later stage are shared by the bursts and take up to one
 item per clock, which they need while a burst is being finished. Each
-multiplier has registered operands, and in the filters its products are summed
-in the same clock.
+multiplier of two signals has registered operands and a registered product.
+The droop FIR sums its four products and the rounding constant in the clock
+after they are registered, and the fine-gain product is rounded and saturated
+in the input clock of the droop FIR. The halfband taps are constants, so their
+products are summed in the clock in which they are formed.
 
 .. list-table::
    :header-rows: 1
