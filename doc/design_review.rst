@@ -417,7 +417,7 @@ The move of the descriptor queue from flops into one 2P 256x32 macro, and the re
      - passes
    * - ``hhb_tim`` (about 151,000 cells in the flow) and ``hhb_acq`` (its correlator alone 114,207 cells in ``make synth``) were over the size of one hardened block.
      - medium
-     - ``hhb_tim`` is split where the read engine hands its tokens to the interpolator: the interpolator and the matched filter form ``hhb_tim_filter`` (52,640 cells), whose inputs come from flops of ``hhb_tim`` and whose outputs leave flops. Mu is registered before its square and the cube term is multiplied in the final sum stage, so the latency stays at four clocks. The real and imaginary tap chains of the correlator are two instances of ``hhb_acq_corr_taps`` (52,894 cells each) with register inputs and a register output, and the estimator stays in the rest of ``hhb_acq`` with the register that drives its word length (`Synthesis`, section Partition).
+     - ``hhb_tim`` is split where the read engine hands its tokens to the interpolator: the interpolator and the matched filter form ``hhb_tim_filter`` (52,640 cells), whose inputs come from flops of ``hhb_tim`` and whose outputs leave flops. Mu enters the interpolator's squarer straight from a register of the read engine, so the three power products are registered before the final sum and the latency stays at four clocks. The real and imaginary tap chains of the correlator are two instances of ``hhb_acq_corr_taps`` (52,894 cells each) with register inputs and a register output, and the estimator stays in the rest of ``hhb_acq`` with the register that drives its word length (`Synthesis`, section Partition).
      - ``make synth`` and ``make ports`` of each block (no port-to-port path); timing and acquisition unit benches, ``short_qpsk``, ``throughput``, ``throughput_search64``, ``farrow_*``, ``ver_evm_rates``, acquisition cases, mutants of both units
      - passes before placement; layout of the sub-blocks in the synthesis chapter, the rests of both units not laid out
    * - ``make pnr BLOCK=hhb_ctl``: ``soft_rst`` left the block at 1.85 ns after global routing against a budget of 1.25 ns, because the block's own clock tree took 1.17 ns of it.
@@ -592,9 +592,9 @@ The move of the descriptor queue from flops into one 2P 256x32 macro, and the re
      - open
    * - The Farrow cube product of ``hhb_tim`` feeds the five-term sum and its saturation in the same cycle, and the AGC loop multiplier takes its input from a 35-bit rounding adder, so neither multiply is registered on both sides.
      - low
-     - Not changed in this revision. Each needs one register stage and a latency check against the timing chapter.
-     - ``make synth`` (+1.78 ns over the hub before placement), ``make test`` bit-exact cases
-     - open
+     - The interpolator squares mu at its input, which is a register of the read engine, and registers all three power products before the sum, so its latency stays at four clocks. The AGC loop multiplier takes the floored quotient, and the next stage adds the gain once more where the rounding bit is set, which gives the same step. A reading of every multiply of the RTL found three more products that passed an adder or took an adder's output (the droop FIR and the fine gain of ``hhb_rsmp``, the record base of the decoder sequencer), now registered without a change of latency. The overview (section Numerics) states the rule, with products of constant coefficients summed in their filters.
+     - timing and deinterleaver unit benches, ``make test`` and ``make regress`` bit-exact cases, ``make synth SYNTH_TOP=hhb_tim_filter``
+     - STATUS_MULT
    * - ``make pnr BLOCK=hhb_rsmp`` (second attempt) and ``BLOCK=hhb_ldpc_group``: global routing fails on congestion at the macros (644 and 13,042 overflows).
      - medium
      - Not fixed in this revision. The macros need more room than the 20 um halo that every block shares.

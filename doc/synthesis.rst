@@ -1161,6 +1161,9 @@ Flow settings
    * - ``SYNTH_ARGS``
      - ``-noabc``
      - with the generic ABC pass, adders become slow ripple chains
+   * - ``REMOVE_ABC_BUFFERS``
+     - 1
+     - the flow's mapping buffers every net for an assumed load, which took ``hhb_tim_filter`` from about 53,000 cells to 130,756 and past the die; floorplanning removes these buffers, and the repairs after placement buffer again with real wires
    * - ``CORNERS``
      - ``slow fast``
      - setup at 1.08 V and 125 °C, hold at 1.32 V and -40 °C
