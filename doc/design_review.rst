@@ -413,11 +413,11 @@ The move of the descriptor queue from flops into one 2P 256x32 macro, and the re
    * - The reset inputs reached the valid outputs of ``hhb_tim``, ``hhb_acq``, ``hhb_trk`` and ``hhb_ldpc`` (and ``busy`` of ``hhb_acq``) in 0.64 to 0.99 ns before placement, over the 0.625 ns budget, through the gates that also reset each unit.
      - medium
      - The four units use the reset split of ``hhb_dil`` and ``hhb_rsmp``, now one module (``hhb_rst_port``): the valids are gated by the reset inputs alone, the other registers are reset from a flop a cycle later, and the readies stay low for that cycle. ``busy`` of ``hhb_acq`` follows the registered reset. Each unit chapter states the rule in its section Resets.
-     - ``make ports`` per unit (``hhb_tim`` 0.355 to 0.506 ns, ``hhb_acq`` 0.404 to 0.420 ns, ``hhb_trk`` 0.374 to 0.404 ns, ``hhb_ldpc`` 0.396 and 0.447 ns); checker assertions of quiet ports in reset and in the cycle after; ``ctl_resets``, ``random_init``, ``random_init_seed7``, ``ldpc_reset_mid_*``, ``short_qpsk``, unit benches
-     - passes
+     - ``make ports`` per unit (``hhb_tim`` 0.391 to 0.670 ns, over its budget on ``m_mf_tvalid``, ``hhb_acq`` 0.404 to 0.420 ns, ``hhb_trk`` 0.374 to 0.404 ns, ``hhb_ldpc`` 0.396 and 0.447 ns); checker assertions of quiet ports in reset and in the cycle after; ``ctl_resets``, ``random_init``, ``random_init_seed7``, ``ldpc_reset_mid_*``, ``short_qpsk``, unit benches
+     - passes, except ``m_mf_tvalid`` of ``hhb_tim`` at 0.670 ns before placement (``make ports SYNTH_TOP=hhb_tim``)
    * - ``hhb_tim`` (about 151,000 cells in the flow) and ``hhb_acq`` (its correlator alone 114,207 cells in ``make synth``) were over the size of one hardened block.
      - medium
-     - ``hhb_tim`` is split where the read engine hands its tokens to the interpolator: the interpolator and the matched filter form ``hhb_tim_filter`` (52,640 cells), whose inputs come from flops of ``hhb_tim`` and whose outputs leave flops. Mu enters the interpolator's squarer straight from a register of the read engine, so the three power products are registered before the final sum and the latency stays at four clocks. The real and imaginary tap chains of the correlator are two instances of ``hhb_acq_corr_taps`` (52,894 cells each) with register inputs and a register output, and the estimator stays in the rest of ``hhb_acq`` with the register that drives its word length (`Synthesis`, section Partition).
+     - ``hhb_tim`` is split where the read engine hands its tokens to the interpolator: the interpolator and the matched filter form ``hhb_tim_filter`` (52,761 cells), whose inputs come from flops of ``hhb_tim`` and whose outputs leave flops. Mu enters the interpolator's squarer straight from a register of the read engine, so the three power products are registered before the final sum and the latency stays at four clocks. The real and imaginary tap chains of the correlator are two instances of ``hhb_acq_corr_taps`` (52,894 cells each) with register inputs and a register output, and the estimator stays in the rest of ``hhb_acq`` with the register that drives its word length (`Synthesis`, section Partition).
      - ``make synth`` and ``make ports`` of each block (no port-to-port path); timing and acquisition unit benches, ``short_qpsk``, ``throughput``, ``throughput_search64``, ``farrow_*``, ``ver_evm_rates``, acquisition cases, mutants of both units
      - passes before placement; layout of the sub-blocks in the synthesis chapter, the rests of both units not laid out
    * - ``make pnr BLOCK=hhb_ctl``: ``soft_rst`` left the block at 1.85 ns after global routing against a budget of 1.25 ns, because the block's own clock tree took 1.17 ns of it.

@@ -770,13 +770,13 @@ The cells below are those of ``make synth`` for the unit.
      - none
      - the unit
    * - ``hhb_tim_filter``
-     - 52,640
+     - 52,761
      - none
      - the interpolator and the matched filter of ``hhb_tim`` (`Timing recovery`, section Filter block)
    * - ``hhb_tim`` without its filter
      - about 54,300
      - one 2P 1024 x 32 and the filter block
-     - the rest of the unit, 106,906 cells of ``make synth SYNTH_TOP=hhb_tim`` less the filter
+     - the rest of the unit, 107,108 cells of ``make synth SYNTH_TOP=hhb_tim`` less the filter
    * - ``hhb_acq_corr_taps``, two instances
      - 52,894 each
      - none
@@ -803,7 +803,7 @@ into a tap register, with the inputs arriving at 3.75 ns. With the inputs at
 ``make ports`` finds no path from an input to an output of the block.
 
 ``hhb_tim`` is split where the read engine hands its tokens to the
-interpolator. The filter block takes 52,640 cells in ``make synth
+interpolator. The filter block takes 52,761 cells in ``make synth
 SYNTH_TOP=hhb_tim_filter`` and the rest of the unit about 54,300. If the flow's
 synthesis gives 1.4 cells for each cell of ``make synth``, they take about
 74,000 and 76,000 cells. A boundary after the AGC would give the filter block
@@ -813,8 +813,9 @@ in ``make synth`` runs of their own). Every output of
 finds no path from an input to an output. A window input passes the
 interpolator's 17-bit pre-add before its first flop, and mu the 16-bit squarer
 of the powers of t. The worst path of the block in ``make synth
-SYNTH_TOP=hhb_tim_filter`` lies between registers, with +3.82 ns of slack.
-``hhb_tim`` drives every input of the block from a flop.
+SYNTH_TOP=hhb_tim_filter`` runs from ``s_tok_mu`` through that squarer, with
++2.09 ns of slack at an input delay of 3.75 ns. ``hhb_tim`` drives every input
+of the block from a flop.
 
 The dies of the two parents in ``blocks.txt`` are sized from their children,
 their macros and the rest of the unit. A child takes its own die and the 20 um
@@ -842,7 +843,7 @@ child must go around it.
      - 2200 x 2200
      - 1360 x 1360
      - 2P 1024 x 32, 725 x 425
-     - 54,354 cells, 7,876 flops, 905,095 um²
+     - 54,347 cells, 7,909 flops, 907,134 um²
      - 2.51
      - 0.47 to 0.51
    * - ``hhb_acq``
@@ -988,27 +989,27 @@ and job port).
      - ``rst_n``, ``soft_rst``
      - ``m_job_valid``
      - 0.625 ns
-     - 0.397 ns
+     - 0.401 ns
    * - ``hhb_tim``
      - ``rst_n``, ``soft_rst``
      - ``m_mf_tvalid``
      - 0.625 ns
-     - 0.506 ns
+     - 0.670 ns
    * - ``hhb_tim``
      - ``rst_n``, ``soft_rst``
      - ``m_res_valid``
      - 0.625 ns
-     - 0.355 ns
+     - 0.391 ns
    * - ``hhb_tim``
      - ``rst_n``, ``soft_rst``
      - ``s_job_ready``
      - 3.750 ns
-     - 0.569 ns
+     - 0.735 ns
    * - ``hhb_tim``
      - ``rst_n``, ``soft_rst``
      - ``s_uw_ready``
      - 3.750 ns
-     - 0.717 ns
+     - 0.811 ns
    * - ``hhb_acq``
      - ``rst_n``, ``soft_rst``
      - ``m_job_valid``

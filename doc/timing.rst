@@ -651,8 +651,9 @@ Filter block
 The interpolator and the matched filter form ``hhb_tim_filter``, which is
 hardened as a block of its own and placed in the layout of ``hhb_tim`` as a
 macro (`Synthesis`, section Partition). Its default parameters are those that
-``hhb_tim`` gives it. Every output of the block leaves a flop, and every input
-reaches its first flop through at most the interpolator's pre-add.
+``hhb_tim`` gives it. Every output of the block leaves a flop. A window input
+reaches its first flop through the interpolator's pre-add, and mu through its
+squarer.
 
 .. list-table::
    :header-rows: 1
