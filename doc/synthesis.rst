@@ -172,57 +172,57 @@ cell area are those of this revision's run.
      - 20,280
      - 20,321
      - 20,214
-     - 19,900
+     - 20,173
      - 3,200
-     - 318,214
+     - 318,604
    * - ``hhb_rsmp``
      - 52,890
      - 36,044
      - 36,039
      - 35,943
-     - 35,823
-     - 4,779
-     - 563,018
+     - 36,790
+     - 4,911
+     - 575,871
    * - ``hhb_tim``
      - 151,451
      - 107,888
      - 106,972
      - 106,860
-     - 106,767
-     - 10,685
-     - 1,570,030
+     - 107,025
+     - 10,761
+     - 1,575,105
    * - ``hhb_acq``
      - 230,090
      - 196,638
      - 166,228
      - 169,549
-     - 168,795
+     - 169,241
      - 22,020
-     - 2,575,789
+     - 2,576,160
    * - ``hhb_trk``
      - 70,907
      - 53,540
      - 47,044
      - 47,445
-     - 47,445
+     - 47,409
      - 4,935
-     - 674,182
+     - 673,898
    * - ``hhb_dil``
      - 5,989
      - 6,020
      - 5,981
      - 5,978
-     - 5,978
+     - 5,981
      - 1,605
-     - 130,065
+     - 130,050
    * - ``hhb_ldpc``
      - 131,883
      - 127,863
      - 111,443
      - 112,913
-     - 113,542
+     - 113,332
      - 23,340
-     - 2,251,225
+     - 2,250,285
    * - ``hhb_out``
      - 3,945
      - 3,945
@@ -236,11 +236,11 @@ cell area are those of this revision's run.
      - 552,218
      - 497,948
      - 502,846
-     - 502,194
-     - 71,597
-     - 8,168,491
+     - 503,895
+     - 71,805
+     - 8,185,942
 
-The hub takes 502,194 cells against the target of 480,000, so the target is
+The hub takes 503,895 cells against the target of 480,000, so the target is
 missed after two reworks. The block fit added 4,898 cells, most of them the
 new boundary registers of the decoder groups and the tracking unit and the
 remapping of the correlator's gates when its tap chains became modules of
@@ -249,10 +249,11 @@ their own. The blocks that hold it up are the correlator of
 to 31 bits in I and Q, which pass 1 must update at one sample per clock to keep
 up with back-to-back bursts at 20 Msym/s), the Farrow power-term multipliers of
 ``hhb_tim``, which serve one interpolant per clock, and the decoder's four lane
-groups. Tap adders written as 4-bit slices took 9,007 further cells out of the
-correlator, but grew its Verilator model about 27 times and were not kept. The
-total area is 14.16 mm², of which the standard cells take 8.17 mm² and the 94
-macros 5.99 mm².
+groups. Registering the products of the interpolator, the AGC loop, the droop
+FIR and the fine gain added 208 flops. Tap adders written as 4-bit slices took
+9,007 further cells out of the correlator, but grew its Verilator model about
+27 times and were not kept. The total area is 14.18 mm², of which the standard
+cells take 8.19 mm² and the 94 macros 5.99 mm².
 
 .. list-table::
    :header-rows: 1
@@ -285,8 +286,8 @@ macros 5.99 mm².
      - 37
      - 1,946,973
 
-The worst setup slack is +1.78 ns, with no failing endpoint. The 10 worst
-endpoints are in ``hhb_acq``, between +1.78 ns and +2.46 ns, and all run
+The worst setup slack is +1.91 ns, with no failing endpoint. The 10 worst
+endpoints are in ``hhb_acq``, between +1.91 ns and +2.60 ns, and all run
 from the unique-word length of the job record (``pair_delay_reg``) through the
 estimator's lag sum into its hold registers (``u_est.hold_b_re_reg``,
 ``u_est.hold_b_im_reg``).

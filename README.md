@@ -144,8 +144,8 @@ produced it. Targets are the requirements' figures.
 | Proofs: queue order (k-induction), deinterleaver index walk (bounded, depth 52 at N = 24, 48, 96), decoder completion bound (k-induction) | pass | pass (four jobs) | `make formal` |
 | Mutants, 30 rows | killed or proved equivalent, at most two waived | 26 killed, 3 proved equivalent (M02, M16, M32), 1 waived (M09) | `make mutants` |
 | `.ci/run` | within 60 min on two cores | on a clean clone with an empty HOME, 29 min 26 s restricted to two cores (`taskset -c 0,1`, 2,944 CPU seconds) and 27 min 39 s on 8 cores, both while five layout runs shared the machine: lint, elab, test, coverage, formal and mutants passed | `.ci/run` |
-| Hub build, slow corner, 12.5 ns, before placement | 480,000 cells or fewer, no negative slack | 502,194 cells (678,806 at the start, 552,218 and 497,948 after the two reworks, 502,846 after the block fit for hardening), 71,597 flops, 94 macros; +1.78 ns, 0 failing endpoints; 14.16 mm2 (macros 5.99 mm2) | `make synth` |
-| Cells per unit (ctl, rsmp, tim, acq, trk, dil, ldpc, out) | reported | 19,900; 35,823; 106,767; 168,795; 47,445; 5,978; 113,542; 3,944 | `make synth` |
+| Hub build, slow corner, 12.5 ns, before placement | 480,000 cells or fewer, no negative slack | 503,895 cells (678,806 at the start, 552,218 and 497,948 after the two reworks, 502,846 after the block fit for hardening), 71,805 flops, 94 macros; +1.91 ns, 0 failing endpoints; 14.18 mm2 (macros 5.99 mm2) | `make synth` |
+| Cells per unit (ctl, rsmp, tim, acq, trk, dil, ldpc, out) | reported | 20,173; 36,790; 107,025; 169,241; 47,409; 5,981; 113,332; 3,944 | `make synth` |
 | Layout of `hhb_out`, slow and fast corners | no negative slack, no DRC violation | 6,193 cells; setup WNS +0.151 ns slow, +0.434 ns fast; hold WNS +0.275 ns slow, +0.113 ns fast; 0 router DRC, 0 unrouted nets, 5 KLayout violations (minimum global densities only, checked at chip level); gate passes | `make pnr BLOCK=hhb_out` |
 | Layouts of this revision under the gate (setup WNS slow / fast, hold WNS slow / fast) | no negative slack, no DRC violation | `hhb_ctl` passes: +0.527 / +1.651 ns, +0.216 / +0.100 ns, 0 router DRC, 0 unrouted, 3 KLayout violations, all chip-level densities (fill steps re-run with the project fill). `hhb_dil` meets timing, +0.325 / +1.253 ns, +0.103 / +0.078 ns, 0 router DRC, 0 unrouted, 3 chip-level KLayout violations and 3,072 waived macro pin markers, and fails on 25 max-slew and 40 max-capacitance violations (repair after global routing skipped after an OpenROAD crash). Not finished at the close, last timing over both corners: `hhb_rsmp` global routing with 0 overflows, -0.092 / +0.327 ns, +0.218 / +0.198 ns (detailed routing); `hhb_trk` -0.124 / +0.201 ns, `hhb_tim_filter` -0.408 / +0.187 ns, `hhb_acq_corr_taps` +0.040 / +0.203 ns (all three in detailed routing, the last two as children); `hhb_ldpc_group` third attempt in global routing (3,907 overflows on the second) | `make pnr` |
 | Netlist simulation from unknown values of the synthesized netlists of the layout runs | bit exact, no X on a checked output | passes for `hhb_out`, `hhb_ctl`, `hhb_trk`, `hhb_rsmp`, `hhb_ldpc_group` (on a synthesis-only netlist with the message bound), `hhb_tim_filter`, `hhb_dil` (flops started at random values) and `hhb_tim` (flat synthesis-only netlist with the job hold, `front_short`) | `make gls` |
@@ -154,7 +154,7 @@ produced it. Targets are the requirements' figures.
 
 | Item | Reason |
 |---|---|
-| Front-end area | The hub takes 502,194 cells against 480,000 (`make synth`) after two reworks and the block fit for hardening. The correlator of `hhb_acq` (114,207 cells alone, 127 transposed taps that pass 1 updates at one sample per clock to keep up at 20 Msym/s), the Farrow power-term multipliers of `hhb_tim` at one interpolant per clock and the decoder's four lane groups hold it up. The correlator's differential products stay at 25 bits, because the burst level that a narrower product would need is first measured in pass 2. |
+| Front-end area | The hub takes 503,895 cells against 480,000 (`make synth`) after two reworks and the block fit for hardening. The correlator of `hhb_acq` (114,207 cells alone, 127 transposed taps that pass 1 updates at one sample per clock to keep up at 20 Msym/s), the Farrow power-term multipliers of `hhb_tim` at one interpolant per clock and the decoder's four lane groups hold it up. The correlator's differential products stay at 25 bits, because the burst level that a narrower product would need is first measured in pass 2. |
 | Layout | `hhb_out` and `hhb_ctl` pass `make pnr`. `hhb_dil` meets timing and DRC but fails on max slew and capacitance, because OpenROAD aborted in the incremental routing of `repair_design` (`GRT-0183`) and the run was resumed without that repair. `hhb_rsmp` now routes globally with its macros in edge columns and was in detailed routing at the close, behind on port-budget paths (-0.092 ns). `hhb_ldpc_group` overflowed again on the second placement (3,907) and its third attempt on a 2,500 um die was in global routing at the close. `hhb_trk`, `hhb_tim_filter` and `hhb_acq_corr_taps` were in detailed routing at the close, `hhb_trk` behind on a reset-to-valid path and `hhb_tim_filter` on setup. The parents `hhb_tim` and `hhb_acq` have die rows but were not run, because their children had not finished, and the decoder remainder and the top assembly were not run, so not every cell of the hub build lies in a laid-out block. Detailed routing of these blocks takes two to four hours on two cores of a shared machine. |
 | Hold budget between blocks | The minimum input delay of 0.3 ns does not count the driving block's clock tree (about 1.2 ns after layout), so the flow adds about 1 ns of hold buffers on every input path to a register, and a hold buffer on a net shared with a port-to-port path, or in front of a long input path, delays that path (the misses of `hhb_dil` and `hhb_tim_filter`). A minimum input delay that counts the driving block's clock tree would remove these buffers; not changed in this revision because the runs of the revision were already started. |
 | Routing at macros | The flow's macro placer stacked SRAM macros 40 um apart with pin edges facing other macros, and global routing overflowed. `syn/pnr/macros.tcl` now places the macros of a block with two or more in edge columns with every pin edge facing at least 200 um of cells; `hhb_rsmp` routes globally with 0 overflows, and `hhb_ldpc_group` (20 macros) has not yet. The router of `hhb_dil` starts with about 8,500 to 11,000 violations, because the placer aligns only a few of each macro's pins to the routing tracks. |
@@ -170,7 +170,7 @@ produced it. Targets are the requirements' figures.
 | Synchronization loss at low Es/N0 | The specified receiver needs 6.29 dB for FER 1e-2 with QPSK 1/2 at Z = 128 (`make fer`), against about 1.7 dB for the decoder alone with ideal synchronization, because carrier slips, false frequency locks and a few timing slips of the specified loops fail bursts below about 6 dB. The floating-point model of the same chain loses the same, so the requirement's 0.3 dB is met, but the receiver is about 4.5 dB from the decoder's own threshold. |
 | Queue load latency | Entries behind the head are read from a 32-bit macro one word per cycle, so chained late pops delay each later descriptor by 10 cycles per load, and one pushed ahead of the counter can still be popped late (`Control`, section Storage). |
 | AGC bandwidth | The AGC delay correction holds the bandwidth within 3 % up to AGC BnTs 0.03 in the generator's loop model. No make target measures it, and the supported AGC range ends at 0.03. |
-| `make synth` before placement | Timed with an ideal clock and no wires, without hold, fast corner or reset timing. The worst path (+1.78 ns) runs from the job record's word length through the estimator's lag sum in `hhb_acq`. Synthesized alone, `hhb_acq_est` misses its 3.75 ns port budget by 0.61 ns on the same path, so a split of `hhb_acq` must keep the estimator with the register that drives it. |
+| `make synth` before placement | Timed with an ideal clock and no wires, without hold, fast corner or reset timing. The worst path (+1.91 ns) runs from the job record's word length through the estimator's lag sum in `hhb_acq`. Synthesized alone, `hhb_acq_est` misses its 3.75 ns port budget by 0.61 ns on the same path, so a split of `hhb_acq` must keep the estimator with the register that drives it. |
 | Macro depth | The deinterleaver holds 49,152 bits for a 36,864-bit double buffer, and the output queue of `hhb_rsmp` and the unique-word buffer of `hhb_acq` use 256-word macros half empty, set by the macro shapes. |
 | Coverage points not reached | Saturation arms (event counters at 2^32, loop integrators, estimator limits) and rare handshakes, and five checker cover properties: two cannot be reached and three are not reached, with reasons in the verification chapter. |
 | Tracking unit's held end of burst | Not reached. `cov_trk_held` reaches the held job output in the soft build, but a held `m_axis` fills the burst buffer or the job queues before a later end of burst reaches the head of the tracking unit's output queue, as the output chapter (section Holding m_axis) predicts. |
@@ -181,10 +181,9 @@ produced it. Targets are the requirements' figures.
 | Mutants waived | M09 (busy flag after reset, ignored by both callers; its induction proof did not conclude in 20 minutes). |
 | Soft build coverage of the sweeps | The modcod sweeps run in the hub build; the soft build runs the `ver_*` cases, `carrier_offsets`, `trunc_burst` and the older top-level cases. |
 | Icarus speed | Icarus runs the whole top level at a few hundred cycles per second, so `make test` runs `short_qpsk`, `ldpc_short`, `front_short` and `dil_stall` in Icarus, and `make regress` the other Icarus runs. |
-| Reset-to-valid paths | Every unit except `hhb_dil` gates its valid and `busy` outputs with `rst_n` and `soft_rst` through logic, with 0.625 ns between the reset input budget and the output budget. `hhb_trk` misses setup on `rst_n` to `m_job_valid` (-0.124 ns after global routing, `make pnr BLOCK=hhb_trk`), and `hhb_rsmp`, `hhb_tim`, `hhb_acq` and `hhb_ldpc` have the same path. Not changed, because the layouts of the current RTL were running; `hhb_dil` shows the remedy (valids from flops, receivers that take nothing in the first reset cycle). |
+| Reset-to-valid paths | Every unit except `hhb_dil` gates its valid and `busy` outputs with `rst_n` and `soft_rst` through logic, with 0.625 ns between the reset input budget and the output budget. `hhb_trk` misses setup on `rst_n` to `m_job_valid` (-0.124 ns after global routing, `make pnr BLOCK=hhb_trk`), `hhb_tim` takes 0.670 ns to `m_mf_tvalid` before placement (`make ports SYNTH_TOP=hhb_tim`), and `hhb_rsmp`, `hhb_acq` and `hhb_ldpc` have the same path. Not changed, because the layouts of the current RTL were running; `hhb_dil` shows the remedy (valids from flops, receivers that take nothing in the first reset cycle). |
 | Status pulse path | `m_axis_tready` reaches `status_valid` of `hhb_out` through logic, with 0.625 ns between budgets; it is the worst path of the `hhb_out` layout (+0.151 ns, `make pnr BLOCK=hhb_out`). The output chapter specifies the pulse in the accepting cycle. |
 | Ready that depends on valid in `hhb_trk` | `s_sym_tready` depends on `s_sym_tvalid`, against the port-budget rule of the synthesis chapter; the valid term can be dropped. Not changed while the block was being laid out. |
-| Multiplies not registered on both sides | The Farrow cube product of `hhb_tim` feeds the final sum and saturation in the same cycle, and the AGC loop multiplier takes a rounding adder's output; several shared multipliers take their operands through one or two mux levels. Timed only before placement (`make synth`), because the rest of `hhb_tim` has no layout. |
 | Naming and width rules | Some flops lack the `_reg` suffix (output ports of `hhb_ldpc_seq`, `hhb_rsmp_sat`, `hhb_tim_buf`, the decoder group's valid pipes and the RAM models' arrays), the packer's word and marker handshakes lack `s_`/`m_` prefixes, and many declarations and state registers use bare numeric widths. Found by reading the RTL; not changed while the blocks were being laid out. |
 | SOB inside a burst on the decoder input | The decoder chapter forbids it and `a_sob_outside_burst` flags it, but no listed case sends it, because the runner cannot expect an assertion failure. The decoder would start a further burst and fall out of step with its jobs; `hhb_dil` never sends one. |
 | Late pops ahead of a start | Four late pops in a row while the previous burst is still in pass 2 fill the job queue of `hhb_tim`, so a start shortly after is refused and reported LATE (front-end chapter, section Jobs). The model takes every offered job and does not predict it, so no case reaches it. |
