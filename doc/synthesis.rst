@@ -799,9 +799,9 @@ the boundary starts and ends at a flop. The estimator stays in the rest of the
 unit with the register that drives its word length, because ``hhb_acq_est``
 alone misses its output budget by 0.61 ns on that path. ``make synth
 SYNTH_TOP=hhb_acq_corr_taps`` gives a worst slack of +3.66 ns, from ``in_term``
-into a tap register, with the inputs arriving at 3.75 ns. With the inputs at
-5.625 ns, as the block budget has them, +1.78 ns is left before placement, and
-``make ports`` finds no path from an input to an output of the block.
+into a tap register, with the inputs arriving at 3.75 ns, later than the
+2.5 ns of a child's budget, and ``make ports`` finds no path from an input to
+an output of the block.
 
 ``hhb_tim`` is split where the read engine hands its tokens to the
 interpolator. The filter block takes 52,761 cells in ``make synth
