@@ -1582,17 +1582,15 @@ is not reused.
 Results
 ~~~~~~~
 
-The runs below were started with ``make pnr BLOCK=<block> PNR_CORES=2``, each
-on a clone of the source tree outside the repository taken when the run
-started, with up to six runs at once on a shared 8-core machine whose load
-stayed between 10 and 30. Run times are therefore several times those of an
-idle machine. The commit column names the tree of each run. The trees differ in
-their RTL only in ``hhb_tim_seq``, which holds the OVF bit of an offered job
-from ``395d0a2`` on, in ``hhb_dil``, whose valids are driven by flops from
-``8eed563`` on, and in ``hhb_ldpc_cnu``, which bounds the decoder's check
-messages from ``96dd8dd`` on. ``hhb_tim_seq`` lies in the rest of ``hhb_tim``
-and in none of these blocks, and the run of ``hhb_ldpc_group`` is of a tree
-with the bound, so every block's netlist is that of the current RTL.
+The runs below were started with ``make pnr BLOCK=<block>``, each on a clone
+of the source tree outside the repository taken when the run started, with up
+to six runs at once on a shared 8-core machine whose load stayed between 10 and
+30. Run times are therefore several times those of an idle machine. The commit
+column names the tree of each run. The runs of ``hhb_tim_filter``,
+``hhb_acq_corr_taps``, ``hhb_rsmp`` and ``hhb_ldpc_group`` hold the current
+RTL, flow settings and child budget. The RTL of ``hhb_out``, ``hhb_ctl``,
+``hhb_dil`` and ``hhb_trk`` has not changed since their runs, which predate the
+removal of the mapping buffers at floorplanning (`Flow settings`_).
 
 A run that reached the end of the flow went through every check of ``make
 pnr`` (`Layout`_), with the slacks of both corners after extraction. The run
@@ -1681,23 +1679,23 @@ the worst over both corners.
      - -0.124, -0.416
      - +0.201
    * - ``hhb_tim_filter``
-     - ``7a548a8``
+     - ``da4ecbc``
      - global routing as a child, detailed routing running
-     - 74,471
-     - 867,880
+     - 72,842
+     - 855,451
      - 0
-     - 0.53
-     - -0.408, -1.786
-     - +0.187
+     - 0.52
+     - -1.049, -8.383
+     - +0.192
    * - ``hhb_acq_corr_taps``
-     - ``7a548a8``
+     - ``da4ecbc``
      - global routing as a child, detailed routing running
-     - 83,044
-     - 1,189,620
+     - 82,880
+     - 1,183,780
      - 0
      - 0.59
-     - +0.040, 0
-     - +0.203
+     - +2.204, 0
+     - +0.200
    * - ``hhb_rsmp``
      - ``1bde9cb``
      - global routing with 0 overflows, detailed routing running
@@ -1767,10 +1765,15 @@ three KLayout violations are the minimum global densities of Activ, Metal2 and
 Metal3. The deck's density report gives 42.7 %, 32.2 %, 33.9 %, 38.6 % and
 43.3 % on Metal1 to Metal5 over the die, below the maximum of 60 %. The slacks
 did not change, because the extraction leaves the fill out.
-``hhb_tim_filter`` misses by 0.41 ns after global routing on paths from
-``s_tok_window`` into the pre-adders of the interpolator, which arrive at 5.625
-ns and carry a hold delay cell (the minimum input delay above).
-``hhb_acq_corr_taps`` meets every budget after global routing. ``hhb_tim_filter``
+``hhb_tim_filter`` misses by 1.05 ns after global routing, on 22 paths from
+``s_tok_window`` into the pre-adders of the interpolator. They arrive at 2.5 ns
+and pass a chain of four or more hold delay cells of about 0.65 ns each at the
+slow corner, because the hold repair pads every input path to the insertion
+delay of the block's clock tree against a minimum input delay of 0.3 ns. The
+path from ``s_tok_mu`` through the squarer has +0.90 ns on the same database
+with parasitics estimated from placement, where the worst pre-add path has
+-0.41 ns. ``hhb_acq_corr_taps`` meets every budget after global routing, with
++2.20 ns. ``hhb_tim_filter``
 and ``hhb_acq_corr_taps`` run ``make pnr`` with the checks above, because their
 trees hold them.
 
