@@ -1765,14 +1765,12 @@ three KLayout violations are the minimum global densities of Activ, Metal2 and
 Metal3. The deck's density report gives 42.7 %, 32.2 %, 33.9 %, 38.6 % and
 43.3 % on Metal1 to Metal5 over the die, below the maximum of 60 %. The slacks
 did not change, because the extraction leaves the fill out.
-``hhb_tim_filter`` misses by 1.05 ns after global routing, on 22 paths from
-``s_tok_window`` into the pre-adders of the interpolator. They arrive at 2.5 ns
-and pass a chain of four or more hold delay cells of about 0.65 ns each at the
-slow corner, because the hold repair pads every input path to the insertion
-delay of the block's clock tree against a minimum input delay of 0.3 ns. The
-path from ``s_tok_mu`` through the squarer has +0.90 ns on the same database
-with parasitics estimated from placement, where the worst pre-add path has
--0.41 ns. ``hhb_acq_corr_taps`` meets every budget after global routing, with
+``hhb_tim_filter`` misses by 1.05 ns after global routing, with 22 failing
+endpoints. Its worst path runs from ``s_tok_window``, which arrives at 2.5 ns,
+through a chain of hold delay cells of about 0.65 ns each at the slow corner
+into a pre-adder register of the interpolator, because the hold repair pads
+every input path to the insertion delay of the block's clock tree against a
+minimum input delay of 0.3 ns. ``hhb_acq_corr_taps`` meets every budget after global routing, with
 +2.20 ns. ``hhb_tim_filter``
 and ``hhb_acq_corr_taps`` run ``make pnr`` with the checks above, because their
 trees hold them.
