@@ -1697,14 +1697,14 @@ the worst over both corners.
      - +2.204, 0
      - +0.200
    * - ``hhb_rsmp``
-     - ``1bde9cb``
+     - ``a20a47a``
      - global routing with 0 overflows, detailed routing running
-     - 56,401
-     - 764,329
+     - 57,304
+     - 778,062
      - 192,533
-     - 0.56
-     - -0.092, -0.371
-     - +0.198
+     - 0.57
+     - -0.005, -0.005
+     - +0.189
    * - ``hhb_ldpc_group``
      - ``2d90900``
      - clock tree, global routing running (third attempt)
@@ -1745,9 +1745,8 @@ The earlier runs of ``hhb_rsmp`` and ``hhb_ldpc_group`` stopped in global
 routing on congestion (644 and 13,042 overflows), because the flow's placer
 stacked their macros 40 um apart with pin edges facing other macros. With
 the macros in edge columns (``macros.tcl``), ``hhb_rsmp`` routes globally with
-no overflow. Its misses after global routing are port-budget paths from
-``s_smp_tdata`` into the accumulator of the CIC and to the outputs
-``m_smp_tvalid`` and ``m_job_valid``. ``hhb_ldpc_group`` still overflowed 3,907
+no overflow. Its one miss after global routing is the reset-to-valid path
+from ``rst_n`` to ``m_job_valid``. ``hhb_ldpc_group`` still overflowed 3,907
 times on the first column placement, on vertical routes over back-to-back
 macro pairs that covered the same height in both columns, and its third
 attempt, with the pairs of the two columns at alternating heights on a die of
