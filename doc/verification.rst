@@ -1071,26 +1071,27 @@ and ``cov_rsmp_flush`` came later and are not in these figures.
      - 24 min
      - 28 passed, 0 failed, M09 and M29 waived, 334 of 495 compiles taken from ccache
 
-``make regress JOBS=2`` was then run once on the same clone, with the five
-coverage cases above, under ``taskset -c 0,1`` at a load average between 21
-and 38. It took 43 min 18 s and 3,053 CPU seconds, most of it in the top-level
-cases, because the change of the testbench since the timed run made both
-top-level benches build again. Peak memory of all its processes together was
-6.2 GB. The results are listed below.
+``make regress JOBS=2`` was run once on this revision, on a shared 8-core
+machine at a load average between 8 and 20, and took 62 min. The results are
+listed below. A run of the previous revision gave the same results.
 
 .. list-table::
    :header-rows: 1
 
    * - Step
      - Result
+   * - table, register, store and front-end response checks
+     - 9 tables, 204 register checks and 33 store rows pass, no response miss
+   * - ``check_ldpc_ref.py --all``
+     - every decoder-bench case agrees with the reference
    * - ``unit_front.py --all``
-     - 18 runs pass
+     - 20 runs pass
    * - ``unit_dil.py --all``
      - 4 runs pass
    * - ``run.py --all``
-     - 119 runs and ``check_codes`` pass, ``120 passed, 0 failed``, and the known issues ``apb_wait_close_starts`` (both builds) and ``ver_pll_step_8psk`` (hub) fail as listed
+     - 264 runs and ``check_codes`` pass, ``265 passed, 0 failed``, and the known issues ``farrow_above_two``, ``farrow_below_one`` (both builds) and ``ver_pll_step_8psk`` (hub) fail as listed
    * - ``coverage_report.py --all``
-     - 125 runs merged, 99.6 % lines (2,010 of 2,018), 98.5 % branches (1,275 of 1,294), every cover point of the test plan hit, 6 cover properties of the checkers with no hit
+     - 262 runs merged, 99.6 % lines (2,061 of 2,069), 99.1 % branches (1,478 of 1,491), every cover point of the test plan hit, 5 cover properties of the checkers with no hit
 
 In ``make test`` Icarus runs ``short_qpsk`` in both builds, ``ldpc_short``
 and the unit-bench cases ``front_short`` and ``dil_stall``. The other Icarus
@@ -2263,11 +2264,9 @@ over those 115 runs gave 99.5 % of lines and 98.8 % of branches with 18
 waivers, every test-plan cover point hit and five checker cover properties not
 hit (section Cover points). ``make formal`` passed its four jobs. ``make
 mutants`` killed 26 rows, proved M02, M16 and M32 equivalent and waived M09.
-The steps of ``make regress`` other than its coverage report ran on the
-revision before the decoder's message bound, with every run passing apart from
-the five known issues (``farrow_above_two`` and ``farrow_below_one`` in both
-builds, ``ver_pll_step_8psk``). After the bound its 32 decoder-bench runs
-passed again. In the passing cases every internal stream, job port and result
+``make regress`` passed with the five known issues (``farrow_above_two`` and
+``farrow_below_one`` in both builds, ``ver_pll_step_8psk``), as listed in
+section CI and regression. In the passing cases every internal stream, job port and result
 port matched the model bit for bit and every check held.
 
 The decoder cases at the limit of 16 iterations gave the figures below

@@ -139,7 +139,7 @@ produced it. Targets are the requirements' figures.
 | Store table of the specification against the elaborated RTL of both builds | all agree | 33 rows, 126 hub and 102 soft stores, no difference | `make test` (`check_stores.py`) |
 | Decoder model against a reference written from the decoder chapter: 96 random bursts over every rate and Z, and every decoder-bench case | bit exact | 608 codewords and 29 cases agree; with `--all`, 3,748 codewords and every decoder-bench case | `make test`, `make regress` (`check_ldpc_ref.py`) |
 | Top-level stress cases: mixed rates, modcods and Z under random ready and stalls, descriptor timing, bad bursts, clipped QPSK at 2,800 LSB rms with offsets up to 0.05 cycles per symbol, resets in traffic with the queue full, counter wrap, field limits, holds past the drop bound, both builds | bit exact, no watchdog stop | 15 cases (28 runs) pass; 7 more (12 runs) pass | `make test`, `make regress` (`stress_*`) |
-| Full case list | all pass | every step of `make regress` except its closing coverage report (`coverage_report.py --all`, not run), on the revision before the decoder's message bound: 9 generated tables match their generators, the front-end response check passes, 20 timing and acquisition and 4 deinterleaver unit-bench runs pass, and of 200 top-level, decoder-bench and code-check runs 195 pass and 5 are known issues (`farrow_above_two` and `farrow_below_one` in both builds, `ver_pll_step_8psk` in the hub build); after the bound its 32 decoder-bench runs and the top-level runs of `make test` passed again, its other top-level runs were not repeated | `make regress` (its steps, two jobs) |
+| Full case list | all pass | 9 generated tables match their generators, 204 register checks, 33 store rows and the front-end response pass, the decoder reference agrees on every decoder-bench case, 20 timing and acquisition and 4 deinterleaver unit-bench runs pass, and of 265 top-level, decoder-bench and code-check runs all pass, with 5 known issues (`farrow_above_two` and `farrow_below_one` in both builds, `ver_pll_step_8psk` in the hub build); coverage over 262 runs 99.6 % lines, 99.1 % branches; 62 min with two jobs on the shared machine, the same results as the previous revision | `make regress` |
 | Line and branch coverage of the RTL, both builds, each point once over instances and runs | 90 % | 99.5 % lines, 99.0 % branches over the 164 runs of `make test`, 18 waivers, every test-plan cover point hit, 5 checker cover properties not hit (listed below) | `make coverage` |
 | Proofs: queue order (k-induction), deinterleaver index walk (bounded, depth 52 at N = 24, 48, 96), decoder completion bound (k-induction) | pass | pass (four jobs) | `make formal` |
 | Mutants, 30 rows | killed or proved equivalent, at most two waived | 26 killed, 3 proved equivalent (M02, M16, M32), 1 waived (M09) | `make mutants` |
@@ -147,16 +147,16 @@ produced it. Targets are the requirements' figures.
 | Hub build, slow corner, 12.5 ns, before placement | 480,000 cells or fewer, no negative slack | 503,895 cells (678,806 at the start, 552,218 and 497,948 after the two reworks, 502,846 after the block fit for hardening), 71,805 flops, 94 macros; +1.91 ns, 0 failing endpoints; 14.18 mm2 (macros 5.99 mm2) | `make synth` |
 | Cells per unit (ctl, rsmp, tim, acq, trk, dil, ldpc, out) | reported | 20,173; 36,790; 107,025; 169,241; 47,409; 5,981; 113,332; 3,944 | `make synth` |
 | Layout of `hhb_out`, slow and fast corners | no negative slack, no DRC violation | 6,193 cells; setup WNS +0.151 ns slow, +0.434 ns fast; hold WNS +0.275 ns slow, +0.113 ns fast; 0 router DRC, 0 unrouted nets, 5 KLayout violations (minimum global densities only, checked at chip level); gate passes | `make pnr BLOCK=hhb_out` |
-| Layouts of this revision under the gate (setup WNS slow / fast, hold WNS slow / fast) | no negative slack, no DRC violation | `hhb_ctl` passes: +0.527 / +1.651 ns, +0.216 / +0.100 ns, 0 router DRC, 0 unrouted, 3 KLayout violations, all chip-level densities (fill steps re-run with the project fill). `hhb_dil` meets timing, +0.325 / +1.253 ns, +0.103 / +0.078 ns, 0 router DRC, 0 unrouted, 3 chip-level KLayout violations and 3,072 waived macro pin markers, and fails on 25 max-slew and 40 max-capacitance violations (repair after global routing skipped after an OpenROAD crash). Not finished at the close, last timing over both corners: `hhb_rsmp` global routing with 0 overflows, -0.092 / +0.327 ns, +0.218 / +0.198 ns (detailed routing); `hhb_trk` -0.124 / +0.201 ns, `hhb_tim_filter` -0.408 / +0.187 ns, `hhb_acq_corr_taps` +0.040 / +0.203 ns (all three in detailed routing, the last two as children); `hhb_ldpc_group` third attempt in global routing (3,907 overflows on the second) | `make pnr` |
-| Netlist simulation from unknown values of the synthesized netlists of the layout runs | bit exact, no X on a checked output | passes for `hhb_out`, `hhb_ctl`, `hhb_trk`, `hhb_rsmp`, `hhb_ldpc_group` (on a synthesis-only netlist with the message bound), `hhb_tim_filter`, `hhb_dil` (flops started at random values) and `hhb_tim` (flat synthesis-only netlist with the job hold, `front_short`) | `make gls` |
+| Layouts under the gate (setup WNS slow / fast, hold WNS slow / fast) | no negative slack, no DRC violation | `hhb_ctl` passes: +0.527 / +1.651 ns, +0.216 / +0.100 ns, 0 router DRC, 0 unrouted, 3 KLayout violations, all chip-level densities. `hhb_dil` meets timing, +0.325 / +1.253 ns, +0.103 / +0.078 ns, 0 router DRC, 0 unrouted, 3 chip-level KLayout violations and 3,072 waived macro pin markers, and fails on 25 max-slew and 40 max-capacitance violations (repair after global routing skipped after an OpenROAD crash). Runs of this revision, not finished at the close, worst over both corners after global routing: `hhb_tim_filter` -1.049 ns setup, +0.192 ns hold (as a child); `hhb_acq_corr_taps` +2.204 ns, +0.200 ns (as a child); `hhb_rsmp` -0.005 ns, +0.189 ns, 0 overflows; all three in detailed routing. `hhb_ldpc_group` LDPC_STATE. `hhb_trk` -0.124 / +0.201 ns after global routing at the previous revision | `make pnr` |
+| Netlist simulation from unknown values of the synthesized netlists of the layout runs | bit exact, no X on a checked output | passes for `hhb_tim_filter`, `hhb_rsmp` and `hhb_ldpc_group` on the netlists of this revision's runs, for `hhb_tim` on a flat synthesis-only netlist of this revision (`front_short`), and for `hhb_out`, `hhb_ctl`, `hhb_trk` and `hhb_dil` (flops started at random values) on those of their runs | `make gls` |
 
 ## Known issues
 
 | Item | Reason |
 |---|---|
 | Front-end area | The hub takes 503,895 cells against 480,000 (`make synth`) after two reworks and the block fit for hardening. The correlator of `hhb_acq` (114,207 cells alone, 127 transposed taps that pass 1 updates at one sample per clock to keep up at 20 Msym/s), the Farrow power-term multipliers of `hhb_tim` at one interpolant per clock and the decoder's four lane groups hold it up. The correlator's differential products stay at 25 bits, because the burst level that a narrower product would need is first measured in pass 2. |
-| Layout | `hhb_out` and `hhb_ctl` pass `make pnr`. `hhb_dil` meets timing and DRC but fails on max slew and capacitance, because OpenROAD aborted in the incremental routing of `repair_design` (`GRT-0183`) and the run was resumed without that repair. `hhb_rsmp` now routes globally with its macros in edge columns and was in detailed routing at the close, behind on port-budget paths (-0.092 ns). `hhb_ldpc_group` overflowed again on the second placement (3,907) and its third attempt on a 2,500 um die was in global routing at the close. `hhb_trk`, `hhb_tim_filter` and `hhb_acq_corr_taps` were in detailed routing at the close, `hhb_trk` behind on a reset-to-valid path and `hhb_tim_filter` on setup. The parents `hhb_tim` and `hhb_acq` have die rows but were not run, because their children had not finished, and the decoder remainder and the top assembly were not run, so not every cell of the hub build lies in a laid-out block. Detailed routing of these blocks takes two to four hours on two cores of a shared machine. |
-| Hold budget between blocks | The minimum input delay of 0.3 ns does not count the driving block's clock tree (about 1.2 ns after layout), so the flow adds about 1 ns of hold buffers on every input path to a register, and a hold buffer on a net shared with a port-to-port path, or in front of a long input path, delays that path (the misses of `hhb_dil` and `hhb_tim_filter`). A minimum input delay that counts the driving block's clock tree would remove these buffers; not changed in this revision because the runs of the revision were already started. |
+| Layout | `hhb_out` and `hhb_ctl` pass `make pnr`. `hhb_dil` meets timing and DRC but fails on max slew and capacitance, because OpenROAD aborted in the incremental routing of `repair_design` (`GRT-0183`) and the run was resumed without that repair. The runs of this revision were in detailed routing at the close: `hhb_tim_filter` behind by 1.05 ns on input paths padded with hold delay cells (next row), `hhb_rsmp` by 0.005 ns on a reset-to-valid path, and `hhb_acq_corr_taps` meeting timing. LDPC_KNOWN `hhb_trk` was in detailed routing at the close of the previous revision, behind on a reset-to-valid path. The parents `hhb_tim` and `hhb_acq` have die rows but were not run, because their children have not finished, and the decoder remainder and the top assembly were not run, so not every cell of the hub build lies in a laid-out block. Detailed routing of these blocks takes two to four hours on a shared machine. |
+| Hold budget between blocks | The minimum input delay of 0.3 ns does not count the driving block's clock tree (about 1.2 ns after layout), so the flow pads every input path to a register with hold delay cells of about 0.65 ns each at the slow corner, and a hold buffer on a net shared with a port-to-port path, or in front of a long input path, delays that path. This is the whole setup miss of `hhb_tim_filter` (-1.05 ns after global routing, `make pnr BLOCK=hhb_tim_filter`) and of the earlier miss of `hhb_dil`. A minimum input delay that counts the driving block's clock tree, or a parent clock tree that reaches a child's clock pin early by the child's insertion delay, would remove these cells; not changed, because it moves hold repair into the parents, which have not been laid out. |
 | Routing at macros | The flow's macro placer stacked SRAM macros 40 um apart with pin edges facing other macros, and global routing overflowed. `syn/pnr/macros.tcl` now places the macros of a block with two or more in edge columns with every pin edge facing at least 200 um of cells; `hhb_rsmp` routes globally with 0 overflows, and `hhb_ldpc_group` (20 macros) has not yet. The router of `hhb_dil` starts with about 8,500 to 11,000 violations, because the placer aligns only a few of each macro's pins to the routing tracks. |
 | Netlist simulation | The netlist run of `hhb_dil` starts its flops at defined random values (seed 1), because the cell models keep X in a flop whose reset synthesis folded into an XOR that reads the flop's own output, so that run does not check that the block's control flops are reset (the Icarus runs of the RTL do). `hhb_tim` ran as a flat netlist from synthesis alone, because a parent's layout netlist holds its children as black boxes; the rests of `hhb_acq` and the decoder have no netlist run. Stream data outputs are checked for X only while their valid is high, the decoder group's slot outputs only while their slot holds a codeword, and the timing filter's data only on the beats that `hhb_tim` reads, because data registers are not reset. |
 | Timing-loop BnTs 0.002, damping 1.0, at 2.5 Msym/s | -10.8 % (`make measure`). A double-precision recovery reads the same as the RTL pair by pair on these bursts, which points at the data of this rate's bursts rather than the loop. Not measured with more pairs. |
