@@ -1706,13 +1706,13 @@ the worst over both corners.
      - -0.005, -0.005
      - +0.189
    * - ``hhb_ldpc_group``
-     - ``2d90900``
-     - clock tree, global routing running (third attempt)
-     - 44,263
-     - 655,249
+     - ``a20a47a``
+     - clock tree, global routing running (fourth run, placement of the third)
+     - 45,027
+     - 665,484
      - 1,166,300
      - 0.30
-     - -0.233, -0.859
+     - +0.033, 0
      - +0.200
 
 ``hhb_out`` passes every check of ``make pnr``. Its five KLayout violations are
@@ -1748,9 +1748,10 @@ the macros in edge columns (``macros.tcl``), ``hhb_rsmp`` routes globally with
 no overflow. Its one miss after global routing is the reset-to-valid path
 from ``rst_n`` to ``m_job_valid``. ``hhb_ldpc_group`` still overflowed 3,907
 times on the first column placement, on vertical routes over back-to-back
-macro pairs that covered the same height in both columns, and its third
-attempt, with the pairs of the two columns at alternating heights on a die of
-2,500 um, had not finished global routing at the close.
+macro pairs that covered the same height in both columns. With the pairs of
+the two columns at alternating heights on a die of 2,500 um, its global
+routing was still removing overflows after 15 of its 30 extra iterations when
+the revision closed.
 
 ``hhb_trk`` misses by 0.12 ns after global routing on ``rst_n`` to
 ``m_job_valid``, a reset-to-valid path of 0.625 ns, and its router had 36,622
