@@ -594,7 +594,7 @@ The move of the descriptor queue from flops into one 2P 256x32 macro, and the re
      - low
      - The interpolator squares mu at its input, which is a register of the read engine, and registers all three power products before the sum, so its latency stays at four clocks. The AGC loop multiplier takes the floored quotient, and the next stage adds the gain once more where the rounding bit is set, which gives the same step. A reading of every multiply of the RTL found three more products that passed an adder or took an adder's output (the droop FIR and the fine gain of ``hhb_rsmp``, the record base of the decoder sequencer), now registered without a change of latency. The overview (section Numerics) states the rule, with products of constant coefficients summed in their filters.
      - timing and deinterleaver unit benches, ``make test`` and ``make regress`` bit-exact cases, ``make synth SYNTH_TOP=hhb_tim_filter``
-     - STATUS_MULT
+     - passes in simulation (timing and deinterleaver benches, ``make test``, ``make regress``); ``make synth SYNTH_TOP=hhb_tim_filter`` +2.09 ns through the squarer; layout of ``hhb_tim_filter`` open, -1.05 ns after global routing on window inputs padded for hold
    * - ``make pnr BLOCK=hhb_rsmp`` (second attempt) and ``BLOCK=hhb_ldpc_group``: global routing fails on congestion at the macros (644 and 13,042 overflows).
      - medium
      - Not fixed in this revision. The macros need more room than the 20 um halo that every block shares.

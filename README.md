@@ -181,7 +181,7 @@ produced it. Targets are the requirements' figures.
 | Mutants waived | M09 (busy flag after reset, ignored by both callers; its induction proof did not conclude in 20 minutes). |
 | Soft build coverage of the sweeps | The modcod sweeps run in the hub build; the soft build runs the `ver_*` cases, `carrier_offsets`, `trunc_burst` and the older top-level cases. |
 | Icarus speed | Icarus runs the whole top level at a few hundred cycles per second, so `make test` runs `short_qpsk`, `ldpc_short`, `front_short` and `dil_stall` in Icarus, and `make regress` the other Icarus runs. |
-| Reset-to-valid paths | Every unit except `hhb_dil` gates its valid and `busy` outputs with `rst_n` and `soft_rst` through logic, with 0.625 ns between the reset input budget and the output budget. `hhb_trk` misses setup on `rst_n` to `m_job_valid` (-0.124 ns after global routing, `make pnr BLOCK=hhb_trk`), `hhb_tim` takes 0.670 ns to `m_mf_tvalid` before placement (`make ports SYNTH_TOP=hhb_tim`), and `hhb_rsmp`, `hhb_acq` and `hhb_ldpc` have the same path. Not changed, because the layouts of the current RTL were running; `hhb_dil` shows the remedy (valids from flops, receivers that take nothing in the first reset cycle). |
+| Reset-to-valid paths | Every unit except `hhb_dil` gates its valid and `busy` outputs with `rst_n` and `soft_rst` through logic, with 0.625 ns between the reset input budget and the output budget. `hhb_trk` misses setup on `rst_n` to `m_job_valid` (-0.124 ns after global routing, `make pnr BLOCK=hhb_trk`), `hhb_rsmp` by 0.005 ns on `rst_n` to `m_job_valid` after global routing (`make pnr BLOCK=hhb_rsmp`), `hhb_tim` takes 0.670 ns to `m_mf_tvalid` before placement (`make ports SYNTH_TOP=hhb_tim`), and `hhb_acq` and `hhb_ldpc` have the same path. Not changed, because the layouts of the current RTL were running; `hhb_dil` shows the remedy (valids from flops, receivers that take nothing in the first reset cycle). |
 | Status pulse path | `m_axis_tready` reaches `status_valid` of `hhb_out` through logic, with 0.625 ns between budgets; it is the worst path of the `hhb_out` layout (+0.151 ns, `make pnr BLOCK=hhb_out`). The output chapter specifies the pulse in the accepting cycle. |
 | Ready that depends on valid in `hhb_trk` | `s_sym_tready` depends on `s_sym_tvalid`, against the port-budget rule of the synthesis chapter; the valid term can be dropped. Not changed while the block was being laid out. |
 | Naming and width rules | Some flops lack the `_reg` suffix (output ports of `hhb_ldpc_seq`, `hhb_rsmp_sat`, `hhb_tim_buf`, the decoder group's valid pipes and the RAM models' arrays), the packer's word and marker handshakes lack `s_`/`m_` prefixes, and many declarations and state registers use bare numeric widths. Found by reading the RTL; not changed while the blocks were being laid out. |
