@@ -136,7 +136,7 @@ produced it. Targets are the requirements' figures.
 | Front-end chain ripple and alias rejection, every R and HB | contribution below -50 dB | worst -60.8 dB | `make test` (`check_frontend_response.py`) |
 | Bit-exact cases, unit benches, code and table checks | all pass | 9 generated tables match their generators; 154 top-level, decoder-bench and code-check runs pass, none a known issue; 13 timing and acquisition and 4 deinterleaver unit-bench runs pass; `measure_timing.py` 14 pass, no known issue | `make test` |
 | Register map, descriptor and status tables of the specification against the C header, the model and the bench | all agree | 204 checks pass | `make test` (`check_regs.py`) |
-| Store table of the specification against the elaborated RTL of both builds | all agree | 33 rows, 126 hub and 102 soft stores, no difference | `make test` (`check_stores.py`) |
+| Store table of the specification against the elaborated RTL of both builds | all agree | 33 rows, 124 hub and 100 soft stores, no difference | `make test` (`check_stores.py`) |
 | Decoder model against a reference written from the decoder chapter: 96 random bursts over every rate and Z, and every decoder-bench case | bit exact | 608 codewords and 29 cases agree; with `--all`, 3,748 codewords and every decoder-bench case | `make test`, `make regress` (`check_ldpc_ref.py`) |
 | Top-level stress cases: mixed rates, modcods and Z under random ready and stalls, descriptor timing, bad bursts, clipped QPSK at 2,800 LSB rms with offsets up to 0.05 cycles per symbol, resets in traffic with the queue full, counter wrap, field limits, holds past the drop bound, both builds | bit exact, no watchdog stop | 15 cases (28 runs) pass; 7 more (12 runs) pass | `make test`, `make regress` (`stress_*`) |
 | Full case list | all pass | 9 generated tables match their generators, 204 register checks, 33 store rows and the front-end response pass, the decoder reference agrees on every decoder-bench case, 20 timing and acquisition and 4 deinterleaver unit-bench runs pass, and of 265 top-level, decoder-bench and code-check runs all pass, with 5 known issues (`farrow_above_two` and `farrow_below_one` in both builds, `ver_pll_step_8psk` in the hub build); coverage over 262 runs 99.6 % lines, 99.1 % branches; 62 min with two jobs on the shared machine, the same results as the previous revision | `make regress` |
