@@ -833,7 +833,7 @@ Es/N0, and the command also prints the rates at every step.
      - 0.000
      - 0.000
      - 1.000
-     - 0.575
+     - 0.550
    * - 16
      - 0.70
      - ``0xB333``

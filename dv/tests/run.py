@@ -260,6 +260,9 @@ def main():
             listed = case.get("ci_sims", listed)
         sims = [s for s in listed if args.sim in (None, s)]
         plan += [(case, build, sim) for build in builds for sim in sims]
+        if case["name"] in patterns and not (builds and sims):
+            print("FAIL %s: no run in this build and simulator selection" % case["name"])
+            failed += 1
 
     # vectors are written by worker processes while the benches compile
     items = {}

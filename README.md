@@ -112,7 +112,7 @@ produced it. Targets are the requirements' figures.
 | Recovered-symbol EVM, no noise, 200 ppm, timing loop BnTs 0.01, RTL, worst of 3 bursts per rate of 768 QPSK data symbols after a 32-symbol unique word, taken over those symbols (20, 2.5, 0.3125 Msym/s) | at or below -35 dB | -39.3, -40.7, -39.6 dB | `make test` (`measure_timing.py`) |
 | Timing-loop BnTs, programmed 0.01, damping 0.707, RTL (20, 2.5, 0.3125 Msym/s) | within 10 % | -3.1, -1.4, -3.2 % | `make test` (`measure_timing.py`) |
 | Timing-loop BnTs, programmed 0.02, damping 0.5, RTL (20, 2.5, 0.3125 Msym/s) | within 10 % | -3.1, +1.5, -3.0 % | `make test` (`measure_timing.py`) |
-| Timing-loop BnTs over BnTs 0.002, 0.01, 0.02 and damping 0.5, 0.707, 1.0, RTL, rate pattern stepping every ceil(6 / BnTs) symbols, 28,000 symbols per setting | within 10 % | 20 Msym/s -2.8 to -6.4 %; 2.5 Msym/s -0.9 to -5.6 % at BnTs 0.01 and 0.02, -7.6, -9.7 and -10.8 % at BnTs 0.002 (damping 0.5, 0.707, 1.0, the last a known issue); 0.3125 Msym/s -4.6 to -7.3 % at BnTs 0.002 and -1.7 to +3.0 % at 0.01 and 0.02 | `make measure` (`measure_timing.py`, run one rate at a time) |
+| Timing-loop BnTs over BnTs 0.002, 0.01, 0.02 and damping 0.5, 0.707, 1.0, RTL, rate pattern stepping every ceil(6 / BnTs) symbols, 28,000 symbols per setting | within 10 % | 20 Msym/s -2.8 to -6.4 %; 2.5 Msym/s -5.6 to +1.5 % at BnTs 0.01 and 0.02, -7.6, -9.7 and -10.8 % at BnTs 0.002 (damping 0.5, 0.707, 1.0, the last a known issue); 0.3125 Msym/s -4.6 to -7.3 % at BnTs 0.002 and -3.0 to +3.0 % at 0.01 and 0.02 | `make measure` (`measure_timing.py`, run one rate at a time) |
 | PLL noise bandwidth, bit-accurate model, reset setting (BnTs 0.01) and BnTs 0.05 | within 10 % | 0.00997 (-0.3 %) and 0.05021 (+0.4 %) | `make measure` (`measure_pll.py`) |
 | Recovered-symbol EVM at the top level, QPSK, no noise, +/-200 ppm, seven rates from 0.3125 to 20 Msym/s, 14 bursts of 384 data symbols and three 2-symbol pilot blocks after a 64-symbol unique word, taken over the 390 symbols after the word | at or below -35 dB | every burst passes | `make test` (`ver_evm_rates`) |
 | Interpolation ratio 200 ppm beyond both ends of the rate plan, mu wrapping about three times a burst, RTL (20, 2.5 Msym/s below 1; 0.3125 Msym/s above 2) | EVM at or below -35 dB, mean timing error from symbol 400 at most 0.01 symbol | -41.5, -42.8, -37.0 dB; 0.0045, 0.0030, 0.0028 symbol | `make test` (`measure_timing.py`) |
@@ -161,7 +161,7 @@ produced it. Targets are the requirements' figures.
 | Netlist simulation | The netlist run of `hhb_dil` starts its flops at defined random values (seed 1), because the cell models keep X in a flop whose reset synthesis folded into an XOR that reads the flop's own output, so that run does not check that the block's control flops are reset (the Icarus runs of the RTL do). `hhb_tim` ran as a flat netlist from synthesis alone, because a parent's layout netlist holds its children as black boxes; the rests of `hhb_acq` and the decoder have no netlist run. Stream data outputs are checked for X only while their valid is high, the decoder group's slot outputs only while their slot holds a codeword, and the timing filter's data only on the beats that `hhb_tim` reads, because data registers are not reset. |
 | Timing-loop BnTs 0.002, damping 1.0, at 2.5 Msym/s | -10.8 % (`make measure`). A double-precision recovery reads the same as the RTL pair by pair on these bursts, which points at the data of this rate's bursts rather than the loop. Not measured with more pairs. |
 | Fractional timing of unique words shorter than 64 symbols | 0.0105 symbol rms at 48 symbols (6.7 % of bursts beyond 0.02 symbol, largest 0.048), 0.015 at 32, 0.029 at 16 and 0.064 at 8 with no noise, against 0.01 (`make measure`, acquisition timing table over 640 random words). The correlation maximum of the sent waveform is itself more than 0.01 symbol off at 24 symbols or fewer, and the cross terms of the word's own pattern put a few words of every length several times the RMS error off. A bias table per word is not built. |
-| Short unique words | No threshold keeps random symbols out of 8-symbol words and still finds most of them: at `UW_THR` 0.90, 57.5 % are missed at 12 dB and all at 0 dB. At 16 symbols, 0.70 misses 95 % at 0 dB (`make measure`, acquisition threshold table). At 12 dB Es/N0, 16-symbol words leave 2.5 % of bursts above 0.004 cycles per symbol of coarse frequency error. |
+| Short unique words | No threshold keeps random symbols out of 8-symbol words and still finds most of them: at `UW_THR` 0.90, 55.0 % are missed at 12 dB and all at 0 dB. At 16 symbols, 0.70 misses 95 % at 0 dB (`make measure`, acquisition threshold table). At 12 dB Es/N0, 16-symbol words leave 2.5 % of bursts above 0.004 cycles per symbol of coarse frequency error. |
 | 8PSK frequency step (case `ver_pll_step_8psk`, known issue) | 8PSK rate 3/4 at 18 dB loses its codeword after a step of 0.002 cycles per symbol at the reset PLL BnTs of 0.01, because the peak phase error of the step response (about 19 degrees) comes close to the decision boundary. |
 | 16APSK frequency step | At the reset PLL BnTs of 0.01, 16APSK slips on a frequency step of 0.002 cycles per symbol, with or without pilots, because the peak phase error of the step response (about 19 degrees) passes the 15 degrees to the decision boundary of the outer ring. The tracking chapter (section Loop bandwidth) supports 16APSK steps up to 0.001 cycles per symbol. No case runs a 16APSK frequency step. |
 | EVM of short bursts at 200 ppm | On the bit-accurate model 11 of 360 bursts of 384 data symbols after a 64-symbol word are above -35 dB (worst -32.0 dB at 7 Msym/s), and 2 of 360 bursts of 768 symbols after a 32-symbol word (worst -34.1 dB), against -35 dB at every rate (`make measure`). The timing loop pulls in from a zero integral and from the unique word's timing, which some words put 0.02 symbol or more off, so the error sits in the first 100 or so data symbols. |
