@@ -1707,7 +1707,7 @@ the worst over both corners.
      - +0.189
    * - ``hhb_ldpc_group``
      - ``a20a47a``
-     - clock tree, global routing running (fourth run, placement of the third)
+     - global routing failed on congestion, 1,468 overflows (fourth run, placement of the third)
      - 45,027
      - 665,484
      - 1,166,300
@@ -1750,8 +1750,7 @@ from ``rst_n`` to ``m_job_valid``. ``hhb_ldpc_group`` still overflowed 3,907
 times on the first column placement, on vertical routes over back-to-back
 macro pairs that covered the same height in both columns. With the pairs of
 the two columns at alternating heights on a die of 2,500 um, its global
-routing was still removing overflows after 15 of its 30 extra iterations when
-the revision closed.
+routing ended with 1,468 overflows, most of them on Metal2 and Metal4.
 
 ``hhb_trk`` misses by 0.12 ns after global routing on ``rst_n`` to
 ``m_job_valid``, a reset-to-valid path of 0.625 ns, and its router had 36,622

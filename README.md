@@ -143,11 +143,11 @@ produced it. Targets are the requirements' figures.
 | Line and branch coverage of the RTL, both builds, each point once over instances and runs | 90 % | 99.5 % lines, 99.0 % branches over the 164 runs of `make test`, 18 waivers, every test-plan cover point hit, 5 checker cover properties not hit (listed below) | `make coverage` |
 | Proofs: queue order (k-induction), deinterleaver index walk (bounded, depth 52 at N = 24, 48, 96), decoder completion bound (k-induction) | pass | pass (four jobs) | `make formal` |
 | Mutants, 30 rows | killed or proved equivalent, at most two waived | 26 killed, 3 proved equivalent (M02, M16, M32), 1 waived (M09) | `make mutants` |
-| `.ci/run` | within 60 min on two cores | on a clean clone with an empty HOME, 29 min 26 s restricted to two cores (`taskset -c 0,1`, 2,944 CPU seconds) and 27 min 39 s on 8 cores, both while five layout runs shared the machine: lint, elab, test, coverage, formal and mutants passed | `.ci/run` |
+| `.ci/run` | within 60 min on two cores | this revision, on a clean clone with an empty HOME and a cold compiler cache: 51 min 10 s on 8 cores shared with four layout runs at a load average of about 14 (85 CPU minutes); lint, elab, test, coverage, formal and mutants passed. Restricted to two cores (`taskset -c 0,1`) it took 29 min 26 s on the previous revision and was not repeated | `.ci/run` |
 | Hub build, slow corner, 12.5 ns, before placement | 480,000 cells or fewer, no negative slack | 503,895 cells (678,806 at the start, 552,218 and 497,948 after the two reworks, 502,846 after the block fit for hardening), 71,805 flops, 94 macros; +1.91 ns, 0 failing endpoints; 14.18 mm2 (macros 5.99 mm2) | `make synth` |
 | Cells per unit (ctl, rsmp, tim, acq, trk, dil, ldpc, out) | reported | 20,173; 36,790; 107,025; 169,241; 47,409; 5,981; 113,332; 3,944 | `make synth` |
 | Layout of `hhb_out`, slow and fast corners | no negative slack, no DRC violation | 6,193 cells; setup WNS +0.151 ns slow, +0.434 ns fast; hold WNS +0.275 ns slow, +0.113 ns fast; 0 router DRC, 0 unrouted nets, 5 KLayout violations (minimum global densities only, checked at chip level); gate passes | `make pnr BLOCK=hhb_out` |
-| Layouts under the gate (setup WNS slow / fast, hold WNS slow / fast) | no negative slack, no DRC violation | `hhb_ctl` passes: +0.527 / +1.651 ns, +0.216 / +0.100 ns, 0 router DRC, 0 unrouted, 3 KLayout violations, all chip-level densities. `hhb_dil` meets timing, +0.325 / +1.253 ns, +0.103 / +0.078 ns, 0 router DRC, 0 unrouted, 3 chip-level KLayout violations and 3,072 waived macro pin markers, and fails on 25 max-slew and 40 max-capacitance violations (repair after global routing skipped after an OpenROAD crash). Runs of this revision, not finished at the close, worst over both corners after global routing: `hhb_tim_filter` -1.049 ns setup, +0.192 ns hold (as a child); `hhb_acq_corr_taps` +2.204 ns, +0.200 ns (as a child); `hhb_rsmp` -0.005 ns, +0.189 ns, 0 overflows; all three in detailed routing. `hhb_ldpc_group` +0.033 ns, +0.200 ns after the clock tree, still removing overflows in global routing at the close. `hhb_trk` -0.124 / +0.201 ns after global routing at the previous revision | `make pnr` |
+| Layouts under the gate (setup WNS slow / fast, hold WNS slow / fast) | no negative slack, no DRC violation | `hhb_ctl` passes: +0.527 / +1.651 ns, +0.216 / +0.100 ns, 0 router DRC, 0 unrouted, 3 KLayout violations, all chip-level densities. `hhb_dil` meets timing, +0.325 / +1.253 ns, +0.103 / +0.078 ns, 0 router DRC, 0 unrouted, 3 chip-level KLayout violations and 3,072 waived macro pin markers, and fails on 25 max-slew and 40 max-capacitance violations (repair after global routing skipped after an OpenROAD crash). Runs of this revision, not finished at the close, worst over both corners after global routing: `hhb_tim_filter` -1.049 ns setup, +0.192 ns hold (as a child); `hhb_acq_corr_taps` +2.204 ns, +0.200 ns (as a child); `hhb_rsmp` -0.005 ns, +0.189 ns, 0 overflows; all three in detailed routing. `hhb_ldpc_group` +0.033 ns, +0.200 ns after the clock tree, then global routing failed on congestion with 1,468 overflows (3,907 on the second placement). `hhb_trk` -0.124 / +0.201 ns after global routing at the previous revision | `make pnr` |
 | Netlist simulation from unknown values of the synthesized netlists of the layout runs | bit exact, no X on a checked output | passes for `hhb_tim_filter`, `hhb_rsmp` and `hhb_ldpc_group` on the netlists of this revision's runs, for `hhb_tim` on a flat synthesis-only netlist of this revision (`front_short`), and for `hhb_out`, `hhb_ctl`, `hhb_trk` and `hhb_dil` (flops started at random values) on those of their runs | `make gls` |
 
 ## Known issues
@@ -155,9 +155,9 @@ produced it. Targets are the requirements' figures.
 | Item | Reason |
 |---|---|
 | Front-end area | The hub takes 503,895 cells against 480,000 (`make synth`) after two reworks and the block fit for hardening. The correlator of `hhb_acq` (114,207 cells alone, 127 transposed taps that pass 1 updates at one sample per clock to keep up at 20 Msym/s), the Farrow power-term multipliers of `hhb_tim` at one interpolant per clock and the decoder's four lane groups hold it up. The correlator's differential products stay at 25 bits, because the burst level that a narrower product would need is first measured in pass 2. |
-| Layout | `hhb_out` and `hhb_ctl` pass `make pnr`. `hhb_dil` meets timing and DRC but fails on max slew and capacitance, because OpenROAD aborted in the incremental routing of `repair_design` (`GRT-0183`) and the run was resumed without that repair. The runs of this revision were in detailed routing at the close: `hhb_tim_filter` behind by 1.05 ns on input paths padded with hold delay cells (next row), `hhb_rsmp` by 0.005 ns on a reset-to-valid path, and `hhb_acq_corr_taps` meeting timing. `hhb_ldpc_group`, with its macro pairs at alternating heights, still overflowed in global routing at the close, after the clock tree at +0.033 ns. `hhb_trk` was in detailed routing at the close of the previous revision, behind on a reset-to-valid path. The parents `hhb_tim` and `hhb_acq` have die rows but were not run, because their children have not finished, and the decoder remainder and the top assembly were not run, so not every cell of the hub build lies in a laid-out block. Detailed routing of these blocks takes two to four hours on a shared machine. |
+| Layout | `hhb_out` and `hhb_ctl` pass `make pnr`. `hhb_dil` meets timing and DRC but fails on max slew and capacitance, because OpenROAD aborted in the incremental routing of `repair_design` (`GRT-0183`) and the run was resumed without that repair. The runs of this revision were in detailed routing at the close: `hhb_tim_filter` behind by 1.05 ns on input paths padded with hold delay cells (next row), `hhb_rsmp` by 0.005 ns on a reset-to-valid path, and `hhb_acq_corr_taps` meeting timing. `hhb_ldpc_group`, with its macro pairs at alternating heights, failed global routing with 1,468 overflows (best of four attempts). `hhb_trk` was in detailed routing at the close of the previous revision, behind on a reset-to-valid path. The parents `hhb_tim` and `hhb_acq` have die rows but were not run, because their children have not finished, and the decoder remainder and the top assembly were not run, so not every cell of the hub build lies in a laid-out block. Detailed routing of these blocks takes two to four hours on a shared machine. |
 | Hold budget between blocks | The minimum input delay of 0.3 ns does not count the driving block's clock tree (about 1.2 ns after layout), so the flow pads every input path to a register with hold delay cells of about 0.65 ns each at the slow corner, and a hold buffer on a net shared with a port-to-port path, or in front of a long input path, delays that path. This is the whole setup miss of `hhb_tim_filter` (-1.05 ns after global routing, `make pnr BLOCK=hhb_tim_filter`) and of the earlier miss of `hhb_dil`. A minimum input delay that counts the driving block's clock tree, or a parent clock tree that reaches a child's clock pin early by the child's insertion delay, would remove these cells; not changed, because it moves hold repair into the parents, which have not been laid out. |
-| Routing at macros | The flow's macro placer stacked SRAM macros 40 um apart with pin edges facing other macros, and global routing overflowed. `syn/pnr/macros.tcl` now places the macros of a block with two or more in edge columns with every pin edge facing at least 200 um of cells; `hhb_rsmp` routes globally with 0 overflows, and `hhb_ldpc_group` (20 macros) has not yet. The router of `hhb_dil` starts with about 8,500 to 11,000 violations, because the placer aligns only a few of each macro's pins to the routing tracks. |
+| Routing at macros | The flow's macro placer stacked SRAM macros 40 um apart with pin edges facing other macros, and global routing overflowed. `syn/pnr/macros.tcl` now places the macros of a block with two or more in edge columns with every pin edge facing at least 200 um of cells; `hhb_rsmp` routes globally with 0 overflows, and `hhb_ldpc_group` (20 macros) still overflows 1,468 times. The router of `hhb_dil` starts with about 8,500 to 11,000 violations, because the placer aligns only a few of each macro's pins to the routing tracks. |
 | Netlist simulation | The netlist run of `hhb_dil` starts its flops at defined random values (seed 1), because the cell models keep X in a flop whose reset synthesis folded into an XOR that reads the flop's own output, so that run does not check that the block's control flops are reset (the Icarus runs of the RTL do). `hhb_tim` ran as a flat netlist from synthesis alone, because a parent's layout netlist holds its children as black boxes; the rests of `hhb_acq` and the decoder have no netlist run. Stream data outputs are checked for X only while their valid is high, the decoder group's slot outputs only while their slot holds a codeword, and the timing filter's data only on the beats that `hhb_tim` reads, because data registers are not reset. |
 | Timing-loop BnTs 0.002, damping 1.0, at 2.5 Msym/s | -10.8 % (`make measure`). A double-precision recovery reads the same as the RTL pair by pair on these bursts, which points at the data of this rate's bursts rather than the loop. Not measured with more pairs. |
 | Fractional timing of unique words shorter than 64 symbols | 0.0105 symbol rms at 48 symbols (6.7 % of bursts beyond 0.02 symbol, largest 0.048), 0.015 at 32, 0.029 at 16 and 0.064 at 8 with no noise, against 0.01 (`make measure`, acquisition timing table over 640 random words). The correlation maximum of the sent waveform is itself more than 0.01 symbol off at 24 symbols or fewer, and the cross terms of the word's own pattern put a few words of every length several times the RMS error off. A bias table per word is not built. |
