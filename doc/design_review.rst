@@ -597,9 +597,9 @@ The move of the descriptor queue from flops into one 2P 256x32 macro, and the re
      - passes in simulation (timing and deinterleaver benches, ``make test``, ``make regress``); ``make synth SYNTH_TOP=hhb_tim_filter`` +2.09 ns through the squarer; layout of ``hhb_tim_filter`` open, -1.05 ns after global routing on window inputs padded for hold
    * - ``make pnr BLOCK=hhb_rsmp`` (second attempt) and ``BLOCK=hhb_ldpc_group``: global routing fails on congestion at the macros (644 and 13,042 overflows).
      - medium
-     - Not fixed in this revision. The macros need more room than the 20 um halo that every block shares.
+     - ``syn/pnr/macros.tcl`` places the macros of a block with two or more in edge columns with every pin edge facing at least 200 um of cells, and the decoder group's back-to-back pairs at alternating heights in the two columns.
      - ``make pnr``
-     - open
+     - ``hhb_rsmp`` routes globally with 0 overflows; ``hhb_ldpc_group`` still fails with 1,468 overflows, open
    * - ``make pnr BLOCK=hhb_ctl`` under the gate: every slack positive at both corners and no router violation, but seven KLayout fill-density violations (``M1Fil.h`` 2, ``M2Fil.h`` 3, ``M3Fil.h`` 2), because the platform's single 2 um by 5 um fill shape leaves the routed cell area and the gaps at the macro below 25 % in an 800 um window.
      - low
      - The project's fill (``syn/pnr/fill.json``, and ``fill_child.json`` without TopMetal2) has four shape sizes, 0.8 um between fills on Metal1 to Metal3 and 1.2 um on Metal4 and Metal5, which keeps Metal5 under the 60 % maximum over the die.
