@@ -477,7 +477,7 @@ The move of the descriptor queue from flops into one 2P 256x32 macro, and the re
      - passes
    * - The Tracking chapter (section Loop bandwidth) promised the pull-in of a 0.002 cycles per symbol step for 16APSK at the reset PLL setting, while its own peak phase error for that step (about 19 degrees) passes the 15 degrees to the decision boundary of the outer ring.
      - medium
-     - The chapter limits 16APSK to steps up to 0.001 cycles per symbol and states the clipping level and offsets for which the pull-in holds.
+     - The chapter limits 16APSK to steps up to 0.001 cycles per symbol without noise, says that with noise the loop slips on these steps and on smaller ones, and states the clipping level and offsets for which the pull-in holds.
      - none for 16APSK steps (known issue)
      - open
    * - The Acquisition chapter (section Fractional timing) met 0.01 symbol from 48-symbol words on 40 bursts, which hold too few of the outliers that random words produce.

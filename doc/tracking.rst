@@ -391,11 +391,15 @@ frequency estimate more as the level rises, so the specification ends there.
 No case runs it at large offsets, and the clipped cases (``saturated`` and
 ``ver_saturated``) keep their offsets within 0.003 cycles per symbol.
 
-The reset setting also pulls in frequency steps, for QPSK on steps of 0.002
-and for 16APSK on steps up to 0.001 cycles per symbol, and a step of 0.005
-slips. The linear loop's peak phase error after a step of 0.002 is about 19
-degrees. That is past the 15 degrees to the decision boundary of the 12-point
-outer ring, so 16APSK slips on that step with or without pilots. It is also
+Without noise, the reset setting also pulls in frequency steps, for QPSK on
+steps of 0.002 and for 16APSK on steps up to 0.001 cycles per symbol, and a
+step of 0.005 slips. With noise it slips on these steps and on smaller ones.
+Of 16 bursts of one codeword at Z = 32 without pilots (soft build, 20 Msym/s),
+16APSK slips on a step of 0.001 in 14 at 16 dB and on 0.0005 in 11 at 11 dB,
+and QPSK on 0.002 in 12 at 6 dB; no make target runs a step with noise.
+The linear loop's peak phase error after a step of 0.002 is about 19 degrees.
+That is past the 15 degrees to the decision boundary of the 12-point outer
+ring, so 16APSK slips on that step with or without pilots. It is also
 close to the 8PSK decision boundary of 22.5 degrees, and an 8PSK burst at rate
 3/4 and 18 dB slips on the same step because noise carries it across (case
 ``ver_pll_step_8psk``, a listed known issue). No case runs a 16APSK frequency
