@@ -163,7 +163,7 @@ produced it. Targets are the requirements' figures.
 | Fractional timing of unique words shorter than 64 symbols | 0.0105 symbol rms at 48 symbols (6.7 % of bursts beyond 0.02 symbol, largest 0.048), 0.015 at 32, 0.029 at 16 and 0.064 at 8 with no noise, against 0.01 (`make measure`, acquisition timing table over 640 random words). The correlation maximum of the sent waveform is itself more than 0.01 symbol off at 24 symbols or fewer, and the cross terms of the word's own pattern put a few words of every length several times the RMS error off. A bias table per word is not built. |
 | Short unique words | No threshold keeps random symbols out of 8-symbol words and still finds most of them: at `UW_THR` 0.90, 55.0 % are missed at 12 dB and all at 0 dB. At 16 symbols, 0.70 misses 95 % at 0 dB (`make measure`, acquisition threshold table). At 12 dB Es/N0, 16-symbol words leave 2.5 % of bursts above 0.004 cycles per symbol of coarse frequency error. |
 | 8PSK frequency step (case `ver_pll_step_8psk`, known issue) | 8PSK rate 3/4 at 18 dB loses its codeword after a step of 0.002 cycles per symbol at the reset PLL BnTs of 0.01, because the peak phase error of the step response (about 19 degrees) comes close to the decision boundary. |
-| Frequency steps at the reset PLL setting | At the reset PLL BnTs of 0.01, 16APSK slips on a frequency step of 0.002 cycles per symbol even without noise, with or without pilots, because the peak phase error of the step response (about 19 degrees) passes the 15 degrees to the decision boundary of the outer ring. The steps that the tracking chapter (section Loop bandwidth) gives, up to 0.001 for 16APSK and 0.002 for QPSK, pull in without noise only: of 16 bursts of one codeword at Z = 32, 16APSK slips on 0.001 in 14 at 16 dB and on 0.0005 in 11 at 11 dB, and QPSK on 0.002 in 12 at 6 dB. No make target runs a step with noise, and no case runs a 16APSK frequency step. |
+| Frequency steps at the reset PLL setting | At the reset PLL BnTs of 0.01, 16APSK slips on a frequency step of 0.002 cycles per symbol even without noise, with or without pilots, because the peak phase error of the step response (about 19 degrees) passes the 15 degrees to the decision boundary of the outer ring. The steps that the tracking chapter (section Loop bandwidth) gives, up to 0.001 for 16APSK and 0.002 for QPSK, pull in without noise only; with noise the loop slips on these steps and on smaller ones, as the chapter's figures in the same paragraph show. No make target runs a step with noise, and no case runs a 16APSK frequency step. |
 | EVM of short bursts at 200 ppm | On the bit-accurate model 11 of 360 bursts of 384 data symbols after a 64-symbol word are above -35 dB (worst -32.0 dB at 7 Msym/s), and 2 of 360 bursts of 768 symbols after a 32-symbol word (worst -34.1 dB), against -35 dB at every rate (`make measure`). The timing loop pulls in from a zero integral and from the unique word's timing, which some words put 0.02 symbol or more off, so the error sits in the first 100 or so data symbols. |
 | Input noise outside the carrier | The input must be band-limited to the carrier (front-end chapter, section Response). No filter precedes the Farrow interpolator, so noise white over the 80 MHz input folds onto the band and lowers the SNR by 0.65 dB at rf 1.7 and 1.82 dB at rf 2.0 (`make measure`). |
 | Decoder throughput beyond the cycle budget | At 20 Msym/s the decoder keeps up only within the iteration limits of the decoder chapter (section Cycle budget), for example 13 for 16APSK rate 1/2, and the budget does not bound traffic that mixes lifting sizes. Traffic beyond them drops samples at the burst buffer with OVF. The `ldpc_limit_*` cases load codewords back to back, not at the deinterleaver's pace, so they do not use the budget's load allowance. |
