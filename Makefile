@@ -56,20 +56,48 @@ ports:
 	grep -q '^paths [0-9]' $(SYNTH_DIR)/ports.txt || { echo "ports: no path count in $(SYNTH_DIR)/ports.txt"; exit 1; }
 	grep '^ports:' $(SYNTH_DIR)/ports.log
 
-# layout of one hardened block by the OpenROAD flow, with its abstract for a
-# parent, and its netlist in a testbench, both outside the per-landing CI
-BLOCK ?= hhb_out
-PNR_RUNS ?= $(abspath ..)/pnr-runs
+# layout of the hardened blocks by the OpenROAD flow, with the abstract of each
+# for its parent and the netlist of each in a testbench, outside the per-landing
+# CI. BLOCK=<name> lays out one block, from its children's earlier runs; without
+# BLOCK every block of blocks.txt is laid out, children before their parents,
+# PNR_JOBS at a time, and every gate is checked before the target fails.
+PNR_RUNS ?= $(abspath $(BUILD_DIR))/pnr
 PNR_CORES ?= 4
+PNR_JOBS ?= 2
+PNR_BLOCKS := $(shell awk '$$1 !~ /^\#/ {print $$1}' syn/pnr/blocks.txt)
+PNR_PARENTS := $(filter $(PNR_BLOCKS),$(shell awk '$$1 !~ /^\#/ {print $$1}' syn/pnr/children.txt))
+pnr_children = $(shell awk -v block=$(1) '$$1 == block {$$1 = ""; print}' syn/pnr/children.txt)
+PNR_CHILDREN := $(foreach parent,$(PNR_PARENTS),$(call pnr_children,$(parent)))
+PNR_ORDER := $(PNR_CHILDREN) $(filter-out $(PNR_CHILDREN) $(PNR_PARENTS),$(PNR_BLOCKS)) $(PNR_PARENTS)
 
+ifeq ($(origin BLOCK),undefined)
 pnr:
-	mkdir -p $(PNR_RUNS)/$(BLOCK)
-	cd $(PNR_RUNS)/$(BLOCK) && env -u MAKEFLAGS -u MAKELEVEL make -f $(FLOW_HOME)/Makefile \
-	  DESIGN_CONFIG=$(abspath syn/pnr/config.mk) BLOCK=$(BLOCK) PNR_RUNS=$(abspath $(PNR_RUNS)) \
+	$(MAKE) --no-print-directory -k -j $(PNR_JOBS) PNR_ALL=1 PNR_RUNS=$(PNR_RUNS) \
+	  $(addprefix pnr-gate-,$(PNR_ORDER)); status=$$?; \
+	  $(PYTHON) syn/pnr/figures.py $(addprefix $(PNR_RUNS)/,$(PNR_ORDER)) || status=1; \
+	  echo "pnr: runs in $(PNR_RUNS), GDS in <run>/results/ihp-sg13g2/<block>/base/6_final.gds"; \
+	  exit $$status
+else
+pnr: pnr-gate-$(BLOCK)
+endif
+
+# a parent waits for its children only when every block is laid out
+ifdef PNR_ALL
+$(foreach parent,$(PNR_PARENTS),$(eval pnr-flow-$(parent): $(addprefix pnr-flow-,$(call pnr_children,$(parent)))))
+endif
+
+pnr-flow-%:
+	mkdir -p $(PNR_RUNS)/$*
+	cd $(PNR_RUNS)/$* && env -u MAKEFLAGS -u MAKELEVEL make -f $(FLOW_HOME)/Makefile \
+	  DESIGN_CONFIG=$(abspath syn/pnr/config.mk) BLOCK=$* PNR_RUNS=$(abspath $(PNR_RUNS)) \
 	  NUM_CORES=$(PNR_CORES) finish generate_abstract > flow.log 2>&1 \
-	  || { tail -5 $(PNR_RUNS)/$(BLOCK)/flow.log; echo "pnr: flow failed, see $(PNR_RUNS)/$(BLOCK)/flow.log"; exit 1; }
-	$(PYTHON) syn/pnr/drc.py $(PNR_RUNS)/$(BLOCK) --cores $(PNR_CORES); drc=$$?; \
-	  $(PYTHON) syn/pnr/figures.py $(PNR_RUNS)/$(BLOCK) && exit $$drc
+	  || { tail -5 $(PNR_RUNS)/$*/flow.log; echo "pnr: flow of $* failed, see $(PNR_RUNS)/$*/flow.log"; exit 1; }
+
+pnr-gate-%: pnr-flow-%
+	$(PYTHON) syn/pnr/drc.py $(PNR_RUNS)/$* --cores $(PNR_CORES); drc=$$?; \
+	  $(PYTHON) syn/pnr/figures.py $(PNR_RUNS)/$*; figures=$$?; \
+	  $(PYTHON) syn/pnr/gls.py --block $* --run $(PNR_RUNS)/$* --build-dir $(abspath $(BUILD_DIR))/gls_$*; gls=$$?; \
+	  exit $$((drc || figures || gls))
 
 gls:
 	$(PYTHON) syn/pnr/gls.py --block $(BLOCK) --run $(PNR_RUNS)/$(BLOCK) --build-dir $(BUILD_DIR)/gls_$(BLOCK)

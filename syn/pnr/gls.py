@@ -11,6 +11,9 @@ import sys
 
 ROOT = pathlib.Path(__file__).resolve().parents[2]
 sys.path.insert(0, str(ROOT / "dv" / "tests"))
+sys.path.insert(0, str(ROOT / "syn" / "pnr"))
+
+import tables  # noqa: E402
 
 PLATFORM = "ihp-sg13g2"
 
@@ -243,11 +246,34 @@ def main():
         print(f"gls: missing {netlist}", file=sys.stderr)
         return 1
     text = netlist.read_text()
-    modules = re.findall(r"^module\s+(\w+)", text, re.M)
+
+    # a parent's netlist holds its children as black boxes, which the netlists
+    # of the children's own runs fill
+    child_modules = {}
+    for child in tables.children(args.block):
+        module = tables.top_module(child)
+        child_netlist = run_dir.parent / child / "results" / PLATFORM / child / "base" / "1_2_yosys.v"
+        if not child_netlist.is_file():
+            print(f"gls: missing {child_netlist} of the child {child}", file=sys.stderr)
+            return 1
+        child_text = child_netlist.read_text()
+        if re.findall(r"^module\s+(\w+)", child_text, re.M) != [module]:
+            print(f"gls: expected the one module {module} in {child_netlist}", file=sys.stderr)
+            return 1
+        child_modules[module] = child_netlist
+    text = re.sub(r"^\(\*[^\n]*blackbox[^\n]*\*\)\s*\nmodule\s+(%s)\b.*?^endmodule\s*$"
+                  % "|".join(map(re.escape, child_modules)), "", text, flags=re.M | re.S) \
+        if child_modules else text
+    modules = [module for module in re.findall(r"^module\s+(\w+)", text, re.M)
+               if module not in child_modules]
     if len(modules) != 1:
         print(f"gls: expected one flat module in {netlist}, found {modules}", file=sys.stderr)
         return 1
     top = modules[0]
+    for module in child_modules:
+        if not re.search(r"^\s*%s\s" % re.escape(module), text, re.M):
+            print(f"gls: the child {module} has no instance in {netlist}", file=sys.stderr)
+            return 1
     rtl_path = ROOT / "rtl" / f"{top}.v"
     if not rtl_path.is_file():
         print(f"gls: no RTL file {rtl_path} for the netlist's module {top}", file=sys.stderr)
@@ -290,6 +316,9 @@ def main():
             print(f"gls: missing cell models {model}", file=sys.stderr)
             return 1
     rtl_file = f"rtl/{top}.v"
+    child_files = [f"rtl/{module}.v" for module in child_modules]
+    if child_modules:
+        print(f"gls: children from their own netlists, {', '.join(map(str, child_modules.values()))}")
     runner_name, runner_args = bench_of(top)
     print(f"gls: {netlist} in place of {rtl_file}, bench {runner_name} {' '.join(runner_args)}")
     runner = __import__(runner_name)
@@ -300,11 +329,13 @@ def main():
     def gate_level_run(command, *positional, **keywords):
         # Icarus builds only: the unit's RTL file gives way to the netlist
         if isinstance(command, list) and command and command[0] == "iverilog":
-            if rtl_file not in command:
-                raise SystemExit(f"gls: {rtl_file} is not in the bench's sources")
-            command = [word for word in command if word != rtl_file]
+            for source in [rtl_file] + child_files:
+                if source not in command:
+                    raise SystemExit(f"gls: {source} is not in the bench's sources")
+            command = [word for word in command if word != rtl_file and word not in child_files]
             command[1:1] = ["-gno-specify"]
-            command += [str(wrapper), str(gate)] + [str(model) for model in cell_models]
+            command += [str(wrapper), str(gate)] + [str(path) for path in child_modules.values()]
+            command += [str(model) for model in cell_models]
             result = plain_run(command, *positional, **keywords)
             # a port of another width is only a warning to Icarus
             log = keywords.get("stdout")
