@@ -76,6 +76,13 @@ CHILD_FAST_LIBS := $(foreach child,$(CHILDREN),$(call child_results,$(child))/$(
 export PNR_CHILD_MODULES := $(CHILD_MODULES)
 export PNR_IS_CHILD := $(if $(PARENTS),1,0)
 export SYNTH_BLACKBOXES := $(CHILD_MODULES)
+# a parent's instance of a child sets the child's parameters, which the black
+# box from the child's model does not have, so slang drops the overrides. The
+# child was laid out with its defaults, and the child's netlist run fails on an
+# instance whose parameters differ from them.
+ifneq ($(CHILDREN),)
+  export SYNTH_SLANG_ARGS = -Wno-undefined-param-override
+endif
 # the liberty model is the black box, because slang gives the instance of a
 # black box from source the module's local parameters, which the model lacks
 CHILD_SOURCES := $(foreach module,$(CHILD_MODULES),$(REPO_DIR)/rtl/$(module).v)
