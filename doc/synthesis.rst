@@ -650,11 +650,19 @@ because the flow routes about 30,000 cells an hour on 8 cores. Every unit is
 therefore a block of its own, and a unit over about 100,000 cells is split at a
 natural boundary, so that every run finishes in about four hours on 8 cores.
 
-``make pnr BLOCK=<block>`` runs the flow for one block in
-``$(PNR_RUNS)/<block>``, by default ``../pnr-runs`` beside the checkout and
-outside the repository, with ``PNR_CORES`` threads (4 by default). It then runs
-the KLayout DRC of the block's GDS and prints the figures of the run. The
-target fails, and names the check, if any of the following holds:
+``make pnr`` lays out every block of ``blocks.txt``, children before their
+parents, ``PNR_JOBS`` blocks at a time (2 by default) with ``PNR_CORES``
+threads each (4 by default). Each run is in ``$(PNR_RUNS)/<block>``, by default
+``build/pnr/<block>`` in the checkout, with its GDS in
+``results/ihp-sg13g2/<block>/base/6_final.gds``. After the flow of a block the
+target runs the KLayout DRC of its GDS, prints the figures of the run and
+simulates its synthesized netlist (`Netlist simulation`_). It goes on after a
+block fails, prints the figures of every block at the end, and fails if any
+block fails. A parent whose child's flow stopped is not run, and fails.
+``make pnr BLOCK=<block>`` lays out one block, a parent from the runs of its
+children already in ``$(PNR_RUNS)``. The blocks of ``check_blocks.txt`` are laid
+out only by name. A block fails, and the target names the check, if any of the
+following holds:
 
 * the flow stops before its end, or a report that the checks read is missing or
   has a line that cannot be parsed
@@ -664,6 +672,7 @@ target fails, and names the check, if any of the following holds:
 * a net is not routed
 * the KLayout deck reports a violation of any rule other than the minimum global
   densities below, leaving out the macro pin markers that are waived below
+* the netlist simulation of the block fails
 
 The minimum global densities of Activ, GatPoly, Metal1 to Metal5, TopMetal1 and
 TopMetal2 (rules ``AFil.g``, ``GFil.g``, ``M1.j`` to ``M5.j``, ``TM1.c`` and
@@ -697,8 +706,8 @@ more pins and no wiring. ``figures.py`` also fails a run whose final report
 run whose repair steps were skipped can meet its slacks on slews that lie
 outside the cell and macro tables.
 
-``make gls BLOCK=<block>`` simulates the block's netlist from that run. Neither
-target is part of the per-landing CI.
+``make gls BLOCK=<block>`` runs the netlist simulation of one block again from
+its run. Neither target is part of the per-landing CI.
 
 .. list-table::
    :header-rows: 1
@@ -1387,6 +1396,16 @@ compares the unique-word answers and the symbol stream with ``===``.
 
 A netlist runs several times slower than its RTL, so ``gls.py`` gives the
 simulation six times the wall-clock limit of the case.
+
+A parent's netlist holds its children as black boxes. ``gls.py`` then adds the
+synthesized netlist of each child's own run (``1_2_yosys.v`` in
+``$(PNR_RUNS)/<child>``) and leaves the child's RTL out of the bench, so the
+parent runs with every cell of the unit at gate level. The run fails if a
+child's netlist is missing or the parent's netlist has no instance of it. The
+parent's synthesis drops the parameters that its instance of a child sets,
+because the black box comes from the child's model, which has none. The child
+was synthesized with its defaults, and the child's own netlist run fails if the
+unit sets any other value.
 
 Hardened children
 ~~~~~~~~~~~~~~~~~
