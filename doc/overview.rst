@@ -120,4 +120,4 @@ The plan was changed in the places below, for the reasons given.
      - A fixed start gain saturated the detector above about -36 dBFS, and the loop slipped.
    * - Every multiply is registered at its inputs and its output.
      - A product with a constant coefficient, which synthesis builds from shifted copies of its operand, is summed with the other products of its filter before the register.
-     - Registering each constant product would add a clock to the interpolator, whose four clocks hold the pass-2 rate above the required 0.83 samples per clock (`Timing recovery`, section Throughput), and a register per tap to every filter.
+     - Registering each constant product would add a clock to the interpolator, whose five clocks and the matched filter's two hold the pass-2 rate above the required 0.83 samples per clock (`Timing recovery`, section Throughput), and a register per tap to every filter.

@@ -154,11 +154,11 @@ the quantized coefficients over that band is -47.6 dB.
 The sum of the coefficient magnitudes of any branch is below 2.8, so the
 branch saturation never acts. The polynomial is summed in the power basis with
 one rounding rather than in Horner form, because the powers of t are formed
-while the branch filters run and the interpolator then takes four clock
-cycles. mu comes from a register of the read engine and is squared in the
-pre-add stage, so t2 is ready for the branch stage and t3 for the power-term
-stage, which registers all three power products before the final sum. Against
-the exact polynomial of the same branch outputs the error is
+while the branch filters run and the interpolator then takes five clock
+cycles. The window and mu are registered at the interpolator's input, and mu
+is squared in the pre-add stage, so t2 is ready for the branch stage and t3
+for the power-term stage, which registers all three power products before the
+final sum. Against the exact polynomial of the same branch outputs the error is
 at most 0.5 + abs(v_2) / 2 + 3 abs(v_3) / 4 output LSB (v_p in real units), from the
 output rounding and the floors of the powers of t.
 
@@ -564,10 +564,10 @@ after interpolant 2s - 16, and the read engine then waits for the loop.
 
    * - Stage
      - Clocks
-   * - interpolator (pre-add, branch products and outputs, power terms, sum)
-     - 4
-   * - matched filter (pre-add, products, sum)
-     - 3
+   * - interpolator (input register, pre-add, branch products and outputs, power terms, sum)
+     - 5
+   * - matched filter (pre-add and products, sum)
+     - 2
    * - AGC (capture, scaling)
      - 2
    * - prefilter (saturation and pre-add, products, sum)
@@ -651,9 +651,11 @@ Filter block
 The interpolator and the matched filter form ``hhb_tim_filter``, which is
 hardened as a block of its own and placed in the layout of ``hhb_tim`` as a
 macro (`Synthesis`, section Partition). Its default parameters are those that
-``hhb_tim`` gives it. Every output of the block leaves a flop. A window input
-reaches its first flop through the interpolator's pre-add, and mu through its
-squarer.
+``hhb_tim`` gives it. Every input of the block enters a flop directly, the
+valid through the gate of its synchronous reset, and every output leaves a
+flop. The layout's hold repair pads
+every input path to the insertion delay of the block's clock tree, and a pad
+ahead of logic would take its delay from the setup slack of a full stage.
 
 .. list-table::
    :header-rows: 1
@@ -686,9 +688,11 @@ squarer.
 The read engine decides a token in the clock it issues it, from the loop step
 and the answer of ``hhb_acq``, so its valid and side fields are registered in
 ``hhb_tim`` before they enter the block. The window and mu are registers of the
-read engine and enter directly. The interpolator's delay line for the valid and
-the side fields is one stage shorter than its datapath, so the latencies of
-`Throughput`_ are unchanged.
+read engine and are registered once more at the interpolator's input, where the
+valid and the side fields enter its delay line, which is therefore one stage
+shorter than its datapath. The matched filter forms its pre-add and its
+products in one stage, so the block takes seven clocks from the window to the
+matched-filter output, and the loop latency of `Throughput`_ is 17 clocks.
 
 Resets
 ------

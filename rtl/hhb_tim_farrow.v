@@ -28,7 +28,7 @@ module hhb_tim_farrow #(
   localparam integer TERM_W = BRANCH_W + MU_W;
   localparam integer TOTAL_W = TERM_W + 2;
   localparam integer OUT_SHIFT = MU_W + 2;
-  localparam integer LATENCY = 4;
+  localparam integer LATENCY = 5;
   localparam [SUM_W-1:0] BRANCH_ROUND = 1 << (BRANCH_SHIFT - 1);
   localparam [TOTAL_W-1:0] OUT_ROUND = 1 << (OUT_SHIFT - 1);
 
@@ -55,10 +55,19 @@ module hhb_tim_farrow #(
   assign m_valid = valid_pipe_reg[LATENCY-2];
   assign m_side  = side_pipe_reg[LATENCY-2];
 
+  // input registers, so that every pin of the hardened block ends at a flop
+  reg [255:0] window_reg;
+  reg [MU_W-1:0] mu_reg;
+
+  always @(posedge clk) begin
+    window_reg <= s_window;
+    mu_reg <= s_mu;
+  end
+
   // powers of t = mu - 1/2, floored to 16 fractional bits
-  // mu comes from a register of the read engine, so the square is taken in the first stage
-  // and the cube in the second, in time for the power terms of the third
-  wire signed [MU_W-1:0] t_in = {!s_mu[MU_W-1], s_mu[MU_W-2:0]};
+  // the square is taken in the pre-add stage and the cube in the branch stage,
+  // in time for the power terms
+  wire signed [MU_W-1:0] t_in = {!mu_reg[MU_W-1], mu_reg[MU_W-2:0]};
   reg signed [MU_W-1:0] t_a_reg;
   reg signed [MU_W-1:0] t_b_reg;
   reg [SQUARE_W-1:0] square_a_reg;
@@ -104,11 +113,11 @@ module hhb_tim_farrow #(
       integer sum_tap;
       integer reg_branch;
 
-      // pre-add about the window centre, the sequencer's window register is the input register
+      // pre-add about the window centre
       always @(*) begin
         for (pair = 0; pair < FARROW_HALF; pair = pair + 1) begin
-          newer = s_window[((FARROW_HALF+pair)*32)+(part*SMP_W)+:SMP_W];
-          older = s_window[((FARROW_HALF-1-pair)*32)+(part*SMP_W)+:SMP_W];
+          newer = window_reg[((FARROW_HALF+pair)*32)+(part*SMP_W)+:SMP_W];
+          older = window_reg[((FARROW_HALF-1-pair)*32)+(part*SMP_W)+:SMP_W];
           pair_sum[pair] = {newer[SMP_W-1], newer} + {older[SMP_W-1], older};
           pair_diff[pair] = {newer[SMP_W-1], newer} - {older[SMP_W-1], older};
         end

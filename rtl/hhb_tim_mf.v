@@ -23,7 +23,7 @@ module hhb_tim_mf #(
   localparam integer PROD_W = PAIR_W + MF_COEF_W;
   localparam integer SUM_W = PROD_W + 1;
   localparam integer OUT_SHIFT = 13;
-  localparam integer LATENCY = 3;
+  localparam integer LATENCY = 2;
 
   wire [KIND_W-1:0] in_kind = s_side[KIND_LSB+:KIND_W];
   wire shift = s_valid && (in_kind == `HHB_KIND_DATA);
@@ -59,7 +59,7 @@ module hhb_tim_mf #(
       // delay line, index LENGTH-1 is the newest interpolant
       reg signed [SMP_W-1:0] line_reg[0:LENGTH-1];
       reg signed [SMP_W-1:0] line_next[0:LENGTH-1];
-      reg signed [PAIR_W-1:0] pair_reg[0:MF_HALF];
+      reg signed [PAIR_W-1:0] pair[0:MF_HALF];
       reg signed [PROD_W-1:0] prod_reg[0:MF_HALF];
       reg signed [SUM_W-1:0] total;
       reg signed [SMP_W-1:0] out_reg;
@@ -88,19 +88,18 @@ module hhb_tim_mf #(
       end
 
       // symmetric pre-add on the shifted line, index is the distance from the centre
-      // only beats that shift are used, so the pairs of other cycles may be stale
-      always @(posedge clk) begin
-        pair_reg[0] <= {line_next[MF_HALF][SMP_W-1], line_next[MF_HALF]};
+      // only beats that shift are used, so the products of other cycles may be stale
+      always @(*) begin
+        pair[0] = {line_next[MF_HALF][SMP_W-1], line_next[MF_HALF]};
         for (pair_tap = 1; pair_tap <= MF_HALF; pair_tap = pair_tap + 1) begin
-          pair_reg[pair_tap] <= {line_next[MF_HALF-pair_tap][SMP_W-1], line_next[MF_HALF-pair_tap]} +
+          pair[pair_tap] = {line_next[MF_HALF-pair_tap][SMP_W-1], line_next[MF_HALF-pair_tap]} +
               {line_next[MF_HALF+pair_tap][SMP_W-1], line_next[MF_HALF+pair_tap]};
         end
       end
 
       always @(posedge clk) begin
         for (prod_tap = 0; prod_tap <= MF_HALF; prod_tap = prod_tap + 1) begin
-          prod_reg[prod_tap] <= pair_reg[prod_tap] *
-              $signed(MF_COEF[prod_tap*MF_COEF_W+:MF_COEF_W]);
+          prod_reg[prod_tap] <= pair[prod_tap] * $signed(MF_COEF[prod_tap*MF_COEF_W+:MF_COEF_W]);
         end
       end
 

@@ -38,7 +38,6 @@ NOT_STORES = [
     ("u_tim.u_filter.u_farrow.g_part[*].branch_reg", "pipeline register"),
     ("u_tim.u_filter.u_mf.side_pipe_reg", "pipeline register"),
     ("u_tim.u_filter.u_mf.g_part[*].line_reg", "tap line"),
-    ("u_tim.u_filter.u_mf.g_part[*].pair_reg", "pipeline register"),
     ("u_tim.u_filter.u_mf.g_part[*].prod_reg", "pipeline register"),
     ("u_acq.u_peak.u_mag.x_reg", "CORDIC stages"),
     ("u_acq.u_peak.u_mag.y_reg", "CORDIC stages"),
