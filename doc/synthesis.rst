@@ -780,7 +780,7 @@ The cells below are those of ``make synth`` for the unit.
      - none
      - the unit
    * - ``hhb_tim_filter``
-     - 52,761
+     - 52,639
      - none
      - the interpolator and the matched filter of ``hhb_tim`` (`Timing recovery`, section Filter block)
    * - ``hhb_tim`` without its filter
@@ -813,19 +813,22 @@ into a tap register, with the inputs arriving at 3.75 ns, later than the
 an output of the block.
 
 ``hhb_tim`` is split where the read engine hands its tokens to the
-interpolator. The filter block takes 52,761 cells in ``make synth
+interpolator. The filter block takes 52,639 cells in ``make synth
 SYNTH_TOP=hhb_tim_filter`` and the rest of the unit about 54,300. If the flow's
 synthesis gives 1.4 cells for each cell of ``make synth``, they take about
 74,000 and 76,000 cells. A boundary after the AGC would give the filter block
 about 92,000 (65,799 cells of the interpolator, the matched filter and the AGC
-in ``make synth`` runs of their own). Every output of
-``hhb_tim_filter`` leaves a flop, and ``make ports SYNTH_TOP=hhb_tim_filter``
-finds no path from an input to an output. A window input passes the
-interpolator's 17-bit pre-add before its first flop, and mu the 16-bit squarer
-of the powers of t. The worst path of the block in ``make synth
-SYNTH_TOP=hhb_tim_filter`` runs from ``s_tok_mu`` through that squarer, with
-+2.09 ns of slack at an input delay of 3.75 ns. ``hhb_tim`` drives every input
-of the block from a flop.
+in ``make synth`` runs of their own). Every input of ``hhb_tim_filter`` enters
+a flop directly, the valid through the gate of its synchronous reset, and
+every output leaves a flop. ``make ports SYNTH_TOP=hhb_tim_filter`` finds no
+path from an input to an output. The hold repair pads every input of a child to
+the insertion delay of its clock tree, and the input registers keep these
+cells off the interpolator's pre-add and squarer (`Timing recovery`, section
+Filter block). The worst path of the block in ``make synth
+SYNTH_TOP=hhb_tim_filter`` runs from a pre-adder register to a branch register
+of the interpolator with +4.17 ns of slack, and the input paths end at flops
+with +8.55 ns at an input delay of 3.75 ns. ``hhb_tim`` drives every input of
+the block from a flop.
 
 The dies of the two parents in ``blocks.txt`` are sized from their children,
 their macros and the rest of the unit. A child takes its own die and the 20 um
