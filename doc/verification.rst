@@ -240,7 +240,7 @@ edge of the run, because Icarus starts every register at X.
      - the soft reset, and ``rst_n`` low from its second cycle
      - `Control`, section Soft reset
    * - ``m_smp_tvalid`` and ``m_job_valid`` of ``hhb_rsmp``
-     - reset and the cycle after it
+     - the second cycle of a reset to the first cycle after it
      - `Front end`, section Resets
    * - ``s_job_ready`` of ``hhb_rsmp``
      - the second cycle of a reset to the first cycle after it

@@ -68,7 +68,9 @@ module hhb_rsmp (
   localparam [2:0] SEQ_ZERO = 3'd4;
   localparam [2:0] SEQ_EOB = 3'd5;
 
-  // reset split, valids gated by the reset inputs alone
+  // The valid outputs come straight from flops cleared by valid_rst, because a
+  // reset input arrives too late for a gate ahead of an output. hhb_tim ignores
+  // both valids in the first reset cycle.
   wire rst_in;
   wire rst;
   wire valid_rst;
@@ -372,7 +374,7 @@ module hhb_rsmp (
     end
   end
 
-  assign m_job_valid = job_valid_reg && !rst_in;
+  assign m_job_valid = job_valid_reg;
   assign m_job_data  = job_data_reg;
 
   // ready a cycle ahead, from the state this cycle leaves for the next
@@ -590,7 +592,7 @@ module hhb_rsmp (
     end
   end
 
-  assign m_smp_tvalid = out_valid_reg && !rst_in;
+  assign m_smp_tvalid = out_valid_reg;
   assign m_smp_tkind  = out_kind_reg;
   assign m_smp_tdata  = out_data_reg;
 

@@ -55,11 +55,13 @@ module hhb_rsmp_chk (
   assign input_rst = !rst_n || soft_rst;
   assign rst = input_rst || unit_rst;
 
-  // no transfer while either reset is asserted, nor in the cycle after, and
-  // the ready that is announced a cycle ahead is low from the second reset
-  // cycle to the first cycle after it
+  // no job taken while either reset is asserted, nor in the cycle after, and
+  // the valids and the ready that is announced a cycle ahead are low from the
+  // second reset cycle to the first cycle after it
   a_quiet_in_reset :
-  assert property (@(posedge clk) rst |-> !job_take && !m_job_valid && !m_smp_tvalid);
+  assert property (@(posedge clk) rst |-> !job_take);
+  a_valid_in_reset :
+  assert property (@(posedge clk) input_rst |=> !m_job_valid && !m_smp_tvalid);
   a_ready_low_after_reset :
   assert property (@(posedge clk) input_rst |=> !s_job_ready);
   a_idle_after_reset :

@@ -136,7 +136,7 @@ module hhb_tb_reset #(
 
   // ports of every unit that must be low in reset, and in the cycle after it for hhb_dil and
   // hhb_rsmp, whose registers leave reset one cycle after the reset inputs. The valids of
-  // hhb_dil come from flops, so they are low from the second cycle of a reset.
+  // hhb_dil and hhb_rsmp come from flops, so they are low from the second cycle of a reset.
   always @(*) begin
     quiet_now = {
       ldpc_ready | ldpc_valid,
@@ -144,7 +144,7 @@ module hhb_tb_reset #(
       trk_ready | trk_valid,
       acq_ready | acq_valid,
       tim_ready | tim_valid,
-      rsmp_valid,
+      rsmp_valid & reset_last,
       1'b0
     };
     quiet_after = {1'b0, dil_ready | dil_valid, 3'b000, rsmp_valid, 1'b0};
