@@ -349,7 +349,7 @@ burst, its EOB included, leaves before the next burst's SOB.
    * - job with ``LATE`` set (no SOB on the input)
      - SOB, EOB
    * - soft reset or ``rst_n`` during a burst
-     - nothing further for any burst held by the unit
+     - nothing after the first reset cycle for any burst held by the unit
 
 DATA beats leave at most one per clock. In steady state they come every M
 clocks, and while a burst is being finished they can come on consecutive
@@ -419,21 +419,25 @@ Resets
 ------
 
 ``rst_n`` and ``soft_rst`` have the same effect. The unit drops every job,
-every queued sample and every marker, clears all filter state, and leaves
-``m_smp_tvalid`` and ``m_job_valid`` low. ``s_job_ready`` is low from the
-second cycle of the reset to the first cycle after it. No job is taken while
-either reset input is asserted, nor in the cycle after, and ``busy`` is low in
-that cycle.
+every queued sample and every marker, and clears all filter state.
+``m_smp_tvalid``, ``m_job_valid`` and ``s_job_ready`` are low from the second
+cycle of the reset to the first cycle after it. The two valids can still be
+high in the first cycle of a reset, but no transfer takes place in that cycle,
+because ``hhb_tim`` ignores its input beats and holds its job ready low while
+either reset is asserted (`Timing recovery`, section Resets). No job is taken
+while either reset input is asserted, nor in the cycle after, and ``busy`` is
+low in that cycle.
 
 Most registers are reset from a flop of the two reset inputs, so they leave
-reset one cycle after the inputs are released. The output valids and the job
-readies are reset from the first cycle of a reset, and ``m_smp_tvalid`` and
-``m_job_valid`` are gated by the reset inputs alone. A reset input arrives at
-30 % of the clock period and the valid outputs are due at 35 % (`Synthesis`,
-section Port budgets), which leaves no time for the buffer tree of the unit's
-reset. In the cycle after the reset inputs are released the job ready is
-loaded with its value for an empty unit, so ``s_job_ready`` rises in the same
-cycle as it would if every register were reset by the inputs directly.
+reset one cycle after the inputs are released. The output valid flops and the
+job readies are reset from the first cycle of a reset, and ``m_smp_tvalid`` and
+``m_job_valid`` are driven by those flops with no gate from the reset inputs. A
+reset input arrives at 30 % of the clock period and the valid outputs are due
+at 35 % (`Synthesis`, section Port budgets), which leaves no time for a gate
+between the two pins, nor for the buffer tree of the unit's reset. In the cycle
+after the reset inputs are released the job ready is loaded with its value for
+an empty unit, so ``s_job_ready`` rises in the same cycle as it would if every
+register were reset by the inputs directly.
 
 Response
 --------
