@@ -139,7 +139,9 @@ def build(case, build_id):
         else:
             burst["start_count"] = counts[line_of_sample[burst["start"]]]
     soft_resets = [mark["line"] + SOFT_RESET_DELAY + again for mark in marks
-                   if mark["type"] == "soft_reset" for again in sorted({0, mark.get("again", 0)})]
+                   if mark["type"] == "soft_reset" for again in [0] + again_lines(mark)]
+    soft_resets += [mark["after"] + SOFT_RESET_DELAY for mark in marks
+                    if mark["type"] == "rst_n" and mark.get("soft_after")]
 
     pushes = []
     apb = Apb()
@@ -472,6 +474,8 @@ RESET_DROPPED = 28
 # read up to the first, still queued at the read from the second
 STAGED_STARTED = 200
 STAGED_WAITING = 1000
+# the last line after a soft reset write in which an rst_n pulse may start
+RST_N_AT_LAST = SOFT_RESET_DELAY + 64 + GUARD
 
 
 class GainSchedule:
@@ -606,24 +610,40 @@ def lay_out(words, events):
             feed(spec["at"] + GUARD)
             mark["after"] = len(cycles)
             idle(GUARD)
+        elif spec["type"] == "soft_reset" and "rst_n_at" in spec:
+            # rst_n pulsed inside the soft reset or just after it, with no sample near either
+            if spec.get("again") or not SOFT_RESET_DELAY <= spec["rst_n_at"] <= RST_N_AT_LAST:
+                raise ValueError("rst_n after a soft reset write takes one write and falls "
+                                 "from its first cycle to %d lines after it" % RST_N_AT_LAST)
+            idle(spec["rst_n_at"])
+            idle(spec.get("rst_n_cycles", 1), 1)
+            mark["after"] = len(cycles)
+            idle(max(mark["line"] + SOFT_RESET_DELAY + fx_ctl.SOFT_RESET_CYCLES + GUARD + 1,
+                     len(cycles) + 2 * GUARD) - len(cycles))
         elif spec["type"] == "soft_reset":
             # soft_rst is high from two cycles after the setup of the CTRL write, for 64 cycles
-            # a second write "again" lines after the first restarts the 64 cycles
-            again = spec.get("again", 0)
-            if not 0 <= again < fx_ctl.SOFT_RESET_CYCLES:
-                raise ValueError("a second soft reset write must fall inside the first")
+            # every later write "again" lines after the first restarts the 64 cycles, and with a
+            # list of writes the samples run on to the last of them
+            last = (again_lines(spec) or [0])[-1]
+            run_on = last if isinstance(spec.get("again"), list) else 0
             idle(6)
-            feed(spec["at"] + SOFT_RESET_DROPPED)
-            idle(mark["line"] + SOFT_RESET_DELAY + again + fx_ctl.SOFT_RESET_CYCLES + GUARD + 1
+            feed(spec["at"] + SOFT_RESET_DROPPED + run_on)
+            idle(mark["line"] + SOFT_RESET_DELAY + last + fx_ctl.SOFT_RESET_CYCLES + GUARD + 1
                  - len(cycles))
-            mark["after"] = mark["line"] + SOFT_RESET_DELAY + again + fx_ctl.SOFT_RESET_CYCLES
+            mark["after"] = mark["line"] + SOFT_RESET_DELAY + last + fx_ctl.SOFT_RESET_CYCLES
         elif spec["type"] == "rst_n" and "cycles" in spec:
             # a pulse of the given length with no sample inside it
             if spec["cycles"] < 1:
                 raise ValueError("an rst_n pulse lasts at least one cycle")
             idle(spec["cycles"], 1)
             mark["after"] = len(cycles)
+            if spec.get("soft_after"):
+                # a soft reset written with its setup in the first cycle after rst_n
+                idle(SOFT_RESET_DELAY + fx_ctl.SOFT_RESET_CYCLES + GUARD + 1)
+                mark["soft_end"] = mark["after"] + SOFT_RESET_DELAY + fx_ctl.SOFT_RESET_CYCLES
             idle(2 * GUARD)
+        elif spec["type"] == "rst_n" and spec.get("soft_after"):
+            raise ValueError("a soft reset after rst_n follows a pulse with cycles")
         elif spec["type"] == "rst_n":
             idle(6, 1)
             feed(spec["at"] + RESET_DROPPED, 1)
@@ -632,10 +652,29 @@ def lay_out(words, events):
             idle(2 * GUARD)
         else:
             raise ValueError("unknown event %s" % spec["type"])
+        if "sync_at" in spec:
+            # a sync pulse inside a reset, which rst_n loses and the soft reset keeps
+            first = SOFT_RESET_DELAY if spec["type"] == "soft_reset" else 0
+            if ("after" not in mark or "rst_n_at" in spec or spec.get("soft_after")
+                    or not first <= spec["sync_at"] < mark["after"] - mark["line"]):
+                raise ValueError("a sync pulse must fall inside the reset of its event")
+            line = mark["line"] + spec["sync_at"]
+            cycles[line] = cycles[line][:1] + (1,) + cycles[line][2:]
         mark["sample"] = spec["at"]
         marks.append(mark)
     feed(len(words))
     return cycles, marks
+
+
+def again_lines(spec):
+    """Lines of the later soft reset writes after the first, each inside the reset before it."""
+    again = spec.get("again", [])
+    again = [again] if isinstance(again, int) else list(again)
+    again = [line for line in again if line]
+    for before, line in zip([0] + again, again):
+        if not before < line < before + fx_ctl.SOFT_RESET_CYCLES:
+            raise ValueError("every soft reset write must fall inside the reset of the one before")
+    return again
 
 
 def event_commands(apb, mark, regs, case, bursts, pushes, samples_before, counts):
@@ -645,6 +684,12 @@ def event_commands(apb, mark, regs, case, bursts, pushes, samples_before, counts
     staged = [b for b in bursts if b.get("push_in") == mark.get("name")] if "name" in mark else []
     if kind == "count":
         count_reads(apb, line + GUARD // 2, counts)
+    elif kind == "soft_reset" and "rst_n_at" in mark:
+        apb.at_line(line - SOFT_RESET_DELAY - 1)
+        apb.write("PLL_LOOP", regs["PLL_LOOP"])
+        apb.at_line(line)
+        apb.write("CTRL", 1)
+        reset_commands(apb, mark["after"], regs, case, staged, pushes, samples_before)
     elif kind == "soft_reset":
         if "after_status" in mark:
             apb.at_line(line)
@@ -664,8 +709,8 @@ def event_commands(apb, mark, regs, case, bursts, pushes, samples_before, counts
         apb.write("EVENTS", event_mask("PUSH_FULL"))
         for burst in staged[:1]:
             push(apb, burst, staged_only=True)
-        if mark.get("again"):
-            apb.at_line(line + mark["again"])
+        for again in again_lines(mark):
+            apb.at_line(line + again)
             apb.write("CTRL", 1)
         # an access in the first cycle after the soft reset
         apb.at_line(mark["after"])
@@ -694,45 +739,56 @@ def event_commands(apb, mark, regs, case, bursts, pushes, samples_before, counts
         # rst_n meets a running gain calculation
         apb.at_line(line - 2)
         apb.write("PLL_LOOP", regs["PLL_LOOP"])
-        # an access in the first cycle after rst_n, then every register back at reset
-        apb.at_line(mark["after"])
-        staged_words = [0] * fx_ctl.DESC_WORDS
-        if staged:
-            # the staged descriptor is pushed first, so its job meets the first gain calculation
-            if len(staged) > 1 or case.get("registers"):
-                raise ValueError("a push after rst_n takes one burst and the reset registers")
-            push(apb, staged[0])
-            pushes.append((int(samples_before[mark["after"]]) + 2 * PUSH_LATENCY,
-                           descriptor(staged[0])))
-            staged_words = fx_ctl.descriptor_words(descriptor(staged[0]))
-        apb.read("ID", ID_VALUE | case["_build"])
-        apb.idle(GAIN_DONE)
-        apb.read("STATUS", 0, fx_ctl.STATUS_GAIN_BUSY)
-        reset_regs = fx_ctl.registers()
-        for name in ("CTRL", "EVENTS", "IRQ_ENABLE", "SYNC_LO", "SYNC_HI",
-                     "CNT_BURSTS", "CNT_LATE", "CNT_NO_UW", "CNT_CW_FAIL", "CNT_OVF"):
-            apb.read(name, 0)
-        apb.read("DESC0", staged_words[0])
-        apb.read("DESC5", staged_words[5])
-        for name in sorted(fx_ctl.RESET):
-            apb.read(name, reset_regs[name])
-        # the level counts the staged burst while it waits for a start after this read
-        level = 0
-        if staged:
-            wait = staged[0]["start"] - int(samples_before[mark["after"]])
-            if STAGED_STARTED < wait <= STAGED_WAITING:
-                raise ValueError("a burst pushed after rst_n starts close to the STATUS read")
-            level = int(wait > STAGED_WAITING)
-        apb.read("STATUS", status_level(level),
-                 fx_ctl.STATUS_QUEUE_EMPTY | fx_ctl.STATUS_QUEUE_FULL | fx_ctl.STATUS_LEVEL)
-        apb.idle(GAIN_CYCLES)
-        apb.read("STATUS", 0, fx_ctl.STATUS_GAIN_BUSY)
-        read_gains(apb, reset_regs)
-        for name, value in sorted(case.get("registers", {}).items()):
-            apb.write(name, int(value))
-        apb.idle(GAIN_CYCLES)
-        apb.read("STATUS", 0, fx_ctl.STATUS_GAIN_BUSY)
-        read_gains(apb, regs)
+        first = mark["after"]
+        if mark.get("soft_after"):
+            # the soft reset clears no register, so the reads after it find the rst_n values
+            apb.at_line(first)
+            apb.write("CTRL", 1)
+            apb.read("CTRL", 1, 1)
+            first = mark["soft_end"]
+        reset_commands(apb, first, regs, case, staged, pushes, samples_before)
+
+
+def reset_commands(apb, first, regs, case, staged, pushes, samples_before):
+    """An access in line first after rst_n, then every register back at reset."""
+    apb.at_line(first)
+    staged_words = [0] * fx_ctl.DESC_WORDS
+    if staged:
+        # the staged descriptor is pushed first, so its job meets the first gain calculation
+        if len(staged) > 1 or case.get("registers"):
+            raise ValueError("a push after rst_n takes one burst and the reset registers")
+        push(apb, staged[0])
+        pushes.append((int(samples_before[first]) + 2 * PUSH_LATENCY,
+                       descriptor(staged[0])))
+        staged_words = fx_ctl.descriptor_words(descriptor(staged[0]))
+    apb.read("ID", ID_VALUE | case["_build"])
+    apb.idle(GAIN_DONE)
+    apb.read("STATUS", 0, fx_ctl.STATUS_GAIN_BUSY)
+    reset_regs = fx_ctl.registers()
+    for name in ("CTRL", "EVENTS", "IRQ_ENABLE", "SYNC_LO", "SYNC_HI",
+                 "CNT_BURSTS", "CNT_LATE", "CNT_NO_UW", "CNT_CW_FAIL", "CNT_OVF"):
+        apb.read(name, 0)
+    apb.read("DESC0", staged_words[0])
+    apb.read("DESC5", staged_words[5])
+    for name in sorted(fx_ctl.RESET):
+        apb.read(name, reset_regs[name])
+    # the level counts the staged burst while it waits for a start after this read
+    level = 0
+    if staged:
+        wait = staged[0]["start"] - int(samples_before[first])
+        if STAGED_STARTED < wait <= STAGED_WAITING:
+            raise ValueError("a burst pushed after rst_n starts close to the STATUS read")
+        level = int(wait > STAGED_WAITING)
+    apb.read("STATUS", status_level(level),
+             fx_ctl.STATUS_QUEUE_EMPTY | fx_ctl.STATUS_QUEUE_FULL | fx_ctl.STATUS_LEVEL)
+    apb.idle(GAIN_CYCLES)
+    apb.read("STATUS", 0, fx_ctl.STATUS_GAIN_BUSY)
+    read_gains(apb, reset_regs)
+    for name, value in sorted(case.get("registers", {}).items()):
+        apb.write(name, int(value))
+    apb.idle(GAIN_CYCLES)
+    apb.read("STATUS", 0, fx_ctl.STATUS_GAIN_BUSY)
+    read_gains(apb, regs)
 
 
 def count_reads(apb, line, counts):
