@@ -206,7 +206,26 @@ An ``rst_n`` event with ``cycles`` holds ``rst_n`` low for that many lines
 without a sample inside them, which gives pulses down to one cycle. A
 ``soft_reset`` event with ``again`` writes ``CTRL.SOFT_RESET`` a second time
 that many lines after the first (at most 63), which starts the 64 cycles
-again. A ``soft_reset`` event with ``after_status`` n and ``span`` s is followed
+again. When ``again`` is a list, the master writes once more at each line of
+the list, counted from the first write, and each write must fall within 63
+lines of the one before. Samples are then driven for 56 lines after the last
+write, so that they are dropped throughout the longer reset.
+
+A ``soft_reset`` event with ``rst_n_at`` k holds ``rst_n`` low for
+``rst_n_cycles`` lines (one by default) from k lines after the setup line of
+the ``CTRL`` write. With k = 2 both resets start in the same cycle, and k = 66
+places ``rst_n`` in the first cycle after the soft reset. k runs from 2 to 70.
+An ``rst_n`` pulse with ``soft_after`` is followed by a write of
+``CTRL.SOFT_RESET`` with its setup in the first cycle after the pulse. Neither
+pair has a sample in it, and the command file then reads the registers as after
+any ``rst_n``, from the first cycle after the later of the two resets. A
+``soft_reset`` or ``rst_n`` event with ``sync_at`` k pulses ``sync`` k lines
+after the event's line, inside its reset. The counter runs during the soft
+reset, so the sample after the pulse takes ``SYNC_VALUE``, while ``rst_n``
+clears the pulse with the counter. The START of every later burst and every
+``count`` read follow the model's counter.
+
+A ``soft_reset`` event with ``after_status`` n and ``span`` s is followed
 by s lines without a sample, and the master writes ``CTRL.SOFT_RESET`` so that
 its access cycle falls n cycles after the first cycle in which status word 0 of
 the next record is offered on ``m_axis`` (op 9), somewhere in those lines.
@@ -287,7 +306,9 @@ is accepted within those two words, because it may already have begun.
 At level 1 the first cycle of ``rst_n`` is left out of the ``m_axis_tvalid``
 rule, as in the check of ``hhb_tb``. Level 2 checks that cycle too
 (``reset_axis_first_cycle``), and found ``m_axis_tvalid`` high in it until the
-output unit gated it with ``rst_n``.
+output unit gated it with ``rst_n``. The cases ``reset_ports_rst_n_20``,
+``reset_close_pairs_20``, ``reset_soft_long_20``, ``reset_sync_20`` and
+``reset_back_to_back_edges_20`` run at level 2 as well.
 
 With the plusarg ``trace`` at 1, ``hhb_tb`` prints every marker on the matched,
 symbol, LLR, codeword and decoded streams and the first word and the TLAST of
@@ -755,6 +776,21 @@ back, and the other top-level cases leave one idle cycle between transfers
    * - ``reset_back_to_back_20``
      - hub, soft
      - back-to-back one-codeword bursts at the 8-symbol guard, ``m_axis`` held for 1,000 cycles so that the third burst waits at the output with a beat offered while the fourth is tracked, a soft reset in that hold (in the hub build the third is closed with ``ABORT`` behind its two held words and the fourth is dropped), three bursts pushed in the first cycle after it, a one-cycle ``rst_n`` pulse while the last of them is tracked, then four bursts that must match the model
+   * - ``reset_ports_rst_n_20``
+     - hub, soft
+     - the seven phases of ``reset_rst_n_20`` at other points, with ``rst_n`` held for 40 cycles in the output, replay and decoding phases and a one-cycle pulse in the other four, 60 % ready on ``m_axis`` throughout, and ``m_axis_tvalid`` checked in the first cycle of ``rst_n`` (``reset_rules`` 2)
+   * - ``reset_close_pairs_20``
+     - hub, soft
+     - the seven phases with two resets close together: ``rst_n`` in the first cycle of a soft reset (output), three cycles of ``rst_n`` 38 cycles into one (pass 1), two cycles from its second cycle (decoding), ``rst_n`` in the last cycle of a soft reset (tracking after the SOB has reached ``hhb_out``) and in the first cycle after one (tracking), and a soft reset written in the first cycle after a one-cycle and a three-cycle ``rst_n`` (replay, deinterleaving). Every register reads its ``rst_n`` value after each pair, 70 % ready, ``reset_rules`` 2. Verilator in ``make test``, Icarus as well in ``make regress``
+   * - ``reset_soft_long_20``
+     - hub, soft
+     - the seven phases with soft resets of two to five writes of ``CTRL.SOFT_RESET``, 60 to 63 lines apart, so the resets last 127 to 308 cycles with samples dropped throughout, 60 % ready, ``reset_rules`` 2
+   * - ``reset_sync_20``
+     - hub, soft
+     - ``sync`` 38 cycles into a 124-cycle soft reset among dropped samples and in the last cycle of another soft reset, each followed by a ``COUNT_LO`` and ``COUNT_HI`` read and by a burst whose START is on the new count, then ``sync`` inside a 40-cycle ``rst_n``, which clears the counter, with bursts started on the count from zero. One-codeword QPSK rate 1/2 bursts at Z = 32 and 20 Msym/s, 70 % ready, ``reset_rules`` 2. Verilator in ``make test``, Icarus as well in ``make regress``
+   * - ``reset_back_to_back_edges_20``
+     - hub, soft
+     - pairs of back-to-back one-codeword bursts at the 8-symbol guard, with one reset each from the end of the first burst's last symbol to 8 samples into the second, while the first is tracked and before or after the second's job is offered: a soft reset, a one-cycle ``rst_n``, a soft reset with ``rst_n`` in its first cycle, a 40-cycle ``rst_n``, a one-cycle ``rst_n`` followed by a soft reset, and a 124-cycle soft reset. Each is followed by a burst that must match the model, 70 % ready, ``reset_rules`` 2
    * - ``out_soft_reset_record``
      - hub, soft
      - three bursts of 150 samples without a signal, each of which sends its status only, with ``m_axis`` held from before status word 0 is offered. ``CTRL.SOFT_RESET`` is written 1, 1,500 and 3,000 cycles after word 0 is first offered, and ``m_axis_tready`` rises at the clock edge 64 cycles after the end of the access cycle of the write, so word 0 is accepted in the first cycle after the soft reset. Each record leaves whole and unchanged. A burst pushed in the first cycle after each soft reset follows, the last one a QPSK rate 1/2 burst at Z = 32 and 20 Msym/s that must match the model and decode. Reset rules at level 1
@@ -997,6 +1033,10 @@ test`` that cover the same feature.
      - ``saturated``
    * - ``reset_*_2_5``, ``reset_*_0_3125``, ``reset_*_20_seed*``
      - ``reset_soft_20``, ``reset_rst_n_20``, ``reset_pulse_20``
+   * - ``reset_soft_long_20``
+     - ``reset_soft_20``, ``reset_close_pairs_20``
+   * - ``reset_back_to_back_edges_20``
+     - ``reset_back_to_back_20``, ``reset_burst_start_20``, ``reset_close_pairs_20``
    * - ``ver_levels``, ``apsk_levels_evm``
      - ``apsk_levels``
    * - ``ver_offsets``
