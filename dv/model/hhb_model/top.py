@@ -475,7 +475,7 @@ RESET_DROPPED = 28
 STAGED_STARTED = 200
 STAGED_WAITING = 1000
 # the last line after a soft reset write in which an rst_n pulse may start
-RST_N_AT_LAST = SOFT_RESET_DELAY + 64 + GUARD
+RST_N_AT_LAST = SOFT_RESET_DELAY + fx_ctl.SOFT_RESET_CYCLES + GUARD
 
 
 class GainSchedule:
