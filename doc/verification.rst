@@ -288,6 +288,9 @@ edge of the run, because Icarus starts every register at X.
    * - ``m_axis_tvalid``
      - ``rst_n`` low from its second cycle and the cycle after it, and with ``reset_rules`` at 2 also the first cycle
      - `Interface`, section Resets
+   * - ``irq``
+     - ``rst_n`` low from its second cycle and the cycle after it
+     - `Control`, section Events, interrupt and counters
 
 With ``reset_rules`` at 3, every unit in the table is held to the rule of
 ``hhb_dil`` as well, its listed ports being low in the cycle after each reset
@@ -307,8 +310,8 @@ At level 1 the first cycle of ``rst_n`` is left out of the ``m_axis_tvalid``
 rule, as in the check of ``hhb_tb``. Level 2 checks that cycle too
 (``reset_axis_first_cycle``), and found ``m_axis_tvalid`` high in it until the
 output unit gated it with ``rst_n``. The cases ``reset_ports_rst_n_20``,
-``reset_close_pairs_20``, ``reset_soft_long_20``, ``reset_sync_20`` and
-``reset_back_to_back_edges_20`` run at level 2 as well.
+``reset_close_pairs_20``, ``reset_soft_long_20``, ``reset_sync_20``,
+``reset_irq_20`` and ``reset_back_to_back_edges_20`` run at level 2 as well.
 
 With the plusarg ``trace`` at 1, ``hhb_tb`` prints every marker on the matched,
 symbol, LLR, codeword and decoded streams and the first word and the TLAST of
@@ -788,6 +791,9 @@ back, and the other top-level cases leave one idle cycle between transfers
    * - ``reset_sync_20``
      - hub, soft
      - ``sync`` 38 cycles into a 124-cycle soft reset among dropped samples and in the last cycle of another soft reset, each followed by a ``COUNT_LO`` and ``COUNT_HI`` read and by a burst whose START is on the new count, then ``sync`` inside a 40-cycle ``rst_n``, which clears the counter, with bursts started on the count from zero. One-codeword QPSK rate 1/2 bursts at Z = 32 and 20 Msym/s, 70 % ready, ``reset_rules`` 2. Verilator in ``make test``, Icarus as well in ``make regress``
+   * - ``reset_irq_20``
+     - hub, soft
+     - ``irq`` high from ``APB_ERR`` with its enable set across a 124-cycle soft reset, which keeps both, and across a one-cycle ``rst_n``, a 40-cycle ``rst_n`` and a one-cycle ``rst_n`` followed by a soft reset, each of which must clear it (``irq_low`` 0). The enable is written again and ``APB_ERR`` set by an unmapped read after each ``rst_n``. The bursts are those of ``reset_sync_20`` in format, 70 % ready, ``reset_rules`` 2
    * - ``reset_back_to_back_edges_20``
      - hub, soft
      - pairs of back-to-back one-codeword bursts at the 8-symbol guard, with one reset each from the end of the first burst's last symbol to 8 samples into the second, while the first is tracked and before or after the second's job is offered: a soft reset, a one-cycle ``rst_n``, a soft reset with ``rst_n`` in its first cycle, a 40-cycle ``rst_n``, a one-cycle ``rst_n`` followed by a soft reset, and a 124-cycle soft reset. Each is followed by a burst that must match the model, 70 % ready, ``reset_rules`` 2

@@ -525,6 +525,7 @@ module hhb_tb;
       .apb_paddr     (s_apb_paddr),
       .apb_pwdata    (s_apb_pwdata),
       .apb_pready    (s_apb_pready),
+      .irq           (irq),
       .axis_tvalid   (m_axis_tvalid),
       .axis_tready   (m_axis_tready),
       .axis_tlast    (m_axis_tlast),

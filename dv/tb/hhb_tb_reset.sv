@@ -15,6 +15,7 @@ module hhb_tb_reset #(
     input  wire    [11:0] apb_paddr,
     input  wire    [31:0] apb_pwdata,
     input  wire           apb_pready,
+    input  wire           irq,
     input  wire           axis_tvalid,
     input  wire           axis_tready,
     input  wire           axis_tlast,
@@ -167,6 +168,12 @@ module hhb_tb_reset #(
       end
       if (rst_n === 1'b1 && rst_n_last === 1'b0 && axis_tvalid !== 1'b0) begin
         fail("m_axis_tvalid in the cycle after rst_n");
+      end
+
+      // irq is a register, so it may hold its old value in the first cycle of rst_n
+      if (rst_n === 1'b0 && rst_n_last === 1'b0 && irq !== 1'b0) fail("irq while rst_n is low");
+      if (rst_n === 1'b1 && rst_n_last === 1'b0 && irq !== 1'b0) begin
+        fail("irq in the cycle after rst_n");
       end
 
       // internal ports of each unit, those of hhb_ctl being registers that rst_n clears
