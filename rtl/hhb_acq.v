@@ -53,8 +53,12 @@ module hhb_acq (
   localparam [1:0] OUT_SOB = 2'd1;
   localparam [1:0] OUT_BODY = 2'd2;
 
-  // reset split, valids gated by the reset inputs alone
+  // The valid outputs come straight from flops that clear at the end of the
+  // first reset cycle, because a reset input arrives too late for a gate ahead
+  // of an output. The receivers ignore a valid in that cycle.
+  /* verilator lint_off UNUSEDSIGNAL */
   wire rst_in;
+  /* verilator lint_on UNUSEDSIGNAL */
   wire rst;
   wire valid_rst;
   wire port_open;
@@ -355,7 +359,7 @@ module hhb_acq (
       .busy       (peak_busy)
   );
 
-  assign m_uw_valid = peak_uw_valid && !rst_in;
+  assign m_uw_valid = peak_uw_valid;
   assign m_uw_found = peak_found;
   assign m_uw_pos   = peak_position;
   assign m_uw_frac  = peak_fraction;
@@ -437,11 +441,11 @@ module hhb_acq (
 
   wire             job_offer = (out_state_reg == OUT_JOB) && jobq_m_valid;
 
-  assign m_job_valid = job_offer && !rst_in;
+  assign m_job_valid = job_offer;
   assign m_job_data = jobq_m_data;
   assign jobq_m_ready = (out_state_reg == OUT_JOB) && m_job_ready && port_open;
 
-  assign m_sym_tvalid = !rst_in && ((out_state_reg == OUT_SOB) || (out_body && fifo_m_valid));
+  assign m_sym_tvalid = (out_state_reg == OUT_SOB) || (out_body && fifo_m_valid);
   assign m_sym_tkind = (out_state_reg == OUT_SOB) ? `HHB_KIND_SOB :
       (head_is_eob ? `HHB_KIND_EOB : `HHB_KIND_DATA);
   assign m_sym_tdata = (out_state_reg == OUT_SOB || head_is_eob) ? marker_data :

@@ -45,10 +45,13 @@ module hhb_acq_chk #(
   logic rst;
   assign rst = !rst_n || soft_rst || unit_rst;
 
-  // no valid and no ready while either reset is asserted, nor in the cycle after
+  // readies low while either reset is asserted and in the cycle after, valids
+  // from the second reset cycle to the cycle after
   a_quiet_in_reset :
+  assert property (@(posedge clk) rst |-> !s_mf_tready && !s_job_ready);
+  a_valid_in_reset :
   assert property (@(posedge clk)
-      rst |-> !s_mf_tready && !s_job_ready && !m_job_valid && !m_uw_valid && !m_sym_tvalid);
+      !rst_n || soft_rst |=> !m_job_valid && !m_uw_valid && !m_sym_tvalid);
   a_idle_after_reset :
   assert property (@(posedge clk) unit_rst |-> !busy);
 
