@@ -55,7 +55,7 @@ module hhb_acq (
 
   // The valid outputs come straight from flops that clear at the end of the
   // first reset cycle, because a reset input arrives too late for a gate ahead
-  // of an output. The receivers ignore a valid in that cycle.
+  // of an output. hhb_tim and hhb_trk hold their readies low in that cycle.
   /* verilator lint_off UNUSEDSIGNAL */
   wire rst_in;
   /* verilator lint_on UNUSEDSIGNAL */

@@ -57,7 +57,9 @@ module hhb_ldpc (
   localparam [1:0] RS_CWE = 2'd2;
   localparam [1:0] RS_JOB = 2'd3;
 
-  // reset split, valids gated by the reset inputs alone
+  // The valid outputs come straight from flops that clear at the end of the
+  // first reset cycle, because a reset input arrives too late for a gate ahead
+  // of an output. hhb_out drops whatever it takes in that cycle.
   wire rst_in;
   wire rst;
   wire valid_rst;
@@ -470,7 +472,7 @@ module hhb_ldpc (
   assign hd_col = ret_col_reg;
   wire ret_cwe = (ret_state_reg == RS_CWE) && out_room;
   wire job_offer = (ret_state_reg == RS_JOB) && out_empty;
-  assign job_held_pop = m_job_valid && m_job_ready;
+  assign job_held_pop = job_offer && m_job_ready && !rst_in;
 
   assign ret_free = ret_cwe;
 
@@ -583,7 +585,7 @@ module hhb_ldpc (
       .level  (out_level)
   );
 
-  assign m_dec_tvalid = out_valid && !rst_in;
+  assign m_dec_tvalid = out_valid;
   assign m_dec_tdata  = out_data[DEC_W-1:0];
   assign m_dec_tkind  = out_data[OUT_W-1:DEC_W];
 
@@ -596,7 +598,7 @@ module hhb_ldpc (
     job_result[`HHB_DEC_JOB_ITER_TOTAL] = iter_total_reg;
   end
 
-  assign m_job_valid = job_offer && !rst_in;
+  assign m_job_valid = job_offer;
   assign m_job_data = job_result;
 
   assign busy = (job_in_level != 2'd0) || job_held_busy ||

@@ -97,10 +97,12 @@ module hhb_ldpc_chk #(
       s_job_data
   ));
 
-  // no transfer while either reset is asserted, nor in the cycle after
+  // readies low while either reset is asserted and in the cycle after, valids
+  // from the second reset cycle to the cycle after
   a_reset_closed :
-  assert property (@(posedge clk)
-      rst |-> !s_cw_tready && !s_job_ready && !m_dec_tvalid && !m_job_valid);
+  assert property (@(posedge clk) rst |-> !s_cw_tready && !s_job_ready);
+  a_valid_in_reset :
+  assert property (@(posedge clk) !rst_n || soft_rst |=> !m_dec_tvalid && !m_job_valid);
 
   // whole codewords on the input
   a_whole_codewords :

@@ -29,6 +29,7 @@ module hhb_ldpc_tb;
   wire                   rst_n;
   wire                   soft_rst;
   wire                   in_reset;
+  reg                    reset_last;
   integer                cycle;
   integer                timeout;
   integer                drain;
@@ -360,13 +361,14 @@ module hhb_ldpc_tb;
     end
   end
 
-  // no port open while either reset is active
+  // no ready while either reset is active, and no valid from its second cycle
   always @(posedge clk) begin
     if (in_reset === 1'b1 &&
         (s_cw_tready === 1'b1 || s_job_ready === 1'b1 ||
-         m_dec_tvalid === 1'b1 || m_job_valid === 1'b1)) begin
+         (reset_last === 1'b1 && (m_dec_tvalid === 1'b1 || m_job_valid === 1'b1)))) begin
       reset_transfers = reset_transfers + 1;
     end
+    reset_last <= in_reset;
   end
 
   // random backpressure on both outputs, each held low for a set time first
