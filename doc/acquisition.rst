@@ -525,21 +525,28 @@ Resets
 ``rst_n`` and ``soft_rst`` have the same effect. They clear every control
 register, the FIFO, the job queue and the pending answer, and a burst in
 progress is dropped. While either is asserted, and in the cycle after,
-``s_mf_tready``, ``s_job_ready``, ``m_job_valid``, ``m_uw_valid`` and
-``m_sym_tvalid`` are low. ``busy`` is low from the second cycle of a reset to
-the first cycle after it. Datapath registers, including the correlator taps,
-are not reset. Every value that leaves the unit or steers its control is either
-reset or written from the burst before it is read, as `Pass 1, correlator`_
+``s_mf_tready`` and ``s_job_ready`` are low. ``m_job_valid``, ``m_uw_valid``
+and ``m_sym_tvalid`` are low from the second cycle of a reset to the cycle
+after it. They can still be high in the first cycle of a reset, but no
+transfer takes place in that cycle, because ``hhb_tim`` holds ``s_uw_ready``
+low and ``hhb_trk`` holds ``s_job_ready`` and ``s_sym_tready`` low while either
+reset is asserted (`Timing recovery` and `Tracking and demapping`, each in its
+section Resets). ``busy`` is low from the second cycle of a reset to the first
+cycle after it. Datapath registers, including the correlator taps, are not
+reset. Every value that leaves the unit or steers its control is either reset
+or written from the burst before it is read, as `Pass 1, correlator`_
 describes for the taps.
 
 Most registers are reset from a flop of the two reset inputs, so they leave
 reset one cycle after the inputs are released, and the readies stay low in
-that cycle. The output state, the symbol FIFO, the job queue and the peak
-search, which hold the valid outputs, are reset from the first cycle of a
-reset, and ``m_job_valid``, ``m_uw_valid`` and ``m_sym_tvalid`` are gated by
-the reset inputs alone. A reset input arrives at 30 % of the clock period and
-the valid outputs are due at 35 % (`Synthesis`, section Port budgets), which
-leaves no time for the buffer tree of the unit's reset.
+that cycle. The readies are gated by the reset inputs. The output state, the
+symbol FIFO, the job queue and the peak search, which hold the valid outputs,
+are reset from the first cycle of a reset, and ``m_job_valid``, ``m_uw_valid``
+and ``m_sym_tvalid`` are driven by them with no gate from the reset inputs.
+``busy`` is gated by the registered reset only. A reset input arrives at 30 %
+of the clock period and the valid outputs are due at 35 % (`Synthesis`,
+section Port budgets), which leaves no time for a gate between the two pins,
+nor for the buffer tree of the unit's reset.
 
 Accuracy
 --------

@@ -697,20 +697,26 @@ Resets
 ``rst_n`` and ``soft_rst`` have the same effect. Every slot becomes free, and
 the job queues, the retirement queue, the beat and push registers and the
 output queue are emptied. While either is asserted, and in the cycle after,
-``s_cw_tready``, ``s_job_ready``, ``m_dec_tvalid`` and ``m_job_valid`` are
-low, so no transfer takes place at any port. The bound checker asserts this.
-The contents of the memories are not cleared, because a slot is always loaded
-in full before it is read, the first iteration replaces the check messages it
-reads by zero, and a job is read only after all its words are written.
+``s_cw_tready`` and ``s_job_ready`` are low. ``m_dec_tvalid`` and
+``m_job_valid`` are low from the second cycle of a reset to the cycle after
+it. They can still be high in the first cycle of a reset, but no transfer
+takes place in that cycle, because ``hhb_out`` drops every beat and job it
+takes during a reset (`Output`, section Resets). The bound checker asserts
+these rules. The contents of the memories are not cleared, because a slot is
+always loaded in full before it is read, the first iteration replaces the
+check messages it reads by zero, and a job is read only after all its words
+are written.
 
 Most registers, the lane groups included, are reset from a flop of the two
 reset inputs, so they leave reset one cycle after the inputs are released,
-and ``s_cw_tready`` and ``s_job_ready`` stay low in that cycle. The retirement
-state, the beat and push registers and the output queue are reset from the
-first cycle of a reset, and ``m_dec_tvalid`` and ``m_job_valid`` are gated by
-the reset inputs alone. A reset input arrives at 30 % of the clock period and
-the valid outputs are due at 35 % (`Synthesis`, section Port budgets), which
-leaves no time for the buffer tree of the decoder's reset.
+and ``s_cw_tready`` and ``s_job_ready`` stay low in that cycle. The readies
+are gated by the reset inputs. The retirement state, the beat and push
+registers and the output queue are reset from the first cycle of a reset, and
+``m_dec_tvalid`` and ``m_job_valid`` are driven by them with no gate from the
+reset inputs. A reset input arrives at 30 % of the clock period and the valid
+outputs are due at 35 % (`Synthesis`, section Port budgets), which leaves no
+time for a gate between the two pins, nor for the buffer tree of the
+decoder's reset.
 
 Datapath registers are not reset. The lane registers of the groups, the
 rotators, the load register, the contents of the beat and push registers and

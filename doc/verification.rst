@@ -248,9 +248,12 @@ edge of the run, because Icarus starts every register at X.
    * - ``s_job_ready``, ``s_uw_ready``, ``m_mf_tvalid``, ``m_res_valid`` of ``hhb_tim``
      - reset
      - `Timing recovery`, section Resets
-   * - every valid and ready of ``hhb_acq``
+   * - ``s_mf_tready``, ``s_job_ready`` of ``hhb_acq``
      - reset
-     - `Acquisition`, section Reset
+     - `Acquisition`, section Resets
+   * - ``m_job_valid``, ``m_uw_valid``, ``m_sym_tvalid`` of ``hhb_acq``
+     - the second cycle of a reset to its last cycle
+     - `Acquisition`, section Resets
    * - ``s_sym_tready``, ``s_job_ready``, ``m_llr_tvalid``, ``m_job_valid``, ``m_res_valid`` of ``hhb_trk``
      - reset
      - `Tracking and demapping`, section Resets
@@ -260,8 +263,11 @@ edge of the run, because Icarus starts every register at X.
    * - ``m_cw_tvalid``, ``m_job_valid`` of ``hhb_dil``
      - the second cycle of a reset to the first cycle after it
      - `Deinterleaver`, section Resets
-   * - ``s_cw_tready``, ``s_job_ready``, ``m_dec_tvalid``, ``m_job_valid`` of ``hhb_ldpc`` (hub)
+   * - ``s_cw_tready``, ``s_job_ready`` of ``hhb_ldpc`` (hub)
      - reset
+     - `Decoder`, section Resets
+   * - ``m_dec_tvalid``, ``m_job_valid`` of ``hhb_ldpc`` (hub)
+     - the second cycle of a reset to its last cycle
      - `Decoder`, section Resets
    * - PREADY
      - ``rst_n`` low
