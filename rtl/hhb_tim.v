@@ -56,8 +56,12 @@ module hhb_tim (
   localparam integer OUT_DEPTH = 64;
   localparam integer OUT_LEVEL_W = 7;
 
-  // reset split, valids gated by the reset inputs alone
+  // The valid outputs come from flops that valid_rst clears, with no gate from the
+  // reset inputs, because those arrive too late for a gate ahead of an output. A
+  // valid can therefore be high in the first reset cycle, which both receivers ignore.
+  // verilator lint_off UNUSEDSIGNAL
   wire rst_in;
+  // verilator lint_on UNUSEDSIGNAL
   wire rst;
   wire valid_rst;
   wire port_open;
@@ -205,7 +209,7 @@ module hhb_tim (
   );
 
   assign s_uw_ready  = seq_uw_ready && port_open;
-  assign m_job_valid = seq_job_valid && !rst_in;
+  assign m_job_valid = seq_job_valid;
 
   // The token's valid and side are decided late in the issue cycle, so they
   // are registered here and enter the filter one cycle after the window and mu,
@@ -343,7 +347,7 @@ module hhb_tim (
   wire head_hold = head_end && res_valid_reg;
   wire end_take = m_mf_tvalid && m_mf_tready && head_end;
 
-  assign m_mf_tvalid = out_valid && !head_drop && !head_hold && !rst_in;
+  assign m_mf_tvalid = out_valid && !head_drop && !head_hold;
   assign m_mf_tdata  = head_end ? {16'd0, out_data[15:0]} : out_data[31:0];
   assign m_mf_tkind  = head_kind;
   assign out_ready   = (m_mf_tvalid && m_mf_tready) || (out_valid && head_drop);
@@ -376,7 +380,7 @@ module hhb_tim (
     end
   end
 
-  assign m_res_valid = res_valid_reg && !rst_in;
+  assign m_res_valid = res_valid_reg;
   assign m_res_data = res_data_reg;
 
   // the state is stale until the registered reset has cleared it

@@ -77,9 +77,12 @@ module hhb_tim_chk (
       {s_uw_found, s_uw_pos, s_uw_frac}
   ));
 
-  // nothing is offered or accepted while either reset is asserted, nor in the cycle after
+  // readies low while either reset is asserted and in the cycle after, valids from the second
+  // reset cycle to the cycle after
   reset_quiet :
-  assert property (@(posedge clk) disable iff (1'b0) rst |-> !m_mf_tvalid && !m_job_valid && !s_job_ready && !s_uw_ready && !m_res_valid);
+  assert property (@(posedge clk) disable iff (1'b0) rst |-> !s_job_ready && !s_uw_ready);
+  reset_valid :
+  assert property (@(posedge clk) disable iff (1'b0) !rst_n || soft_rst |=> !m_mf_tvalid && !m_job_valid && !m_res_valid);
   reset_idle :
   assert property (@(posedge clk) disable iff (1'b0) unit_rst |-> !busy);
 
