@@ -700,17 +700,24 @@ Resets
 ``rst_n`` and ``soft_rst`` have the same effect. The unit drops every job,
 marker and queued beat, clears all loop state, frees the whole buffer and
 empties the record register. While either is asserted, and in the cycle after,
-``s_job_ready``, ``s_uw_ready``, ``m_job_valid``, ``m_mf_tvalid`` and
-``m_res_valid`` are low, input beats are ignored without ``ovf_sample``, and
-``busy`` is low in the cycle after.
+``s_job_ready`` and ``s_uw_ready`` are low and input beats are ignored without
+``ovf_sample``. ``m_job_valid``, ``m_mf_tvalid`` and ``m_res_valid`` are low
+from the second cycle of a reset to the cycle after it, and ``busy`` is low in
+the cycle after. The valids can still be high in the first cycle of a reset,
+but no transfer takes place in that cycle, because ``hhb_acq`` holds
+``s_mf_tready`` and ``s_job_ready`` low while either reset is asserted
+(`Acquisition`, section Resets) and ``hhb_out`` drops every result record it
+takes during a reset (`Output`, section Resets).
 
 Most registers are reset from a flop of the two reset inputs, so they leave
 reset one cycle after the inputs are released, and the readies stay low in
-that cycle. The read engine's state, the output FIFO and the record register
-hold the sources of the valid outputs and are reset from the first cycle of a
-reset, and ``m_job_valid``, ``m_mf_tvalid`` and ``m_res_valid`` are gated by the
-reset inputs alone. A reset input arrives at 30 % of the clock period and the
-valid outputs are due at 35 % (`Synthesis`, section Port budgets), which leaves
-no time for the buffer tree of the unit's reset.
+that cycle. The readies are gated by the reset inputs. The read engine's state,
+the output FIFO and the record register hold the sources of the valid outputs
+and are reset from the first cycle of a reset, and ``m_job_valid``,
+``m_mf_tvalid`` and ``m_res_valid`` are driven by them with no gate from the
+reset inputs. A reset input arrives at 30 % of the clock period and the valid
+outputs are due at 35 % (`Synthesis`, section Port budgets), which leaves no
+time for a gate between the two pins, nor for the buffer tree of the unit's
+reset.
 ``hhb_tim_filter`` takes the registered reset, which reaches none of its
 outputs.
