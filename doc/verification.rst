@@ -264,8 +264,11 @@ edge of the run, because Icarus starts every register at X.
    * - ``s_job_ready`` of ``hhb_rsmp``
      - the second cycle of a reset to the first cycle after it
      - `Front end`, section Resets
-   * - ``s_job_ready``, ``s_uw_ready``, ``m_mf_tvalid``, ``m_res_valid`` of ``hhb_tim``
+   * - ``s_job_ready``, ``s_uw_ready`` of ``hhb_tim``
      - reset
+     - `Timing recovery`, section Resets
+   * - ``m_mf_tvalid``, ``m_res_valid`` of ``hhb_tim``
+     - the second cycle of a reset to its last cycle
      - `Timing recovery`, section Resets
    * - ``s_mf_tready``, ``s_job_ready`` of ``hhb_acq``
      - reset
