@@ -46,8 +46,12 @@ module hhb_trk (
   localparam integer INFO_PILOT = 1;
   localparam integer INFO_KIND_LSB = 2;
 
-  // reset split, valids gated by the reset inputs alone
+  // The valid outputs come straight from flops that clear at the end of the
+  // first reset cycle, because a reset input arrives too late for a gate ahead
+  // of an output. Every receiver ignores a valid in that cycle.
+  /* verilator lint_off UNUSEDSIGNAL */
   wire rst_in;
+  /* verilator lint_on UNUSEDSIGNAL */
   wire rst;
   wire valid_rst;
   wire port_open;
@@ -398,13 +402,13 @@ module hhb_trk (
   // the SOB. Passing it with the EOB would deadlock against that. The EOB waits
   // for the previous result to be taken, so its own result has a free register.
   // The valid is registered from the next state of all three registers, so
-  // only the reset inputs gate it.
+  // the port is driven from a flop.
   wire [KIND_W-1:0] beat_kind_next = beat_load ? beat_fill[OUT_W-1:LLR_BEAT_W] : head_kind;
   wire llr_valid_next = beat_valid_next &&
       !((beat_kind_next == `HHB_KIND_SOB) && job_valid_next) &&
       !((beat_kind_next == `HHB_KIND_EOB) && res_valid_next);
 
-  assign m_llr_tvalid = llr_valid_reg && !rst_in;
+  assign m_llr_tvalid = llr_valid_reg;
   assign m_llr_tdata = beat_reg[LLR_BEAT_W-1:0];
   assign m_llr_tkind = head_kind;
   assign out_pop = m_llr_tvalid && m_llr_tready;
@@ -441,10 +445,10 @@ module hhb_trk (
     end
   end
 
-  assign m_job_valid = m_job_valid_reg && !rst_in;
+  assign m_job_valid = m_job_valid_reg;
   assign m_job_data = started_job;
   assign eob_pending = eob_pending_reg || eob_admit;
-  assign m_res_valid = res_valid_reg && !rst_in;
+  assign m_res_valid = res_valid_reg;
   assign m_res_data = res_data_reg;
 
   // the state is stale until the registered reset has cleared it

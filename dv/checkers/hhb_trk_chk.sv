@@ -194,10 +194,12 @@ module hhb_trk_chk (
   ))
   else $error("m_res record changed before it was taken");
 
-  // no transfer while either reset is asserted, nor in the cycle after
-  assert property (@(posedge clk)
-    rst |-> !s_sym_tready && !s_job_ready && !m_llr_tvalid && !m_job_valid && !m_res_valid)
-  else $error("handshake active during reset");
+  // readies low while either reset is asserted and in the cycle after, valids
+  // from the second reset cycle to the cycle after
+  assert property (@(posedge clk) rst |-> !s_sym_tready && !s_job_ready)
+  else $error("ready high during reset");
+  assert property (@(posedge clk) unit_rst |-> !m_llr_tvalid && !m_job_valid && !m_res_valid)
+  else $error("valid high from the second reset cycle");
 
   // output framing and contents
   assert property (@(posedge clk) disable iff (rst) llr_take && is_sob |-> !in_burst_reg)

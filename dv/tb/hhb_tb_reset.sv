@@ -136,12 +136,12 @@ module hhb_tb_reset #(
 
   // ports of every unit that must be low in reset, and in the cycle after it for hhb_dil and
   // hhb_rsmp, whose registers leave reset one cycle after the reset inputs. The valids of
-  // hhb_dil come from flops, so they are low from the second cycle of a reset.
+  // hhb_trk and hhb_dil come from flops, so they are low from the second cycle of a reset.
   always @(*) begin
     quiet_now = {
       ldpc_ready | ldpc_valid,
       dil_ready | (dil_valid & reset_last),
-      trk_ready | trk_valid,
+      trk_ready | (trk_valid & reset_last),
       acq_ready | acq_valid,
       tim_ready | tim_valid,
       rsmp_valid,
