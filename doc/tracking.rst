@@ -645,14 +645,22 @@ Resets
 ``rst_n`` and ``soft_rst`` have the same effect. The unit empties the job
 queue, the output queue, the outgoing job register, the result register and the
 datapath and returns to idle. While either is asserted, and in the cycle after,
-``s_sym_tready``, ``s_job_ready``, ``m_llr_tvalid``, ``m_job_valid`` and
-``m_res_valid`` are low, and ``busy`` is low from the second cycle of a reset.
+``s_sym_tready`` and ``s_job_ready`` are low. ``m_llr_tvalid``, ``m_job_valid``
+and ``m_res_valid`` are low from the second cycle of a reset to the cycle after
+it, and ``busy`` is low from the second cycle of a reset. The valids can still
+be high in the first cycle of a reset, but no transfer takes place in that
+cycle, because ``hhb_dil`` holds ``s_llr_tready`` and ``s_job_ready`` low while
+either reset is asserted (`Deinterleaver`, section Resets) and ``hhb_out``
+drops every result record it takes during a reset (`Output`, section Resets).
 
 Most registers are reset from a flop of the two reset inputs, so they leave
 reset one cycle after the inputs are released, and ``s_sym_tready`` and
-``s_job_ready`` stay low in that cycle. The registers behind the three valid
-outputs and the output register are reset from the first cycle of a reset, and
-``m_llr_tvalid``, ``m_job_valid`` and ``m_res_valid`` are gated by the reset
-inputs alone. A reset input arrives at 30 % of the clock period and the valid
-outputs are due at 35 % (`Synthesis`, section Port budgets), which leaves no
-time for the buffer tree that the reset of about 5,000 flops needs.
+``s_job_ready`` stay low in that cycle. The readies are gated by the reset
+inputs. The flops behind the three valid outputs and the valid of the output
+register are cleared at the end of the first reset cycle, and
+``m_llr_tvalid``, ``m_job_valid`` and ``m_res_valid`` are driven by them with no
+gate from the reset inputs. ``busy`` is driven from flops and the registered
+reset. A reset input arrives at 30 % of the clock period and the valid outputs
+are due at 35 % (`Synthesis`, section Port budgets), which leaves no time for a
+gate between the two pins, nor for the buffer tree that the reset of about
+5,000 flops needs.

@@ -251,8 +251,11 @@ edge of the run, because Icarus starts every register at X.
    * - every valid and ready of ``hhb_acq``
      - reset
      - `Acquisition`, section Reset
-   * - ``s_sym_tready``, ``s_job_ready``, ``m_llr_tvalid``, ``m_job_valid``, ``m_res_valid`` of ``hhb_trk``
+   * - ``s_sym_tready``, ``s_job_ready`` of ``hhb_trk``
      - reset
+     - `Tracking and demapping`, section Resets
+   * - ``m_llr_tvalid``, ``m_job_valid``, ``m_res_valid`` of ``hhb_trk``
+     - reset from its second cycle
      - `Tracking and demapping`, section Resets
    * - ``s_llr_tready``, ``s_job_ready`` of ``hhb_dil``
      - reset and the cycle after it
