@@ -194,11 +194,13 @@ module hhb_trk_chk (
   ))
   else $error("m_res record changed before it was taken");
 
-  // readies low while either reset is asserted and in the cycle after, valids
-  // from the second reset cycle to the cycle after
+  // Readies are low while either reset is asserted and in the cycle after, and
+  // valids from the second reset cycle to the cycle after. The valid rule
+  // follows the reset inputs rather than unit_rst, because with random initial
+  // values the registered reset can start high while the valid flops hold junk.
   assert property (@(posedge clk) rst |-> !s_sym_tready && !s_job_ready)
   else $error("ready high during reset");
-  assert property (@(posedge clk) unit_rst |-> !m_llr_tvalid && !m_job_valid && !m_res_valid)
+  assert property (@(posedge clk) !rst_n || soft_rst |=> !m_llr_tvalid && !m_job_valid && !m_res_valid)
   else $error("valid high from the second reset cycle");
 
   // output framing and contents
