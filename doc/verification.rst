@@ -276,8 +276,11 @@ edge of the run, because Icarus starts every register at X.
    * - ``m_job_valid``, ``m_uw_valid``, ``m_sym_tvalid`` of ``hhb_acq``
      - the second cycle of a reset to its last cycle
      - `Acquisition`, section Resets
-   * - ``s_sym_tready``, ``s_job_ready``, ``m_llr_tvalid``, ``m_job_valid``, ``m_res_valid`` of ``hhb_trk``
+   * - ``s_sym_tready``, ``s_job_ready`` of ``hhb_trk``
      - reset
+     - `Tracking and demapping`, section Resets
+   * - ``m_llr_tvalid``, ``m_job_valid``, ``m_res_valid`` of ``hhb_trk``
+     - the second cycle of a reset to its last cycle
      - `Tracking and demapping`, section Resets
    * - ``s_llr_tready``, ``s_job_ready`` of ``hhb_dil``
      - reset and the cycle after it

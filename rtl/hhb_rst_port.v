@@ -1,5 +1,6 @@
-// the valid outputs are due before the unit's reset tree settles, so they are
-// gated by rst_in alone and the rest of the unit is reset from a flop of it
+// the valid outputs are due before the unit's reset tree settles, so the unit
+// clears its valid flops with valid_rst from the first reset cycle, closes its
+// readies with port_open, and resets the rest from a flop of the reset inputs
 module hhb_rst_port (
     input  wire clk,
     input  wire rst_n,
