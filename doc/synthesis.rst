@@ -966,9 +966,9 @@ folder and one line per pair of buses to the log. It fails when the netlist
 cannot be read or when a pair that the search finds cannot be timed.
 
 The paths left in the eight units are listed below, one row per end port and
-budget, with the delay of the worst bit before placement. No ready input
-reaches an output of ``hhb_ctl`` or ``hhb_rsmp`` (`Control`, section Markers
-and job port).
+budget, with the delay of the worst bit before placement, from ``make ports
+SYNTH_TOP=<unit>``. ``hhb_rsmp`` has none, and no ready input reaches an output
+of ``hhb_ctl`` or ``hhb_rsmp`` (`Control`, section Markers and job port).
 
 .. list-table::
    :header-rows: 1
@@ -988,101 +988,46 @@ and job port).
      - ``s_apb_pslverr``
      - 5.000 ns
      - 2.346 ns
-   * - ``hhb_rsmp``
-     - ``rst_n``, ``soft_rst``
-     - ``m_job_valid``
-     - 0.625 ns
-     - 0.487 ns
-   * - ``hhb_rsmp``
-     - ``rst_n``, ``soft_rst``
-     - ``m_smp_tvalid``
-     - 0.625 ns
-     - 0.949 ns
-   * - ``hhb_tim``
-     - ``rst_n``, ``soft_rst``
-     - ``m_job_valid``
-     - 0.625 ns
-     - 0.401 ns
-   * - ``hhb_tim``
-     - ``rst_n``, ``soft_rst``
-     - ``m_mf_tvalid``
-     - 0.625 ns
-     - 0.670 ns
-   * - ``hhb_tim``
-     - ``rst_n``, ``soft_rst``
-     - ``m_res_valid``
-     - 0.625 ns
-     - 0.391 ns
    * - ``hhb_tim``
      - ``rst_n``, ``soft_rst``
      - ``s_job_ready``
      - 3.750 ns
-     - 0.735 ns
+     - 0.530 ns
    * - ``hhb_tim``
      - ``rst_n``, ``soft_rst``
      - ``s_uw_ready``
      - 3.750 ns
-     - 0.811 ns
-   * - ``hhb_acq``
-     - ``rst_n``, ``soft_rst``
-     - ``m_job_valid``
-     - 0.625 ns
-     - 0.404 ns
-   * - ``hhb_acq``
-     - ``rst_n``, ``soft_rst``
-     - ``m_sym_tvalid``
-     - 0.625 ns
-     - 0.420 ns
-   * - ``hhb_acq``
-     - ``rst_n``, ``soft_rst``
-     - ``m_uw_valid``
-     - 0.625 ns
-     - 0.404 ns
+     - 0.551 ns
    * - ``hhb_acq``
      - ``rst_n``, ``soft_rst``
      - ``s_job_ready``
      - 3.750 ns
-     - 0.719 ns
+     - 0.610 ns
    * - ``hhb_acq``
      - ``s_mf_tkind``
      - ``s_mf_tready``
      - 1.875 ns
-     - 1.103 ns
+     - 0.997 ns
    * - ``hhb_acq``
      - ``rst_n``, ``soft_rst``
      - ``s_mf_tready``
      - 3.750 ns
-     - 0.831 ns
-   * - ``hhb_trk``
-     - ``rst_n``, ``soft_rst``
-     - ``m_job_valid``
-     - 0.625 ns
-     - 0.384 ns
-   * - ``hhb_trk``
-     - ``rst_n``, ``soft_rst``
-     - ``m_llr_tvalid``
-     - 0.625 ns
-     - 0.404 ns
-   * - ``hhb_trk``
-     - ``rst_n``, ``soft_rst``
-     - ``m_res_valid``
-     - 0.625 ns
-     - 0.374 ns
+     - 0.811 ns
    * - ``hhb_trk``
      - ``rst_n``, ``soft_rst``
      - ``s_job_ready``
      - 3.750 ns
-     - 0.521 ns
+     - 0.583 ns
    * - ``hhb_trk``
      - ``s_sym_tkind``, ``s_sym_tvalid``
      - ``s_sym_tready``
      - 1.875 ns
-     - 0.927 ns
+     - 0.959 ns
    * - ``hhb_trk``
      - ``rst_n``, ``soft_rst``
      - ``s_sym_tready``
      - 3.750 ns
-     - 0.495 ns
+     - 0.552 ns
    * - ``hhb_dil``
      - ``rst_n``, ``soft_rst``
      - ``s_job_ready``
@@ -1099,30 +1044,20 @@ and job port).
      - 3.750 ns
      - 0.581 ns
    * - ``hhb_ldpc``
-     - ``rst_n``, ``soft_rst``
-     - ``m_dec_tvalid``
-     - 0.625 ns
-     - 0.396 ns
-   * - ``hhb_ldpc``
-     - ``rst_n``, ``soft_rst``
-     - ``m_job_valid``
-     - 0.625 ns
-     - 0.447 ns
-   * - ``hhb_ldpc``
      - ``s_cw_tkind``
      - ``s_cw_tready``
      - 1.875 ns
-     - 0.818 ns
+     - 0.982 ns
    * - ``hhb_ldpc``
      - ``rst_n``, ``soft_rst``
      - ``s_cw_tready``
      - 3.750 ns
-     - 0.617 ns
+     - 0.666 ns
    * - ``hhb_ldpc``
      - ``rst_n``, ``soft_rst``
      - ``s_job_ready``
      - 3.750 ns
-     - 0.503 ns
+     - 0.542 ns
    * - ``hhb_out``
      - ``soft_rst``
      - ``s_dec_tready``
@@ -1149,16 +1084,14 @@ and job port).
      - 0.625 ns
      - 0.204 ns
 
-A reset input reaches a valid output where the unit holds its valids low
-during the reset. That path is given the 0.625 ns between the arrival of the
-resets and the due time of a valid, and a ``busy`` output has the same budget.
-The valids of ``hhb_rsmp``, ``hhb_tim``, ``hhb_acq``, ``hhb_trk`` and the
-decoder are gated by the reset inputs alone, and ``busy`` of ``hhb_acq`` by the
-registered reset, so no reset input reaches it (`Front end`, `Timing
-recovery`, `Acquisition`, `Tracking and demapping` and `Decoder`, each in its
-section Resets). The valids of ``hhb_dil`` are driven by flops with no gate
-from the reset inputs, so no path from a reset input reaches them
-(`Deinterleaver`, section Resets).
+A path from a reset input to a valid or ``busy`` output would have only the
+0.625 ns between the arrival of the resets and the due time of a valid, which
+the hold cells on the reset net and its buffer tree take up in layout. The
+valids of every unit are therefore driven by flops with no gate from the reset
+inputs. These flops clear in the first cycle of a reset, so a valid can be high
+in that cycle only, and no receiver takes a transfer in it. ``busy`` follows
+the registered reset. ``make ports`` of every unit finds no path from a reset
+input to a valid or ``busy`` output (each unit chapter, section Resets).
 
 Flow settings
 ~~~~~~~~~~~~~
