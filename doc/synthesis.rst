@@ -1087,10 +1087,12 @@ of ``hhb_ctl`` or ``hhb_rsmp`` (`Control`, section Markers and job port).
 A path from a reset input to a valid or ``busy`` output would have only the
 0.625 ns between the arrival of the resets and the due time of a valid, which
 the hold cells on the reset net and its buffer tree take up in layout. The
-valids of every unit are therefore driven by flops with no gate from the reset
-inputs. These flops clear in the first cycle of a reset, so a valid can be high
-in that cycle only, and no receiver takes a transfer in it. ``busy`` follows
-the registered reset. ``make ports`` of every unit finds no path from a reset
+valids between the units are therefore driven by flops with no gate from the
+reset inputs. These flops clear in the first cycle of a reset, so a valid can
+be high in that cycle only, and no receiver takes a transfer in it. ``busy``
+follows the registered reset. At the chip boundary ``m_axis_tvalid`` of
+``hhb_out`` is gated by ``rst_n``, with 5 ns between its budgets (`Output`,
+section Resets). ``make ports`` of every unit finds no path from a reset
 input to a valid or ``busy`` output (each unit chapter, section Resets).
 
 Flow settings
