@@ -1093,7 +1093,8 @@ be high in that cycle only, and no receiver takes a transfer in it. ``busy``
 follows the registered reset. At the chip boundary ``m_axis_tvalid`` of
 ``hhb_out`` is gated by ``rst_n``, with 5 ns between its budgets (`Output`,
 section Resets). ``make ports`` of every unit finds no path from a reset
-input to a valid or ``busy`` output (each unit chapter, section Resets).
+input to a valid or ``busy`` output between the units (each unit chapter,
+section Resets).
 
 Flow settings
 ~~~~~~~~~~~~~
