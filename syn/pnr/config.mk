@@ -47,6 +47,7 @@ export ADDITIONAL_TYP_LIBS = $(foreach m,$(PNR_MACROS),$(SRAM_DIR)/lib/$(m)_typ_
 export ADDITIONAL_FAST_LIBS = $(foreach m,$(PNR_MACROS),$(SRAM_DIR)/lib/$(m)_fast_1p32V_m55C.lib)
 export MACRO_PLACE_HALO = 20 20
 export MACRO_PLACEMENT_TCL = $(PNR_DIR)/macros.tcl
+export PNR_MACRO_PLACEMENT = $(word 7,$(BLOCK_ROW))
 
 # hardened children, from the abstracts of their own runs in PNR_RUNS
 CHILDREN := $(shell awk -v block=$(BLOCK) '$$1 == block {$$1 = ""; print}' $(PNR_DIR)/children.txt)

@@ -1,34 +1,11 @@
-# every SRAM pin is on Metal2 along one long edge and nothing routes over a
-# macro, so the macros stand in columns at the left and right core edges, paired
-# back to back, with every pin edge facing a channel of standard cells; a block
-# with one macro is left to rtl_macro_placer
+# every SRAM pin is on Metal2 along one long edge and Metal1 to Metal4 are
+# blocked over a macro, so every pin edge faces a channel of standard cells; a
+# block with one macro is left to rtl_macro_placer
 
-proc place_sram_macros {} {
-  set block [ord::get_db_block]
-  set dbu [$block getDbUnitsPerMicron]
-  set grid [expr {double([[ord::get_db_tech] getManufacturingGrid]) / $dbu}]
-  lassign $::env(MACRO_PLACE_HALO) halo_x halo_y
-  set min_channel 200.0
-
-  set macros {}
-  foreach inst [$block getInsts] {
-    set master [$inst getMaster]
-    if {[$master isBlock] && [string match RM_IHPSG13_* [$master getName]]} {
-      lappend macros [list [$inst getName] \
-        [expr {double([$master getWidth]) / $dbu}] \
-        [expr {double([$master getHeight]) / $dbu}]]
-    }
-  }
-  if {[llength $macros] < 2} {
-    return
-  }
-  set macros [lsort -index 0 $macros]
-
-  set core [$block getCoreArea]
-  set core_lx [expr {double([$core xMin]) / $dbu}]
-  set core_ly [expr {double([$core yMin]) / $dbu}]
-  set core_ux [expr {double([$core xMax]) / $dbu}]
-  set core_uy [expr {double([$core yMax]) / $dbu}]
+# columns at the left and right core edges, paired back to back, nothing
+# routing over a macro
+proc place_columns {block macros core halo_x halo_y grid min_channel} {
+  lassign $core core_lx core_ly core_ux core_uy
 
   # one column, or two with a middle channel for the vertical routes
   set max_width 0.0
@@ -169,6 +146,128 @@ proc place_sram_macros {} {
     }
     set y [expr {$y + $row_height + $gap}]
     incr row_index
+  }
+}
+
+# bands of macros turned upright along the bottom and top core edges, so that a
+# macro walls off vertical routes over its short side only and horizontal
+# routes cross it on Metal5
+proc place_bands {block macros core halo_x halo_y grid min_channel} {
+  lassign $core core_lx core_ly core_ux core_uy
+  set half [expr {([llength $macros] + 1) / 2}]
+  set bands [list bottom [lrange $macros 0 [expr {$half - 1}]] \
+    top [lrange $macros $half end]]
+  set orientations {bottom {right R90 left MXR90} top {right MYR90 left R270}}
+
+  set bottom_top $core_ly
+  set top_bottom $core_uy
+  foreach {side members} $bands {
+    set count [llength $members]
+    if {$count == 0} {
+      continue
+    }
+
+    # groups from the left: one macro with its pins right, back-to-back pairs,
+    # one macro with its pins left
+    set groups [list [list [list [lindex $members 0] right]]]
+    set index 1
+    while {$index < $count - 1} {
+      if {$index + 1 < $count - 1} {
+        lappend groups [list [list [lindex $members $index] left] \
+          [list [lindex $members [expr {$index + 1}]] right]]
+        incr index 2
+      } else {
+        lappend groups [list [list [lindex $members $index] left]]
+        incr index
+      }
+    }
+    if {$count > 1} {
+      lappend groups [list [list [lindex $members end] left]]
+    }
+
+    # equal channels between the groups
+    set used 0.0
+    foreach group $groups {
+      set used [expr {$used + 2 * $halo_x * ([llength $group] - 1)}]
+      foreach entry $group {
+        set used [expr {$used + [lindex $entry 0 2]}]
+      }
+    }
+    set gap 0.0
+    if {[llength $groups] > 1} {
+      set gap [expr {($core_ux - $core_lx - 2 * $halo_x - $used) \
+        / ([llength $groups] - 1)}]
+      if {$gap < $min_channel} {
+        error "macros.tcl: a channel of [format %.1f $gap] um, less than\
+          $min_channel um, in front of a macro pin edge"
+      }
+    }
+
+    set x [expr {$core_lx + $halo_x}]
+    foreach group $groups {
+      foreach entry $group {
+        lassign [lindex $entry 0] name width height
+        if {$side eq "bottom"} {
+          set y [expr {$core_ly + $halo_y}]
+          set bottom_top [expr {max($bottom_top, $y + $width)}]
+        } else {
+          set y [expr {$core_uy - $halo_y - $width}]
+          set top_bottom [expr {min($top_bottom, $y)}]
+        }
+        set x [expr {round($x / $grid) * $grid}]
+        set y [expr {round($y / $grid) * $grid}]
+        place_macro -macro_name $name -location [list $x $y] \
+          -orientation [dict get $orientations $side [lindex $entry 1]]
+        [$block findInst $name] setPlacementStatus FIRM
+        set x [expr {$x + $height + 2 * $halo_x}]
+      }
+      set x [expr {$x - 2 * $halo_x + $gap}]
+    }
+  }
+
+  set middle [expr {$top_bottom - $bottom_top}]
+  if {$middle < $min_channel} {
+    error "macros.tcl: [format %.1f $middle] um between the bottom and top\
+      bands, less than $min_channel um"
+  }
+}
+
+proc place_sram_macros {} {
+  set block [ord::get_db_block]
+  set dbu [$block getDbUnitsPerMicron]
+  set grid [expr {double([[ord::get_db_tech] getManufacturingGrid]) / $dbu}]
+  lassign $::env(MACRO_PLACE_HALO) halo_x halo_y
+  set min_channel 200.0
+
+  set macros {}
+  foreach inst [$block getInsts] {
+    set master [$inst getMaster]
+    if {[$master isBlock] && [string match RM_IHPSG13_* [$master getName]]} {
+      lappend macros [list [$inst getName] \
+        [expr {double([$master getWidth]) / $dbu}] \
+        [expr {double([$master getHeight]) / $dbu}]]
+    }
+  }
+  if {[llength $macros] < 2} {
+    return
+  }
+  set macros [lsort -index 0 $macros]
+
+  set core [$block getCoreArea]
+  set core_lx [expr {double([$core xMin]) / $dbu}]
+  set core_ly [expr {double([$core yMin]) / $dbu}]
+  set core_ux [expr {double([$core xMax]) / $dbu}]
+  set core_uy [expr {double([$core yMax]) / $dbu}]
+
+  set core_box [list $core_lx $core_ly $core_ux $core_uy]
+  set arrangement $::env(PNR_MACRO_PLACEMENT)
+  if {$arrangement eq "columns"} {
+    place_columns $block $macros $core_box $halo_x $halo_y $grid $min_channel
+  } elseif {$arrangement eq "bands"} {
+    place_bands $block $macros $core_box $halo_x $halo_y $grid $min_channel
+  } else {
+    error "macros.tcl: unknown macro placement '$arrangement', expected\
+      columns or bands"
   }
 
   # no pins on the die edge behind a macro, because their routes would have to
