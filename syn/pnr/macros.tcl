@@ -154,6 +154,7 @@ proc place_columns {block macros core halo_x halo_y grid min_channel} {
 # routes cross it on Metal5
 proc place_bands {block macros core halo_x halo_y grid min_channel} {
   lassign $core core_lx core_ly core_ux core_uy
+  set dbu [$block getDbUnitsPerMicron]
   set half [expr {([llength $macros] + 1) / 2}]
   set bands [list bottom [lrange $macros 0 [expr {$half - 1}]] \
     top [lrange $macros $half end]]
@@ -216,9 +217,13 @@ proc place_bands {block macros core halo_x halo_y grid min_channel} {
         }
         set x [expr {round($x / $grid) * $grid}]
         set y [expr {round($y / $grid) * $grid}]
-        place_macro -macro_name $name -location [list $x $y] \
-          -orientation [dict get $orientations $side [lindex $entry 1]]
-        [$block findInst $name] setPlacementStatus FIRM
+
+        # placed through the database, because place_macro checks the core
+        # bounds with the outline before the turn
+        set inst [$block findInst $name]
+        $inst setOrient [dict get $orientations $side [lindex $entry 1]]
+        $inst setLocation [expr {round($x * $dbu)}] [expr {round($y * $dbu)}]
+        $inst setPlacementStatus FIRM
         set x [expr {$x + $height + 2 * $halo_x}]
       }
       set x [expr {$x - 2 * $halo_x + $gap}]
