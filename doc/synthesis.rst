@@ -1207,24 +1207,45 @@ Flow settings
      - the flow's own metrics give the worst slack over all corners only
 
 Every pin of an SRAM macro is on Metal2 along one long edge, and Metal1 to
-Metal4 are blocked over the macro, so no signal can cross it. In a block with
-two or more SRAM macros, ``macros.tcl`` places them in columns against the left
-and right core edges, two columns when the widest macro fits twice with a 200 um
-channel between them and one otherwise. The macros are sorted by instance name,
-and the first half goes to the left column. In a column the lowest macro has its
-pin edge up, the highest has it down, and the others are paired back to back
-with only their two halos between them. With one column the channels between
-these groups share the free height equally. With two, the groups between the
-lowest and the highest macros of the two columns take turns in height, so that
-no height is walled off in both columns and at least the width of one column and
-the middle channel is open to vertical routes. Every channel in front of a pin
-edge must be 200 um or more, or the step fails. A pin edge therefore always
-faces standard cells, never the pins or back of another macro across a halo. No
-pins of the block are placed on a die edge behind a macro and its halo
+Metal4 are blocked over the macro. Metal2 and Metal4 are the vertical routing
+layers of the platform and Metal3 and Metal5 the horizontal ones, so only
+Metal5 crosses a macro, between the stripes of the macro grid. In a block with
+two or more SRAM macros, ``macros.tcl`` places them in the arrangement named
+in the last column of ``blocks.txt``, ``columns`` or ``bands``. In both, the
+macros are sorted by instance name and every channel in front of a pin edge
+must be 200 um or more, or the step fails. A pin edge therefore always faces
+standard cells, never the pins or back of another macro across a halo. No pins
+of the block are placed on a die edge behind a macro and its halo
 (``exclude_io_pin_region``, which the database keeps for the pin placement),
 because their routes would have to cross the macro. The macros are fixed
 (``FIRM``) on the manufacturing grid before ``rtl_macro_placer`` runs, which
 leaves fixed macros in place and places the macro of a block with one.
+
+With ``columns`` the macros keep their long edges horizontal and stand in
+columns against the left and right core edges, two columns when the widest
+macro fits twice with a 200 um channel between them and one otherwise. The
+first half of the macros goes to the left column. In a column the lowest macro
+has its pin edge up, the highest has it down, and the others are paired back
+to back with only their two halos between them. With one column the channels
+between these groups share the free height equally. With two, the groups
+between the lowest and the highest macros of the two columns take turns in
+height, so that no height is walled off in both columns and at least the width
+of one column and the middle channel is open to vertical routes.
+
+With ``bands`` every macro is turned by 90 degrees, so that its long edges are
+vertical, and the macros stand in two bands against the bottom and top core
+edges, the first half in the bottom band. In a band the leftmost macro has its
+pin edge to the right, the rightmost to the left, and the others are paired
+back to back, with equal channels between these groups. A turned macro walls
+off the vertical layers over its short side only, and the horizontal routes
+cross it on Metal5. The core between the two bands is free of macros and must
+be 200 um high or more. The turned macros are placed through the database,
+because ``place_macro`` checks the core bounds with the outline of the macro
+before the turn. Their Metal4 supply bars then run parallel to the Metal5
+stripes of the macro grid, and only the bars that a stripe overlaps get a via.
+Each supply pin of every macro is still joined to the grid, on 3 to 33 of the
+68 bars of each 1P 64 x 64 macro and on 20 to 24 of the 32 or 40 bars of each
+2P macro.
 
 ``drc.py`` runs the PDK's ``run_drc.py`` on the block's GDS with ``--mp`` set
 to ``PNR_CORES`` and ``--disable_extra_rules``, because the extra rules run on

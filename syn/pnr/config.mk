@@ -48,6 +48,11 @@ export ADDITIONAL_FAST_LIBS = $(foreach m,$(PNR_MACROS),$(SRAM_DIR)/lib/$(m)_fas
 export MACRO_PLACE_HALO = 20 20
 export MACRO_PLACEMENT_TCL = $(PNR_DIR)/macros.tcl
 export PNR_MACRO_PLACEMENT = $(word 7,$(BLOCK_ROW))
+# improve_placement stops with bad_optional_access on turned fixed macros,
+# whose outline it takes before the turn, so blocks with turned macros skip it
+ifeq ($(PNR_MACRO_PLACEMENT),bands)
+  export ENABLE_DPO = 0
+endif
 
 # hardened children, from the abstracts of their own runs in PNR_RUNS
 CHILDREN := $(shell awk -v block=$(BLOCK) '$$1 == block {$$1 = ""; print}' $(PNR_DIR)/children.txt)

@@ -224,6 +224,15 @@ proc place_bands {block macros core halo_x halo_y grid min_channel} {
         $inst setOrient [dict get $orientations $side [lindex $entry 1]]
         $inst setLocation [expr {round($x * $dbu)}] [expr {round($y * $dbu)}]
         $inst setPlacementStatus FIRM
+
+        # the detailed placer takes the outline of a fixed macro before its
+        # turn, so that outline is kept free of cells
+        set box [$inst getBBox]
+        set master [$inst getMaster]
+        set limit [$block getCoreArea]
+        odb::dbBlockage_create $block [$box xMin] [$box yMin] \
+          [expr {min([$box xMin] + [$master getWidth], [$limit xMax])}] \
+          [expr {min([$box yMin] + [$master getHeight], [$limit yMax])}]
         set x [expr {$x + $height + 2 * $halo_x}]
       }
       set x [expr {$x - 2 * $halo_x + $gap}]
