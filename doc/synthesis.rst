@@ -1241,11 +1241,17 @@ off the vertical layers over its short side only, and the horizontal routes
 cross it on Metal5. The core between the two bands is free of macros and must
 be 200 um high or more. The turned macros are placed through the database,
 because ``place_macro`` checks the core bounds with the outline of the macro
-before the turn. Their Metal4 supply bars then run parallel to the Metal5
-stripes of the macro grid, and only the bars that a stripe overlaps get a via.
-Each supply pin of every macro is still joined to the grid, on 3 to 33 of the
-68 bars of each 1P 64 x 64 macro and on 20 to 24 of the 32 or 40 bars of each
-2P macro.
+before the turn. The detailed placer of the flow's OpenROAD takes that outline
+too, as a fixed obstacle at the lower left corner of the turned macro, and
+cannot legalize the cells that global placement puts there. Each such outline
+is therefore a hard placement blockage, and blocks with ``bands`` skip
+``improve_placement`` (``ENABLE_DPO`` 0), which stops with
+``bad_optional_access`` on these macros. The Metal4 supply bars of a turned
+macro run parallel to the Metal5 stripes of the macro grid, and only the bars
+that a stripe overlaps get a via. In the floorplan of ``make pnr
+BLOCK=hhb_ldpc_group`` every supply pin of every macro is joined to the grid,
+through 3 to 33 of the 68 bars of each pin of a 1P 64 x 64 macro and 20 to 24
+of the 32 or 40 bars of each pin of a 2P macro.
 
 ``drc.py`` runs the PDK's ``run_drc.py`` on the block's GDS with ``--mp`` set
 to ``PNR_CORES`` and ``--disable_extra_rules``, because the extra rules run on

@@ -155,6 +155,22 @@ proc place_columns {block macros core halo_x halo_y grid min_channel} {
 proc place_bands {block macros core halo_x halo_y grid min_channel} {
   lassign $core core_lx core_ly core_ux core_uy
   set dbu [$block getDbUnitsPerMicron]
+
+  # the same column of the RAMs of one generate loop face one channel, so that
+  # the logic that joins their bits stays in it
+  set keyed {}
+  foreach macro $macros {
+    set name [lindex $macro 0]
+    set ram [string range $name 0 [expr {[string first .g_macro $name] - 1}]]
+    regsub -all {\\?\[[0-9]+\\?\]} $ram {} ram
+    set column 0
+    regexp {g_column\\?\[([0-9]+)} $name -> column
+    lappend keyed [list $ram $column $name $macro]
+  }
+  set macros {}
+  foreach entry [lsort -index 0 [lsort -integer -index 1 [lsort -index 2 $keyed]]] {
+    lappend macros [lindex $entry 3]
+  }
   set half [expr {([llength $macros] + 1) / 2}]
   set bands [list bottom [lrange $macros 0 [expr {$half - 1}]] \
     top [lrange $macros $half end]]
