@@ -1211,9 +1211,8 @@ Metal4 are blocked over the macro. Metal2 and Metal4 are the vertical routing
 layers of the platform and Metal3 and Metal5 the horizontal ones, so only
 Metal5 crosses a macro, between the stripes of the macro grid. In a block with
 two or more SRAM macros, ``macros.tcl`` places them in the arrangement named
-in the last column of ``blocks.txt``, ``columns`` or ``bands``. In both, the
-macros are sorted by instance name and every channel in front of a pin edge
-must be 200 um or more, or the step fails. A pin edge therefore always faces
+in the last column of ``blocks.txt``, ``columns`` or ``bands``. In both, every
+channel in front of a pin edge must be 200 um or more, or the step fails. A pin edge therefore always faces
 standard cells, never the pins or back of another macro across a halo. No pins
 of the block are placed on a die edge behind a macro and its halo
 (``exclude_io_pin_region``, which the database keeps for the pin placement),
@@ -1224,7 +1223,7 @@ leaves fixed macros in place and places the macro of a block with one.
 With ``columns`` the macros keep their long edges horizontal and stand in
 columns against the left and right core edges, two columns when the widest
 macro fits twice with a 200 um channel between them and one otherwise. The
-first half of the macros goes to the left column. In a column the lowest macro
+macros are sorted by instance name, and the first half goes to the left column. In a column the lowest macro
 has its pin edge up, the highest has it down, and the others are paired back
 to back with only their two halos between them. With one column the channels
 between these groups share the free height equally. With two, the groups
@@ -1234,9 +1233,14 @@ of one column and the middle channel is open to vertical routes.
 
 With ``bands`` every macro is turned by 90 degrees, so that its long edges are
 vertical, and the macros stand in two bands against the bottom and top core
-edges, the first half in the bottom band. In a band the leftmost macro has its
-pin edge to the right, the rightmost to the left, and the others are paired
-back to back, with equal channels between these groups. A turned macro walls
+edges. They are taken by RAM wrapper, with the indices of generate loops left
+out of its instance name, then by column, and the first half goes to the bottom
+band. In a band the leftmost macro has its pin edge to the right, the rightmost
+to the left, and the others are paired back to back, with equal channels
+between these groups. Two RAMs of one generate loop (the posterior stores of
+the two slots in ``hhb_ldpc_group``) therefore face each other across one
+channel with each of their columns, and the logic that joins their bits stays
+in that channel. A turned macro walls
 off the vertical layers over its short side only, and the horizontal routes
 cross it on Metal5. The core between the two bands is free of macros and must
 be 200 um high or more. The turned macros are placed through the database,
