@@ -407,17 +407,17 @@ The move of the descriptor queue from flops into one 2P 256x32 macro, and the re
      - passes
    * - ``rst_n`` and ``soft_rst`` reached ``m_smp_tvalid`` of ``hhb_rsmp`` in 0.86 ns before placement, over the 0.625 ns budget of a reset-to-valid path, because the valids were gated by the net that resets the whole unit.
      - medium
-     - As in ``hhb_dil``: the registers are reset from a flop of the reset inputs, the valids are gated by the reset inputs alone, no job is taken until that flop falls, and the job ready is loaded for an empty unit in the cycle after reset, so the handshake with ``hhb_ctl`` keeps its timing (`Front end`, section Resets).
-     - ``make ports SYNTH_TOP=hhb_rsmp`` (0.388 ns); checker assertions ``a_quiet_in_reset``, ``a_ready_low_after_reset``, ``a_idle_after_reset``; ``ctl_resets``, ``random_init``, ``random_init_seed7``, ``ldpc_reset_mid_load_soft``, ``short_qpsk`` in both simulators
+     - As in ``hhb_dil``: the registers are reset from a flop of the reset inputs, ``m_smp_tvalid`` and ``m_job_valid`` come straight from flops cleared in the first reset cycle with no gate from the reset inputs, no job is taken until that flop falls, and the job ready is loaded for an empty unit in the cycle after reset, so the handshake with ``hhb_ctl`` keeps its timing (`Front end`, section Resets).
+     - ``make ports SYNTH_TOP=hhb_rsmp`` (no input reaches an output); checker assertions ``a_quiet_in_reset``, ``a_valid_in_reset``, ``a_ready_low_after_reset``, ``a_idle_after_reset``; the top-level reset rules; ``reset_*``, ``stress_*reset*``, ``ctl_resets``, ``random_init*``, ``short_qpsk`` in both builds
      - passes
    * - The reset inputs reached the valid outputs of ``hhb_tim``, ``hhb_acq``, ``hhb_trk`` and ``hhb_ldpc`` (and ``busy`` of ``hhb_acq``) in 0.64 to 0.99 ns before placement, over the 0.625 ns budget, through the gates that also reset each unit.
      - medium
-     - The four units use the reset split of ``hhb_dil`` and ``hhb_rsmp``, now one module (``hhb_rst_port``): the valids are gated by the reset inputs alone, the other registers are reset from a flop a cycle later, and the readies stay low for that cycle. ``busy`` of ``hhb_acq`` follows the registered reset. Each unit chapter states the rule in its section Resets.
-     - ``make ports`` per unit (``hhb_tim`` 0.391 to 0.670 ns, over its budget on ``m_mf_tvalid``, ``hhb_acq`` 0.404 to 0.420 ns, ``hhb_trk`` 0.374 to 0.404 ns, ``hhb_ldpc`` 0.396 and 0.447 ns); checker assertions of quiet ports in reset and in the cycle after; ``ctl_resets``, ``random_init``, ``random_init_seed7``, ``ldpc_reset_mid_*``, ``short_qpsk``, unit benches
-     - passes, except ``m_mf_tvalid`` of ``hhb_tim`` at 0.670 ns before placement (``make ports SYNTH_TOP=hhb_tim``)
+     - The four units use the reset split of ``hhb_dil`` and ``hhb_rsmp`` (``hhb_rst_port``): the valids come straight from flops cleared in the first reset cycle, the other registers are reset from a flop a cycle later, and the readies stay low for that cycle. ``busy`` follows the registered reset. Each unit chapter states the rule in its section Resets.
+     - ``make ports`` per unit (no path from a reset input to a valid or ``busy`` output of ``hhb_tim``, ``hhb_acq``, ``hhb_trk`` or ``hhb_ldpc``); checker assertions of valids low from the second reset cycle and of quiet readies; the top-level reset rules; ``reset_*``, ``ctl_resets``, ``random_init*``, ``ldpc_reset_*``, ``short_qpsk``, unit benches
+     - passes
    * - ``hhb_tim`` (about 151,000 cells in the flow) and ``hhb_acq`` (its correlator alone 114,207 cells in ``make synth``) were over the size of one hardened block.
      - medium
-     - ``hhb_tim`` is split where the read engine hands its tokens to the interpolator: the interpolator and the matched filter form ``hhb_tim_filter`` (52,761 cells), whose inputs come from flops of ``hhb_tim`` and whose outputs leave flops. Mu enters the interpolator's squarer straight from a register of the read engine, so the three power products are registered before the final sum and the latency stays at four clocks. The real and imaginary tap chains of the correlator are two instances of ``hhb_acq_corr_taps`` (52,894 cells each) with register inputs and a register output, and the estimator stays in the rest of ``hhb_acq`` with the register that drives its word length (`Synthesis`, section Partition).
+     - ``hhb_tim`` is split where the read engine hands its tokens to the interpolator: the interpolator and the matched filter form ``hhb_tim_filter`` (52,639 cells), whose inputs come from flops of ``hhb_tim`` and end at flops of the block, and whose outputs leave flops. The interpolator registers the window and mu at its input and takes five clocks, the matched filter pre-adds and multiplies in one stage and takes two, so the block still takes seven clocks and the timing loop 17. The real and imaginary tap chains of the correlator are two instances of ``hhb_acq_corr_taps`` (52,894 cells each) with register inputs and a register output, and the estimator stays in the rest of ``hhb_acq`` with the register that drives its word length (`Synthesis`, section Partition).
      - ``make synth`` and ``make ports`` of each block (no port-to-port path); timing and acquisition unit benches, ``short_qpsk``, ``throughput``, ``throughput_search64``, ``farrow_*``, ``ver_evm_rates``, acquisition cases, mutants of both units
      - passes before placement; layout of the sub-blocks in the synthesis chapter, the rests of both units not laid out
    * - ``make pnr BLOCK=hhb_ctl``: ``soft_rst`` left the block at 1.85 ns after global routing against a budget of 1.25 ns, because the block's own clock tree took 1.17 ns of it.
@@ -577,9 +577,9 @@ The move of the descriptor queue from flops into one 2P 256x32 macro, and the re
      - passes
    * - Every unit gates its valid and ``busy`` outputs with ``rst_n`` and ``soft_rst`` through logic, with 0.625 ns between the reset input budget and the output budget. ``hhb_trk`` misses setup by 0.12 ns after global routing on ``rst_n`` to ``m_job_valid``, and ``hhb_rsmp``, ``hhb_tim``, ``hhb_acq`` and ``hhb_ldpc`` have the same path.
      - high
-     - Not changed in this revision, because the layouts of every unit were running on the current RTL. The remedy is the one taken in ``hhb_dil``: valids from flops, receivers that take nothing in the first reset cycle.
-     - ``make pnr`` per block, ``make ports``
-     - open
+     - The valids of every unit come from flops cleared in the first reset cycle, as in ``hhb_dil``, and every receiver takes nothing in that cycle (each unit chapter, section Resets).
+     - ``make ports`` per unit; the checkers and top-level reset rules above; ``reset_ports_rst_n_20``, ``reset_close_pairs_20``, ``reset_sync_20``, ``reset_irq_20``, ``reset_soft_long_20``, ``reset_back_to_back_edges_20``; ``make pnr``
+     - passes in simulation and before placement; layouts in the synthesis chapter
    * - ``m_axis_tready`` reaches ``status_valid`` of ``hhb_out`` through logic, with 0.625 ns between the port budgets. It is the worst path of the ``hhb_out`` layout.
      - medium
      - Not changed. The output chapter specifies the pulse in the accepting cycle; a registered pulse needs a change of that chapter and of ``hhb_ctl``'s counting.
@@ -592,9 +592,9 @@ The move of the descriptor queue from flops into one 2P 256x32 macro, and the re
      - open
    * - The Farrow cube product of ``hhb_tim`` feeds the five-term sum and its saturation in the same cycle, and the AGC loop multiplier takes its input from a 35-bit rounding adder, so neither multiply is registered on both sides.
      - low
-     - The interpolator squares mu at its input, which is a register of the read engine, and registers all three power products before the sum, so its latency stays at four clocks. The AGC loop multiplier takes the floored quotient, and the next stage adds the gain once more where the rounding bit is set, which gives the same step. A reading of every multiply of the RTL found three more products that passed an adder or took an adder's output (the droop FIR and the fine gain of ``hhb_rsmp``, the record base of the decoder sequencer), now registered without a change of latency. The overview (section Numerics) states the rule, with products of constant coefficients summed in their filters.
+     - The interpolator squares mu after its input register and registers all three power products before the sum. The AGC loop multiplier takes the floored quotient, and the next stage adds the gain once more where the rounding bit is set, which gives the same step. A reading of every multiply of the RTL found three more products that passed an adder or took an adder's output (the droop FIR and the fine gain of ``hhb_rsmp``, the record base of the decoder sequencer), now registered without a change of latency. The overview (section Numerics) states the rule, with products of constant coefficients summed in their filters.
      - timing and deinterleaver unit benches, ``make test`` and ``make regress`` bit-exact cases, ``make synth SYNTH_TOP=hhb_tim_filter``
-     - passes in simulation (timing and deinterleaver benches, ``make test``, ``make regress``); ``make synth SYNTH_TOP=hhb_tim_filter`` +2.09 ns through the squarer; layout of ``hhb_tim_filter`` open, -1.05 ns after global routing on window inputs padded for hold
+     - passes in simulation (timing and deinterleaver benches, ``make test``); ``make synth SYNTH_TOP=hhb_tim_filter`` +4.17 ns; layout of ``hhb_tim_filter`` in the synthesis chapter
    * - ``make pnr BLOCK=hhb_rsmp`` (second attempt) and ``BLOCK=hhb_ldpc_group``: global routing fails on congestion at the macros (644 and 13,042 overflows).
      - medium
      - ``syn/pnr/macros.tcl`` places the macros of a block with two or more in edge columns with every pin edge facing at least 200 um of cells, and the decoder group's back-to-back pairs at alternating heights in the two columns.
