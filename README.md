@@ -41,7 +41,14 @@ make lint elab test coverage formal
 make mutants
 ```
 
-`.ci/run` installs what is missing and runs these two lines. Restricted to two
+`.ci/run` installs what is missing and runs these two lines. `make synth` and
+`make pnr` run outside it. The hub build exceeds 40,000 cells, so `make pnr`
+lays it out unit by unit as hardened blocks from one config and one SDC
+(`syn/pnr/config.mk`, `syn/pnr/block.sdc`): `hhb_out`, `hhb_ctl`, `hhb_rsmp`,
+`hhb_trk` and `hhb_dil` whole, and `hhb_tim`, `hhb_acq` and `hhb_ldpc` as
+parents of their hardened sub-blocks `hhb_tim_filter`, `hhb_acq_corr_taps`
+(two instances) and `hhb_ldpc_group` (four instances). `PNR_JOBS` blocks run at
+once (2) with `PNR_CORES` threads each (4). Restricted to two
 cores (`taskset -c 0,1`) on a clean clone with an empty HOME it took 29 min
 26 s, against a limit of 60 minutes. Job counts follow `nproc`.
 
@@ -57,8 +64,8 @@ cores (`taskset -c 0,1`) on a clean clone with an empty HOME it took 29 min
 | `measure` | EVM and BnTs of the bit-accurate model, its EVM over 40 bursts at nine rates, the acquisition tables, the SNR loss against the input band, the timing-loop BnTs grid on the RTL and the PLL bandwidth |
 | `fer` | FER of the receiver on sampled bursts (bit-accurate chain to the decoder input, RTL decoder on its testbench) against a floating-point model of the same chain, 2,000 bursts per point, then the decoder alone on symbol-spaced LLRs |
 | `synth` | Yosys synthesis of the hub build for SG13G2 with the SRAM macros, timed with OpenSTA at 80 MHz (`SYNTH_TOP=<unit>` for one unit) |
-| `pnr` | OpenROAD flow of one hardened block (`BLOCK=<name>`), with KLayout DRC and the figures of the run; fails on negative setup or hold slack at either corner, a router DRC violation, an unrouted net, a max-slew or max-capacitance violation, or a KLayout violation outside the minimum global densities left to chip level |
-| `gls` | the synthesized netlist of one block in place of its RTL in an existing bench, from unknown initial values |
+| `pnr` | OpenROAD flow of every hardened block of `syn/pnr/blocks.txt`, children before their parents (`BLOCK=<name>` for one), each followed by KLayout DRC, the figures of the run and the netlist simulation; runs in `build/pnr/<block>`; fails on a block whose flow stops, negative setup or hold slack at either corner, a router DRC violation, an unrouted net, a max-slew or max-capacitance violation, a KLayout violation outside the minimum global densities left to chip level, or a failing netlist run |
+| `gls` | the netlist simulation of one block again: the synthesized netlist of its run (with those of its children for a parent) in place of its RTL in an existing bench, from unknown initial values |
 
 ## Features
 
