@@ -717,7 +717,7 @@ its run. Neither target is part of the per-landing CI.
    * - ``syn/pnr/config.mk``
      - flow settings of every block, reads its row of ``blocks.txt``
    * - ``syn/pnr/blocks.txt``
-     - top module, die size, macros and chip-boundary ports of each block
+     - top module, die size, macros, chip-boundary ports and macro arrangement of each block
    * - ``syn/pnr/block.sdc``
      - clock and port budgets of every block
    * - ``syn/pnr/pdn.tcl``
@@ -1129,6 +1129,9 @@ Flow settings
    * - ``MACRO_PLACE_HALO``
      - 20 um on each side
      - room for the macro pins and grid, half the platform's 40 um to keep the dies small
+   * - ``ENABLE_DPO``
+     - 0 for blocks with ``bands``
+     - ``improve_placement`` stops with ``bad_optional_access`` on turned fixed macros
    * - ``MACRO_PLACEMENT_TCL``
      - ``syn/pnr/macros.tcl``
      - places the SRAM macros of a block with two or more of them, as described below
@@ -1159,7 +1162,7 @@ Metal4 are blocked over the macro. Metal2 and Metal4 are the vertical routing
 layers of the platform and Metal3 and Metal5 the horizontal ones, so only
 Metal5 crosses a macro, between the stripes of the macro grid. In a block with
 two or more SRAM macros, ``macros.tcl`` places them in the arrangement named
-in the last column of ``blocks.txt``, ``columns`` or ``bands``. In both, every
+in the last column of ``blocks.txt``, ``columns``, ``bands`` or ``row``. In each, every
 channel in front of a pin edge must be 200 um or more, or the step fails. A pin edge therefore always faces
 standard cells, never the pins or back of another macro across a halo. No pins
 of the block are placed on a die edge behind a macro and its halo
@@ -1204,6 +1207,16 @@ that a stripe overlaps get a via. In the floorplan of ``make pnr
 BLOCK=hhb_ldpc_group`` every supply pin of every macro is joined to the grid,
 through 3 to 33 of the 68 bars of each pin of a 1P 64 x 64 macro and 20 to 24
 of the 32 or 40 bars of each pin of a 2P macro.
+
+With ``row``, for a parent whose children are too large to stand between
+columns of macros (``hhb_acq``), the macros keep their long edges horizontal
+and stand in one row along the bottom core edge with their pin edges up and
+equal gaps between them. ``macros.tcl`` then places the hardened children side
+by side along the top core edge, with equal gaps, and fixes them as well. The
+channel between the macros' pin edges and the children's halos must be 200 um
+or more. In ``hhb_acq`` the five macros with their halos take 2,911 um of the
+3,100 um core width, the two children 3,000 um, and the channel is about
+680 um.
 
 ``drc.py`` runs the PDK's ``run_drc.py`` on the block's GDS with ``--mp`` set
 to ``PNR_CORES`` and ``--disable_extra_rules``, because the extra rules run on
