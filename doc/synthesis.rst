@@ -1214,9 +1214,10 @@ and stand in one row along the bottom core edge with their pin edges up and
 equal gaps between them. ``macros.tcl`` then places the hardened children side
 by side along the top core edge, with equal gaps, and fixes them as well. The
 channel between the macros' pin edges and the children's halos must be 200 um
-or more. In ``hhb_acq`` the five macros with their halos take 2,911 um of the
-3,100 um core width, the two children 3,000 um, and the channel is about
-680 um.
+or more. In ``hhb_acq`` the five macros with their halos take 2,831 um of the
+3,100 um core width, the two children 3,000 um, and the channel is 717 um
+high in a floorplan of the parent on an abstract taken from the child's
+database after global routing, outside ``make pnr``.
 
 ``drc.py`` runs the PDK's ``run_drc.py`` on the block's GDS with ``--mp`` set
 to ``PNR_CORES`` and ``--disable_extra_rules``, because the extra rules run on
