@@ -1586,196 +1586,150 @@ Results
 ~~~~~~~
 
 The runs below were started with ``make pnr BLOCK=<block>``, each on a clone
-of the source tree outside the repository taken when the run started, with up
-to six runs at once on a shared 8-core machine whose load stayed between 10 and
-30. Run times are therefore several times those of an idle machine. The commit
-column names the tree of each run. The runs of ``hhb_tim_filter``,
-``hhb_acq_corr_taps``, ``hhb_rsmp`` and ``hhb_ldpc_group`` hold the current
-RTL, flow settings and child budget. The RTL of ``hhb_out``, ``hhb_ctl``,
-``hhb_dil`` and ``hhb_trk`` has not changed since their runs, which predate the
-removal of the mapping buffers at floorplanning (`Flow settings`_).
-
-A run that reached the end of the flow went through every check of ``make
-pnr`` (`Layout`_), with the slacks of both corners after extraction. The run
-time is the sum of the flow's steps as ``figures.py`` gives it.
+of the source tree outside the repository taken when the run started, six to
+eight at once on an 8-core machine that also ran the simulations of this
+revision at a load average of 18 to 28. Run times are therefore several times
+those of an idle machine. ``hhb_out`` ran on the RTL of the revision before,
+whose ``hhb_out`` is unchanged; its clone predates the netlist run in the
+gate, which ``make gls BLOCK=hhb_out`` ran afterwards. ``hhb_dil`` ran on its
+current RTL and die. ``hhb_tim_filter`` ran with its input registers, and
+``hhb_rsmp`` and ``hhb_trk`` with their flop-driven valids. ``hhb_ctl`` and
+``hhb_acq_corr_taps`` ran on RTL that is unchanged since.
 
 .. list-table::
    :header-rows: 1
 
    * - Block
-     - Commit
      - Cells
      - Cell area (um²)
      - Macro area (um²)
-     - Utilization
      - Setup WNS slow, fast (ns)
      - Hold WNS slow, fast (ns)
      - Router DRC
-     - Unrouted nets
+     - Max slew, max cap
      - KLayout DRC, of which chip level
+     - ``make gls``
      - Run time
      - ``make pnr``
    * - ``hhb_out``
-     - ``4bacd5e``
-     - 6,193
-     - 109,187
+     - 6,215
+     - 109,543
      - 0
-     - 0.57
-     - +0.151, +0.434
-     - +0.275, +0.113
+     - +0.155, +0.433
+     - +0.271, +0.103
      - 0
-     - 0
-     - 5, 5
-     - 47 min
+     - 0, 0
+     - 3, 3
+     - passes
+     - 84 min
      - passes
    * - ``hhb_dil``
-     - ``8eed563``
-     - 12,074
-     - 186,900
+     - 12,256
+     - 190,193
      - 283,400
-     - 0.57
-     - +0.325, +1.253
-     - +0.103, +0.078
+     - -1.116, +1.280
+     - +0.290, +0.111
      - 0
-     - 0
-     - 3, 3 (3,072 waived)
-     - 58 min
-     - fails on max slew and capacitance
-   * - ``hhb_ctl``
-     - ``4bacd5e``
-     - 27,475
-     - 394,073
-     - 96,267
-     - 0.46
-     - +0.527, +1.651
-     - +0.216, +0.100
-     - 0
-     - 0
-     - 3, 3
-     - 167 min
+     - 32, 8
+     - 2, 2 (3,072 waived)
      - passes
+     - 275 min
+     - fails on setup at the slow corner and on max slew and capacitance
 
-A run that had not finished when the revision closed gives its last step that
-reported timing, from the flow's metrics of that step
-(``logs/ihp-sg13g2/<block>/base/*.json``). These metrics give setup and hold as
-the worst over both corners.
+The figures of a run that had not finished when the revision closed come from
+the flow's metrics of its last step that reported timing, global routing
+(``logs/ihp-sg13g2/<block>/base/5_1_grt.json``), which give setup and hold as
+the worst over both corners. Each of these runs was in detailed routing, with
+the router's violation count of its last finished iteration.
 
 .. list-table::
    :header-rows: 1
 
    * - Block
-     - Commit
-     - Step reached
-     - Cells
-     - Cell area (um²)
-     - Macro area (um²)
-     - Utilization
-     - Setup WNS, TNS (ns)
-     - Hold WNS (ns)
-   * - ``hhb_trk``
-     - ``7a548a8``
-     - global routing, detailed routing running
-     - 63,362
-     - 848,604
-     - 0
-     - 0.37
-     - -0.124, -0.416
-     - +0.201
-   * - ``hhb_tim_filter``
-     - ``da4ecbc``
-     - global routing as a child, detailed routing running
-     - 72,842
-     - 855,451
-     - 0
-     - 0.52
-     - -1.049, -8.383
-     - +0.192
+     - Setup WNS after global routing (ns)
+     - Hold WNS after global routing (ns)
+     - Router violations at the close
+   * - ``hhb_ctl``
+     - +0.129
+     - +0.205
+     - 12,865 (second iteration)
    * - ``hhb_acq_corr_taps``
-     - ``da4ecbc``
-     - global routing as a child, detailed routing running
-     - 82,880
-     - 1,183,780
-     - 0
-     - 0.59
-     - +2.204, 0
+     - +2.204
      - +0.200
+     - 27,293 (second iteration)
+   * - ``hhb_tim_filter``
+     - +0.051
+     - +0.202
+     - 25,458 (first iteration)
+   * - ``hhb_trk``
+     - +0.109
+     - +0.203
+     - 36,967 (first iteration)
    * - ``hhb_rsmp``
-     - ``a20a47a``
-     - global routing with 0 overflows, detailed routing running
-     - 57,304
-     - 778,062
-     - 192,533
-     - 0.57
-     - -0.005, -0.005
+     - -0.351
      - +0.189
-   * - ``hhb_ldpc_group``
-     - ``a20a47a``
-     - global routing failed on congestion, 1,468 overflows (fourth run, placement of the third)
-     - 45,027
-     - 665,484
-     - 1,166,300
-     - 0.30
-     - +0.033, 0
-     - +0.200
+     - 17,678 (first iteration)
 
-``hhb_out`` passes every check of ``make pnr``. Its five KLayout violations are
-the minimum global densities of Activ and Metal1 to Metal4.
+``hhb_out`` passes every check of ``make pnr``. Its three KLayout violations are
+minimum global densities.
 
-``hhb_dil`` meets setup and hold at both corners. Its valids are driven by
-flops (`Deinterleaver`, section Resets), so no reset input reaches an output
-with the 0.625 ns of a reset-to-valid path, and its worst setup path runs from
-``s_llr_tkind`` to ``s_llr_tready``. The first attempt of this tree stopped in
-global routing, where OpenROAD aborted with ``GRT-0183`` (heap underflow during
-3D maze routing) in the incremental routing of ``repair_design``. The run was
-resumed from global routing with ``SKIP_INCREMENTAL_REPAIR=1`` set in the
-environment, so neither ``repair_design`` nor ``repair_timing`` ran after global
-routing, and the run time leaves out the 11 minutes of the aborted step. The
-final report's metrics count 25 max-slew and 40 max-capacitance violations, on
-which the gate fails the run. The worst is a slew of 1.49 ns against a limit of
-0.60 ns at the address and write-enable pins of the two macros of the second
-buffer half, which the macro tables do not cover, so the slacks at these pins
-are extrapolated. The run at ``4bacd5e``, with the incremental repair, had a
-worst slew of 0.61 ns. The router left no violation and no unrouted net. The
-run's fill, report, GDS and abstract steps were run again on its routed
-database with ``syn/pnr/fill.json``, which the run predates. Of the 3,075
-KLayout violations after that, three are minimum global densities and 3,072
-are ``metal1_pin_Offgrid``, 768 in each of the four macros, each on a corner
-of an off-grid Metal1 pin box of the macro's own GDS, which the macro pin
-waiver above accepts. With the platform's fill two ``M2Fil.h`` windows over
-the macros had stayed below 25 %.
+``hhb_dil`` met setup after global routing (+0.038 ns) and misses it by
+1.116 ns at the slow corner after detailed routing and extraction, on the
+register path from ``long_reg`` to ``b_index_reg``, which the router's detours
+lengthened. Its repair after global routing ran to the end this time, and the
+final report still counts 32 max-slew and 8 max-capacitance violations. Its die
+is 1,020 um high, because ``macros.tcl`` stopped at the 900 um of the earlier
+row with a channel of 149.6 um in front of a macro pin edge. The router's
+first pass left about 9,000 violations and the last 0.
 
-The earlier runs of ``hhb_rsmp`` and ``hhb_ldpc_group`` stopped in global
-routing on congestion (644 and 13,042 overflows), because the flow's placer
-stacked their macros 40 um apart with pin edges facing other macros. With
-the macros in edge columns (``macros.tcl``), ``hhb_rsmp`` routes globally with
-no overflow. Its one miss after global routing is the reset-to-valid path
-from ``rst_n`` to ``m_job_valid``. ``hhb_ldpc_group`` still overflowed 3,907
-times on the first column placement, on vertical routes over back-to-back
-macro pairs that covered the same height in both columns. With the pairs of
-the two columns at alternating heights on a die of 2,500 um, its global
-routing ended with 1,468 overflows, most of them on Metal2 and Metal4.
+``hhb_tim_filter`` meets setup after global routing with its input registers,
+where the block missed by 1.05 ns before, and its hold cells sit on pin-to-flop
+paths. ``hhb_trk`` meets both after global routing, where it missed by
+0.124 ns on ``rst_n`` to ``m_job_valid`` before the flop-driven valids.
+``hhb_rsmp`` misses setup by 0.351 ns after global routing from
+``s_smp_tdata``, which arrives at 5.625 ns, through the hold cells of the input
+and the integrator's adder into ``u_main.acc_reg``, the hold budget between
+blocks of the known issues.
 
-``hhb_trk`` misses by 0.12 ns after global routing on ``rst_n`` to
-``m_job_valid``, a reset-to-valid path of 0.625 ns, and its router had 36,622
-violations after its first pass. ``hhb_ctl`` passes every check of ``make
-pnr``. Its run was filled again with ``syn/pnr/fill.json`` from its routed
-database, and the flow's fill, final report, GDS and abstract steps were run
-again from the same tree, followed by ``drc.py`` and ``figures.py``. The fill
-step took 11 s, these four steps 164 s and ``drc.py`` 28 min on two cores of
-the loaded machine. No 800 um window is below 25 % on any metal, and its
-three KLayout violations are the minimum global densities of Activ, Metal2 and
-Metal3. The deck's density report gives 42.7 %, 32.2 %, 33.9 %, 38.6 % and
-43.3 % on Metal1 to Metal5 over the die, below the maximum of 60 %. The slacks
-did not change, because the extraction leaves the fill out.
-``hhb_tim_filter`` misses by 1.05 ns after global routing, with 22 failing
-endpoints. Its worst path runs from ``s_tok_window``, which arrives at 2.5 ns,
-through a chain of hold delay cells of about 0.65 ns each at the slow corner
-into a pre-adder register of the interpolator, because the hold repair pads
-every input path to the insertion delay of the block's clock tree against a
-minimum input delay of 0.3 ns. ``hhb_acq_corr_taps`` meets every budget after global routing, with
-+2.20 ns. ``hhb_tim_filter``
-and ``hhb_acq_corr_taps`` run ``make pnr`` with the checks above, because their
-trees hold them.
+``hhb_ldpc_group`` failed global routing on congestion in every arrangement
+(runs to global routing outside ``make pnr``, on clones of the tree of the
+arrangement):
+
+.. list-table::
+   :header-rows: 1
+
+   * - Arrangement
+     - Die (um)
+     - Overflows after global routing (Metal2, Metal3, Metal4, Metal5)
+     - Setup, hold after the clock tree (ns)
+   * - ``columns``, pairs at alternating heights (revision before)
+     - 2,500
+     - 1,468
+     - +0.033, +0.200
+   * - ``bands``, macros in name order
+     - 2,500
+     - 1,591 (66, 1,046, 206, 273)
+     - +0.049, +0.200
+   * - ``bands``, macros in name order
+     - 2,200
+     - 3,749 (232, 1,882, 809, 826)
+     - +0.001, +0.200
+   * - ``bands``, by RAM and column (current)
+     - 2,500
+     - 1,129 (33, 846, 94, 156)
+     - +0.013, +0.200
+
+Turning the macros removed most of the vertical overflow. What is left is
+horizontal, almost all of it in the bottom band over the posterior memories,
+where only Metal5 crosses the macros and the macro grid's Metal5 stripes take
+much of it.
+
+The floorplans of the three parents were run once each (the flow's
+``floorplan`` step, outside ``make pnr``) on abstracts of their children taken
+from the children's databases after global routing (the decoder group's after
+the clock tree) with liberty files that hold the pins only. Synthesis with the
+children as black boxes, macro placement and the power grid completed for
+``hhb_tim``, ``hhb_acq`` (``row``) and ``hhb_ldpc``.
 
 ``make gls`` was run on the netlist of the flow's synthesis step of each run
 (``1_2_yosys.v``), in the tree of the run. For the decoder group with the
@@ -1836,15 +1790,11 @@ at ``8eed563`` passes with and without it.
 Not laid out
 ~~~~~~~~~~~~
 
-The rests of ``hhb_tim`` and ``hhb_acq`` and of the decoder are laid out with
-their sub-blocks as hardened children (section Hardened children), which need
-the abstracts of their children's runs and a line in ``children.txt``. The rest
-of ``hhb_tim`` needs the abstract of ``hhb_tim_filter``, which had not finished,
-so it cannot be laid out yet. The rest of ``hhb_acq`` needs that of
-``hhb_acq_corr_taps``, which had not finished either, and the decoder needs that
-of ``hhb_ldpc_group``, which had not finished global routing. None of the three
-was run. ``blocks.txt`` holds the rows of the parents ``hhb_tim`` and
-``hhb_acq`` (section Partition).
-The top-level assembly of the blocks (floorplan, block placement and the routes
-between the blocks) was not built, because the blocks it needs are not all laid
-out. Until then, not every cell of the hub build lies in a laid-out block.
+The parents ``hhb_tim``, ``hhb_acq`` and ``hhb_ldpc`` need the finished runs of
+their children (section Hardened children). None of the children had finished
+when the revision closed, and ``hhb_ldpc_group`` does not route, so no parent
+was laid out, and ``make pnr`` fails on them. The runs of ``hhb_ctl``,
+``hhb_acq_corr_taps``, ``hhb_tim_filter``, ``hhb_trk`` and ``hhb_rsmp`` were
+not finished. No block was run again after the last RTL change of its unit
+except those named above, and none after the changes of the revision's
+documents.
