@@ -151,21 +151,21 @@ produced it. Targets are the requirements' figures.
 | Proofs: queue order (k-induction), deinterleaver index walk (bounded, depth 52 at N = 24, 48, 96), decoder completion bound (k-induction) | pass | pass (four jobs) | `make formal` |
 | Mutants, 30 rows | killed or proved equivalent, at most two waived | 26 killed, 3 proved equivalent (M02, M16, M32), 1 waived (M09) | `make mutants` |
 | `.ci/run` | within 60 min on two cores | this revision, on a clean clone with an empty HOME and a cold compiler cache: 51 min 10 s on 8 cores shared with four layout runs at a load average of about 14 (85 CPU minutes); lint, elab, test, coverage, formal and mutants passed. Restricted to two cores (`taskset -c 0,1`) it took 29 min 26 s on the previous revision and was not repeated | `.ci/run` |
-| Hub build, slow corner, 12.5 ns, before placement | 480,000 cells or fewer, no negative slack | 503,895 cells (678,806 at the start, 552,218 and 497,948 after the two reworks, 502,846 after the block fit for hardening), 71,805 flops, 94 macros; +1.91 ns, 0 failing endpoints; 14.18 mm2 (macros 5.99 mm2) | `make synth` |
-| Cells per unit (ctl, rsmp, tim, acq, trk, dil, ldpc, out) | reported | 20,173; 36,790; 107,025; 169,241; 47,409; 5,981; 113,332; 3,944 | `make synth` |
-| Layout of `hhb_out`, slow and fast corners | no negative slack, no DRC violation | 6,193 cells; setup WNS +0.151 ns slow, +0.434 ns fast; hold WNS +0.275 ns slow, +0.113 ns fast; 0 router DRC, 0 unrouted nets, 5 KLayout violations (minimum global densities only, checked at chip level); gate passes | `make pnr BLOCK=hhb_out` |
-| Layouts under the gate (setup WNS slow / fast, hold WNS slow / fast) | no negative slack, no DRC violation | `hhb_ctl` passes: +0.527 / +1.651 ns, +0.216 / +0.100 ns, 0 router DRC, 0 unrouted, 3 KLayout violations, all chip-level densities. `hhb_dil` meets timing, +0.325 / +1.253 ns, +0.103 / +0.078 ns, 0 router DRC, 0 unrouted, 3 chip-level KLayout violations and 3,072 waived macro pin markers, and fails on 25 max-slew and 40 max-capacitance violations (repair after global routing skipped after an OpenROAD crash). Runs of this revision, not finished at the close, worst over both corners after global routing: `hhb_tim_filter` -1.049 ns setup, +0.192 ns hold (as a child); `hhb_acq_corr_taps` +2.204 ns, +0.200 ns (as a child); `hhb_rsmp` -0.005 ns, +0.189 ns, 0 overflows; all three in detailed routing. `hhb_ldpc_group` +0.033 ns, +0.200 ns after the clock tree, then global routing failed on congestion with 1,468 overflows (3,907 on the second placement). `hhb_trk` -0.124 / +0.201 ns after global routing at the previous revision | `make pnr` |
-| Netlist simulation from unknown values of the synthesized netlists of the layout runs | bit exact, no X on a checked output | passes for `hhb_tim_filter`, `hhb_rsmp` and `hhb_ldpc_group` on the netlists of this revision's runs, for `hhb_tim` on a flat synthesis-only netlist of this revision (`front_short`), and for `hhb_out`, `hhb_ctl`, `hhb_trk` and `hhb_dil` (flops started at random values) on those of their runs | `make gls` |
+| Hub build, slow corner, 12.5 ns, before placement | 480,000 cells or fewer, no negative slack | 503,595 cells (678,806 at the start, 552,218 and 497,948 after the two reworks, 502,846 after the block fit for hardening), 71,635 flops, 94 macros; +1.74 ns, 0 failing endpoints; 14.17 mm2 (macros 5.99 mm2) | `make synth` |
+| Cells per unit (ctl, rsmp, tim, acq, trk, dil, ldpc, out) | reported | 20,388; 36,798; 106,684; 169,736; 47,302; 5,971; 112,772; 3,944 | `make synth` |
+| Layout of `hhb_out`, slow and fast corners | no negative slack, no DRC violation | 6,215 cells; setup WNS +0.155 ns slow, +0.433 ns fast; hold WNS +0.271 ns slow, +0.103 ns fast; 0 router DRC, 0 unrouted nets, 3 KLayout violations (minimum global densities only, checked at chip level); netlist run passes; gate passes | `make pnr BLOCK=hhb_out`, `make gls BLOCK=hhb_out` |
+| Layouts under the gate (setup WNS slow / fast, hold WNS slow / fast) | no negative slack, no DRC violation, every block laid out | `hhb_dil` fails: -1.116 / +1.280 ns, +0.290 / +0.111 ns, 0 router DRC, 0 unrouted, 32 max-slew and 8 max-capacitance violations, 2 chip-level KLayout violations, netlist run passes. Not finished at the close, worst over both corners after global routing: `hhb_ctl` +0.129 / +0.205 ns, `hhb_acq_corr_taps` +2.204 / +0.200 ns, `hhb_tim_filter` +0.051 / +0.202 ns, `hhb_trk` +0.109 / +0.203 ns, `hhb_rsmp` -0.351 / +0.189 ns, all in detailed routing. `hhb_ldpc_group` fails global routing with 1,129 overflows (best of four arrangements). The parents `hhb_tim`, `hhb_acq` and `hhb_ldpc` were not run (floorplans only) | `make pnr` |
+| Netlist simulation from unknown values of the synthesized netlists of the layout runs | bit exact, no X on a checked output | passes for `hhb_out` and `hhb_dil` (flops started at random values) on this revision's runs; the other blocks have no finished run of this revision | `make gls` |
 
 ## Known issues
 
 | Item | Reason |
 |---|---|
-| Front-end area | The hub takes 503,895 cells against 480,000 (`make synth`) after two reworks and the block fit for hardening. The correlator of `hhb_acq` (114,207 cells alone, 127 transposed taps that pass 1 updates at one sample per clock to keep up at 20 Msym/s), the Farrow power-term multipliers of `hhb_tim` at one interpolant per clock and the decoder's four lane groups hold it up. The correlator's differential products stay at 25 bits, because the burst level that a narrower product would need is first measured in pass 2. |
-| Layout | `hhb_out` and `hhb_ctl` pass `make pnr`. `hhb_dil` meets timing and DRC but fails on max slew and capacitance, because OpenROAD aborted in the incremental routing of `repair_design` (`GRT-0183`) and the run was resumed without that repair. The runs of this revision were in detailed routing at the close: `hhb_tim_filter` behind by 1.05 ns on input paths padded with hold delay cells (next row), `hhb_rsmp` by 0.005 ns on a reset-to-valid path, and `hhb_acq_corr_taps` meeting timing. `hhb_ldpc_group`, with its macro pairs at alternating heights, failed global routing with 1,468 overflows (best of four attempts). `hhb_trk` was in detailed routing at the close of the previous revision, behind on a reset-to-valid path. The parents `hhb_tim` and `hhb_acq` have die rows but were not run, because their children have not finished, and the decoder remainder and the top assembly were not run, so not every cell of the hub build lies in a laid-out block. Detailed routing of these blocks takes two to four hours on a shared machine. |
-| Hold budget between blocks | The minimum input delay of 0.3 ns does not count the driving block's clock tree (about 1.2 ns after layout), so the flow pads every input path to a register with hold delay cells of about 0.65 ns each at the slow corner, and a hold buffer on a net shared with a port-to-port path, or in front of a long input path, delays that path. This is the whole setup miss of `hhb_tim_filter` (-1.05 ns after global routing, `make pnr BLOCK=hhb_tim_filter`) and of the earlier miss of `hhb_dil`. A minimum input delay that counts the driving block's clock tree, or a parent clock tree that reaches a child's clock pin early by the child's insertion delay, would remove these cells; not changed, because it moves hold repair into the parents, which have not been laid out. |
-| Routing at macros | The flow's macro placer stacked SRAM macros 40 um apart with pin edges facing other macros, and global routing overflowed. `syn/pnr/macros.tcl` now places the macros of a block with two or more in edge columns with every pin edge facing at least 200 um of cells; `hhb_rsmp` routes globally with 0 overflows, and `hhb_ldpc_group` (20 macros) still overflows 1,468 times. The router of `hhb_dil` starts with about 8,500 to 11,000 violations, because the placer aligns only a few of each macro's pins to the routing tracks. |
-| Netlist simulation | The netlist run of `hhb_dil` starts its flops at defined random values (seed 1), because the cell models keep X in a flop whose reset synthesis folded into an XOR that reads the flop's own output, so that run does not check that the block's control flops are reset (the Icarus runs of the RTL do). `hhb_tim` ran as a flat netlist from synthesis alone, because a parent's layout netlist holds its children as black boxes; the rests of `hhb_acq` and the decoder have no netlist run. Stream data outputs are checked for X only while their valid is high, the decoder group's slot outputs only while their slot holds a codeword, and the timing filter's data only on the beats that `hhb_tim` reads, because data registers are not reset. |
+| Front-end area | The hub takes 503,595 cells against 480,000 (`make synth`) after two reworks and the block fit for hardening. The correlator of `hhb_acq` (114,207 cells alone, 127 transposed taps that pass 1 updates at one sample per clock to keep up at 20 Msym/s), the Farrow power-term multipliers of `hhb_tim` at one interpolant per clock and the decoder's four lane groups hold it up. The correlator's differential products stay at 25 bits, because the burst level that a narrower product would need is first measured in pass 2. |
+| Layout | Of the blocks of `make pnr`, only `hhb_out` passes. `hhb_dil` misses setup by 1.116 ns at the slow corner after detailed routing on a register path that met timing after global routing (+0.038 ns), and its final report counts 32 max-slew and 8 max-capacitance violations. `hhb_ctl`, `hhb_acq_corr_taps`, `hhb_tim_filter`, `hhb_trk` and `hhb_rsmp` were in detailed routing at the close, with 12,865 to 36,967 router violations left, and `hhb_rsmp` already behind by 0.351 ns after global routing (next row). `hhb_ldpc_group` fails global routing on congestion (row Routing at macros). The parents `hhb_tim`, `hhb_acq` and `hhb_ldpc` need their children's finished runs and were not laid out, only floorplanned on abstracts outside `make pnr`, so not every cell of the hub build lies in a laid-out block and `make pnr` fails. Detailed routing of the large blocks takes more than three hours on the shared machine. |
+| Hold budget between blocks | The minimum input delay of 0.3 ns does not count the driving block's clock tree (about 1.2 ns after layout), so the flow pads every input path to a register with hold delay cells of about 0.65 ns each at the slow corner. On an input that passes logic before its first flop, the cells add to that logic. `hhb_tim_filter` now registers every input at the pin and meets timing after global routing; `hhb_rsmp` misses by 0.351 ns after global routing from `s_smp_tdata` (5.625 ns) through the CIC integrator's adder (`make pnr BLOCK=hhb_rsmp`). An input register there, as in the filter block, is the remedy; not made, because the layout could not be run again in the revision. |
+| Routing at macros | Every SRAM pin is on Metal2 and only Metal5 crosses a macro. `syn/pnr/macros.tcl` places the macros of a block in the arrangement that `blocks.txt` names: edge columns (`hhb_dil`, `hhb_ctl`, `hhb_rsmp`, `hhb_tim`, `hhb_ldpc`), upright macros in bottom and top bands (`hhb_ldpc_group`) or a row with the children along the top edge (`hhb_acq`). `hhb_ldpc_group` (20 macros) still overflows 1,129 times in global routing, mostly on Metal3 over the posterior memories of its bottom band (1,468 with columns); spreading the 1P macros over both bands or a power grid that leaves Metal5 free over turned macros are not tried. The router of `hhb_dil` starts with about 9,000 violations, because the placer aligns only a few of each macro's pins to the routing tracks. |
+| Netlist simulation | The netlist run of `hhb_dil` starts its flops at defined random values (seed 1), because the cell models keep X in a flop whose reset synthesis folded into an XOR that reads the flop's own output, so that run does not check that the block's control flops are reset (the Icarus runs of the RTL do). A parent's netlist runs with the netlists of its children's runs; no parent has been run. Stream data outputs are checked for X only while their valid is high, the decoder group's slot outputs only while their slot holds a codeword, and the timing filter's data only on the beats that `hhb_tim` reads, because data registers are not reset. |
 | Timing-loop BnTs 0.002, damping 1.0, at 2.5 Msym/s | -10.8 % (`make measure`). A double-precision recovery reads the same as the RTL pair by pair on these bursts, which points at the data of this rate's bursts rather than the loop. Not measured with more pairs. |
 | Fractional timing of unique words shorter than 64 symbols | 0.0105 symbol rms at 48 symbols (6.7 % of bursts beyond 0.02 symbol, largest 0.048), 0.015 at 32, 0.029 at 16 and 0.064 at 8 with no noise, against 0.01 (`make measure`, acquisition timing table over 640 random words). The correlation maximum of the sent waveform is itself more than 0.01 symbol off at 24 symbols or fewer, and the cross terms of the word's own pattern put a few words of every length several times the RMS error off. A bias table per word is not built. |
 | Short unique words | No threshold keeps random symbols out of 8-symbol words and still finds most of them: at `UW_THR` 0.90, 55.0 % are missed at 12 dB and all at 0 dB. At 16 symbols, 0.70 misses 95 % at 0 dB (`make measure`, acquisition threshold table). At 12 dB Es/N0, 16-symbol words leave 2.5 % of bursts above 0.004 cycles per symbol of coarse frequency error. |
@@ -177,7 +177,7 @@ produced it. Targets are the requirements' figures.
 | Synchronization loss at low Es/N0 | The specified receiver needs 6.29 dB for FER 1e-2 with QPSK 1/2 at Z = 128 (`make fer`), against about 1.7 dB for the decoder alone with ideal synchronization, because carrier slips, false frequency locks and a few timing slips of the specified loops fail bursts below about 6 dB. The floating-point model of the same chain loses the same, so the requirement's 0.3 dB is met, but the receiver is about 4.5 dB from the decoder's own threshold. |
 | Queue load latency | Entries behind the head are read from a 32-bit macro one word per cycle, so chained late pops delay each later descriptor by 10 cycles per load, and one pushed ahead of the counter can still be popped late (`Control`, section Storage). |
 | AGC bandwidth | The AGC delay correction holds the bandwidth within 3 % up to AGC BnTs 0.03 in the generator's loop model. No make target measures it, and the supported AGC range ends at 0.03. |
-| `make synth` before placement | Timed with an ideal clock and no wires, without hold, fast corner or reset timing. The worst path (+1.91 ns) runs from the job record's word length through the estimator's lag sum in `hhb_acq`. Synthesized alone, `hhb_acq_est` misses its 3.75 ns port budget by 0.61 ns on the same path, so a split of `hhb_acq` must keep the estimator with the register that drives it. |
+| `make synth` before placement | Timed with an ideal clock and no wires, without hold, fast corner or reset timing. The worst path (+1.74 ns) runs from the job record's word length through the estimator's lag sum in `hhb_acq`. Synthesized alone, `hhb_acq_est` misses its 3.75 ns port budget by 0.61 ns on the same path, so a split of `hhb_acq` must keep the estimator with the register that drives it. |
 | Macro depth | The deinterleaver holds 49,152 bits for a 36,864-bit double buffer, and the output queue of `hhb_rsmp` and the unique-word buffer of `hhb_acq` use 256-word macros half empty, set by the macro shapes. |
 | Coverage points not reached | Saturation arms (event counters at 2^32, loop integrators, estimator limits) and rare handshakes, and five checker cover properties: two cannot be reached and three are not reached, with reasons in the verification chapter. |
 | Tracking unit's held end of burst | Not reached. `cov_trk_held` reaches the held job output in the soft build, but a held `m_axis` fills the burst buffer or the job queues before a later end of burst reaches the head of the tracking unit's output queue, as the output chapter (section Holding m_axis) predicts. |
@@ -188,7 +188,6 @@ produced it. Targets are the requirements' figures.
 | Mutants waived | M09 (busy flag after reset, ignored by both callers; its induction proof did not conclude in 20 minutes). |
 | Soft build coverage of the sweeps | The modcod sweeps run in the hub build; the soft build runs the `ver_*` cases, `carrier_offsets`, `trunc_burst` and the older top-level cases. |
 | Icarus speed | Icarus runs the whole top level at a few hundred cycles per second, so `make test` runs `short_qpsk`, `ldpc_short`, `front_short` and `dil_stall` in Icarus, and `make regress` the other Icarus runs. |
-| Reset-to-valid paths | Every unit except `hhb_dil` gates its valid and `busy` outputs with `rst_n` and `soft_rst` through logic, with 0.625 ns between the reset input budget and the output budget. `hhb_trk` misses setup on `rst_n` to `m_job_valid` (-0.124 ns after global routing, `make pnr BLOCK=hhb_trk`), `hhb_rsmp` by 0.005 ns on `rst_n` to `m_job_valid` after global routing (`make pnr BLOCK=hhb_rsmp`), `hhb_tim` takes 0.670 ns to `m_mf_tvalid` before placement (`make ports SYNTH_TOP=hhb_tim`), and `hhb_acq` and `hhb_ldpc` have the same path. Not changed, because the layouts of the current RTL were running; `hhb_dil` shows the remedy (valids from flops, receivers that take nothing in the first reset cycle). |
 | Status pulse path | `m_axis_tready` reaches `status_valid` of `hhb_out` through logic, with 0.625 ns between budgets; it is the worst path of the `hhb_out` layout (+0.151 ns, `make pnr BLOCK=hhb_out`). The output chapter specifies the pulse in the accepting cycle. |
 | Ready that depends on valid in `hhb_trk` | `s_sym_tready` depends on `s_sym_tvalid`, against the port-budget rule of the synthesis chapter; the valid term can be dropped. Not changed while the block was being laid out. |
 | Naming and width rules | Some flops lack the `_reg` suffix (output ports of `hhb_ldpc_seq`, `hhb_rsmp_sat`, `hhb_tim_buf`, the decoder group's valid pipes and the RAM models' arrays), the packer's word and marker handshakes lack `s_`/`m_` prefixes, and many declarations and state registers use bare numeric widths. Found by reading the RTL; not changed while the blocks were being laid out. |
