@@ -542,7 +542,7 @@ The move of the descriptor queue from flops into one 2P 256x32 macro, and the re
      - passes
    * - ``make pnr BLOCK=hhb_dil`` with the flop-driven valids: OpenROAD stopped in global routing with ``GRT-0183`` (heap underflow during 3D maze routing) inside the incremental routing of ``repair_design``. The run resumed with ``SKIP_INCREMENTAL_REPAIR=1`` met every slack but left 25 max-slew and 40 max-capacitance violations (slews up to 1.49 ns at macro address pins against 0.60 ns), which the gate did not read.
      - medium
-     - The gate fails a run whose final report counts a max-slew or max-capacitance violation. The block needs a run whose repair after global routing completes.
+     - The gate fails a run whose final report counts a max-slew or max-capacitance violation. The run of this revision completed its repair after global routing and still counts 32 max-slew and 8 max-capacitance violations.
      - ``make pnr BLOCK=hhb_dil``
      - open
    * - The C header lacked the ``APSK_RING`` field, the reset values of ``AGC_LEVEL``, ``APSK_RING`` and ``DECODER`` and the ID version value that the control chapter gives.
@@ -597,11 +597,41 @@ The move of the descriptor queue from flops into one 2P 256x32 macro, and the re
      - passes in simulation (timing and deinterleaver benches, ``make test``); ``make synth SYNTH_TOP=hhb_tim_filter`` +4.17 ns; layout of ``hhb_tim_filter`` in the synthesis chapter
    * - ``make pnr BLOCK=hhb_rsmp`` (second attempt) and ``BLOCK=hhb_ldpc_group``: global routing fails on congestion at the macros (644 and 13,042 overflows).
      - medium
-     - ``syn/pnr/macros.tcl`` places the macros of a block with two or more in edge columns with every pin edge facing at least 200 um of cells, and the decoder group's back-to-back pairs at alternating heights in the two columns.
+     - ``syn/pnr/macros.tcl`` places the macros of a block with two or more in the arrangement of its row in ``blocks.txt``, every pin edge facing at least 200 um of cells: edge columns, or for the decoder group upright macros in bottom and top bands (`Synthesis`, section Flow settings).
      - ``make pnr``
-     - ``hhb_rsmp`` routes globally with 0 overflows; ``hhb_ldpc_group`` still fails with 1,468 overflows, open
+     - ``hhb_rsmp`` routes globally with 0 overflows; ``hhb_ldpc_group`` still fails, 1,129 overflows in the best of four arrangements, open
    * - ``make pnr BLOCK=hhb_ctl`` under the gate: every slack positive at both corners and no router violation, but seven KLayout fill-density violations (``M1Fil.h`` 2, ``M2Fil.h`` 3, ``M3Fil.h`` 2), because the platform's single 2 um by 5 um fill shape leaves the routed cell area and the gaps at the macro below 25 % in an 800 um window.
      - low
      - The project's fill (``syn/pnr/fill.json``, and ``fill_child.json`` without TopMetal2) has four shape sizes, 0.8 um between fills on Metal1 to Metal3 and 1.2 um on Metal4 and Metal5, which keeps Metal5 under the 60 % maximum over the die.
      - ``make pnr BLOCK=hhb_ctl`` (fill, report, GDS and abstract steps re-run on the routed database, then ``drc.py`` and ``figures.py``)
      - passes
+   * - ``make pnr`` without ``BLOCK`` laid out ``hhb_out`` alone, passed, and left its run in ``../pnr-runs`` beside the checkout, so a plain call neither covered the blocks nor left a layout in the checkout.
+     - high
+     - ``make pnr`` lays out every block of ``blocks.txt``, children before their parents, runs DRC, the figures and the netlist simulation of each, goes on after a failure and fails if any block fails. Runs are in ``build/pnr``. ``BLOCK=<name>`` lays out one block (`Synthesis`, section Layout).
+     - ``make pnr PNR_BLOCKS=hhb_out_pack`` (the aggregate target on one block of the check pair, which fails on setup as it must); ``make -n pnr``
+     - the full target was not run to its end in this revision
+   * - ``make pnr BLOCK=hhb_tim_filter``: -1.05 ns after global routing. The hold repair padded the window and mu inputs, which entered the pre-add and the squarer before their first flop.
+     - high
+     - Every input of the filter block enters a flop at the pin. The interpolator takes five clocks, the matched filter pre-adds and multiplies in one stage and takes two, so the block and the loop keep their latency (`Timing recovery`, section Filter block).
+     - timing unit bench, ``measure_timing.py``, ``throughput*``, ``farrow_*``, ``short_qpsk``; ``make ports SYNTH_TOP=hhb_tim_filter``; ``make pnr BLOCK=hhb_tim_filter``
+     - passes in simulation; +0.051 ns after global routing, detailed routing not finished
+   * - ``make pnr BLOCK=hhb_dil`` stopped in macro placement: a channel of 149.6 um in front of a macro pin edge on the 900 um die.
+     - medium
+     - The die is 1,020 um high.
+     - ``make pnr BLOCK=hhb_dil``
+     - passes this step; the run misses setup by 1.116 ns after detailed routing (row below)
+   * - ``make pnr BLOCK=hhb_dil``: setup +0.038 ns after global routing, -1.116 ns at the slow corner after detailed routing, from ``long_reg`` to ``b_index_reg``.
+     - medium
+     - Not fixed in this revision.
+     - ``make pnr BLOCK=hhb_dil``
+     - open
+   * - ``make pnr BLOCK=hhb_rsmp``: -0.351 ns after global routing from ``s_smp_tdata`` through the hold cells of the input and the CIC integrator's adder into ``u_main.acc_reg``.
+     - medium
+     - Not fixed in this revision. An input register as in ``hhb_tim_filter`` is the remedy.
+     - ``make pnr BLOCK=hhb_rsmp``
+     - open
+   * - A parent's synthesis stopped on the parameters that its instance of a child sets, because the black box from the child's model has none.
+     - medium
+     - A parent's synthesis drops those overrides, and the child's own netlist run fails if the unit sets a value other than the child's defaults (`Synthesis`, section Netlist simulation). A parent's netlist runs with the netlists of its children.
+     - the flow's floorplan of ``hhb_tim``, ``hhb_acq`` and ``hhb_ldpc`` on abstracts of their children; ``make gls`` of a parent
+     - floorplans complete; no parent netlist run, because no child run finished
