@@ -635,3 +635,8 @@ The move of the descriptor queue from flops into one 2P 256x32 macro, and the re
      - A parent's synthesis drops those overrides, and the child's own netlist run fails if the unit sets a value other than the child's defaults (`Synthesis`, section Netlist simulation). A parent's netlist runs with the netlists of its children.
      - the flow's floorplan of ``hhb_tim``, ``hhb_acq`` and ``hhb_ldpc`` on abstracts of their children; ``make gls`` of a parent
      - floorplans complete; no parent netlist run, because no child run finished
+   * - Only one case checked ``m_axis_tvalid`` in the first cycle of ``rst_n``, and none had two resets close together, a soft reset longer than 127 cycles, ``sync`` inside a reset or ``irq`` high when a reset comes, while every unit's valids became able to stay high in the first reset cycle.
+     - medium
+     - Top-level cases with the reset-rule checker at level 2 cover ``rst_n`` at every burst phase, resets within a cycle of each other, soft resets up to 308 cycles, ``sync`` inside a reset and ``irq`` across resets (`Verification`, section Resets in the testbench).
+     - ``reset_ports_rst_n_20``, ``reset_close_pairs_20``, ``reset_sync_20``, ``reset_irq_20`` (``make test``), ``reset_soft_long_20``, ``reset_back_to_back_edges_20`` (``make regress``)
+     - pass in Verilator on this revision; ``reset_close_pairs_20`` in Icarus stopped on its wall-clock limit on the loaded machine

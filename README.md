@@ -188,6 +188,7 @@ produced it. Targets are the requirements' figures.
 | Mutants waived | M09 (busy flag after reset, ignored by both callers; its induction proof did not conclude in 20 minutes). |
 | Soft build coverage of the sweeps | The modcod sweeps run in the hub build; the soft build runs the `ver_*` cases, `carrier_offsets`, `trunc_burst` and the older top-level cases. |
 | Icarus speed | Icarus runs the whole top level at a few hundred cycles per second, so `make test` runs `short_qpsk`, `ldpc_short`, `front_short` and `dil_stall` in Icarus, and `make regress` the other Icarus runs. |
+| `reset_close_pairs_20` in Icarus | The hub run passed on the revision before in about 15 minutes, and on this revision stopped twice on the runner's wall-clock limit of 1,800 s while six layouts loaded the machine, so it has no pass on this revision. Its Verilator runs pass in both builds. It runs in `make regress` only. |
 | Status pulse path | `m_axis_tready` reaches `status_valid` of `hhb_out` through logic, with 0.625 ns between budgets; it is the worst path of the `hhb_out` layout (+0.151 ns, `make pnr BLOCK=hhb_out`). The output chapter specifies the pulse in the accepting cycle. |
 | Ready that depends on valid in `hhb_trk` | `s_sym_tready` depends on `s_sym_tvalid`, against the port-budget rule of the synthesis chapter; the valid term can be dropped. Not changed while the block was being laid out. |
 | Naming and width rules | Some flops lack the `_reg` suffix (output ports of `hhb_ldpc_seq`, `hhb_rsmp_sat`, `hhb_tim_buf`, the decoder group's valid pipes and the RAM models' arrays), the packer's word and marker handshakes lack `s_`/`m_` prefixes, and many declarations and state registers use bare numeric widths. Found by reading the RTL; not changed while the blocks were being laid out. |
