@@ -141,7 +141,7 @@ produced it. Targets are the requirements' figures.
 | SNR estimate against an ideal matched filter, Es/N0 10 dB, 128-symbol words, bit-accurate model, rf 1.0, 1.7, 2.0 | reported | 0.12, 0.65, 1.82 dB lower with noise white over 80 MHz; 0.09 to 0.16 dB with noise band-limited to the carrier | `make measure` (`--measure-acq band`) |
 | `UW_THR` per word length 8, 16, 32, 64, 128, no false detection at 0 and 12 dB Es/N0 in 80 bursts | reported | 0.90, 0.70, 0.55, 0.35, 0.30 (misses in the acquisition chapter) | `make measure` |
 | Front-end chain ripple and alias rejection, every R and HB | contribution below -50 dB | worst -60.8 dB | `make test` (`check_frontend_response.py`) |
-| Bit-exact cases, unit benches, code and table checks | all pass | 9 generated tables match their generators; 154 top-level, decoder-bench and code-check runs pass, none a known issue; 13 timing and acquisition and 4 deinterleaver unit-bench runs pass; `measure_timing.py` 14 pass, no known issue | `make test` |
+| Bit-exact cases, unit benches, code and table checks | all pass | 9 generated tables match their generators; 162 top-level, decoder-bench and code-check runs pass, none a known issue; 13 timing and acquisition and 4 deinterleaver unit-bench runs pass; `measure_timing.py` 14 pass, no known issue | `make test` |
 | Register map, descriptor and status tables of the specification against the C header, the model and the bench | all agree | 204 checks pass | `make test` (`check_regs.py`) |
 | Store table of the specification against the elaborated RTL of both builds | all agree | 33 rows, 124 hub and 100 soft stores, no difference | `make test` (`check_stores.py`) |
 | Decoder model against a reference written from the decoder chapter: 96 random bursts over every rate and Z, and every decoder-bench case | bit exact | 608 codewords and 29 cases agree; with `--all`, 3,748 codewords and every decoder-bench case | `make test`, `make regress` (`check_ldpc_ref.py`) |
