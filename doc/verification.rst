@@ -2311,18 +2311,19 @@ The decoder alone needs 1.73 dB at FER 1e-2 against 1.71 dB for the
 floating-point decoder, a gap of 0.02 dB. This is not the receiver figure of
 the target.
 
-``check_codes`` passes. In the run of ``.ci/run`` on this revision (8 cores
-shared with four layout runs, empty HOME, a clean clone, 51 min)
-``check_tables.py`` found all 9 generated tables equal to their generators,
-the runner reported 154 passing top-level, decoder-bench and code-check runs
-with no failure, the timing and acquisition benches passed 13 runs and the
-deinterleaver bench 4, ``measure_timing.py`` passed its 14 figures, and the
-short decoder-alone FER check passed. ``make coverage`` over those 164 runs
-gave 99.5 % of lines and 99.0 % of branches with 18 waivers, every test-plan
-cover point hit and five checker cover properties not hit (section Cover
-points). ``make formal`` passed its four jobs. ``make mutants`` killed 26 rows,
-proved M02, M16 and M32 equivalent and waived M09.
-``make regress`` passed with the five known issues (``farrow_above_two`` and
+``check_codes`` passes. In the run of ``.ci/run`` on this revision (a clean
+clone, empty HOME, 8 cores shared with layout runs) ``check_tables.py`` found
+all 9 generated tables equal to their generators, the runner reported 162
+passing top-level, decoder-bench and code-check runs with no failure, the
+timing and acquisition benches passed 13 runs and the deinterleaver bench 4,
+``measure_timing.py`` passed its 14 figures, and the short decoder-alone FER
+check passed. ``make coverage`` over those 172 runs gave 99.5 % of lines and
+99.0 % of branches with 18 waivers, every test-plan cover point hit and five
+checker cover properties not hit (section Cover points). The figures of
+``make formal`` and ``make mutants`` are those of the README's table of
+results.
+``make regress`` was not run on this revision. On the revision before it
+passed with the five known issues (``farrow_above_two`` and
 ``farrow_below_one`` in both builds, ``ver_pll_step_8psk``), as listed in
 section CI and regression. In the passing cases every internal stream, job port and result
 port matched the model bit for bit and every check held.

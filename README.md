@@ -147,7 +147,7 @@ produced it. Targets are the requirements' figures.
 | Decoder model against a reference written from the decoder chapter: 96 random bursts over every rate and Z, and every decoder-bench case | bit exact | 608 codewords and 29 cases agree; with `--all`, 3,748 codewords and every decoder-bench case | `make test`, `make regress` (`check_ldpc_ref.py`) |
 | Top-level stress cases: mixed rates, modcods and Z under random ready and stalls, descriptor timing, bad bursts, clipped QPSK at 2,800 LSB rms with offsets up to 0.05 cycles per symbol, resets in traffic with the queue full, counter wrap, field limits, holds past the drop bound, both builds | bit exact, no watchdog stop | 15 cases (28 runs) pass; 7 more (12 runs) pass | `make test`, `make regress` (`stress_*`) |
 | Full case list | all pass | not run on this revision. After the flop-driven valids were merged, every reset, stress and `random_init` case, `ctl_resets`, `regs_soft_reset`, `out_soft_reset_record`, the `ldpc_reset_*` cases and `short_qpsk`, in every build and simulator they list: 113 of 114 runs pass, and `reset_close_pairs_20` in Icarus (hub) stopped twice on the runner's wall-clock limit of 1,800 s on the loaded machine. On the revision before: 265 top-level, decoder-bench and code-check runs, all pass but 5 known issues; coverage 99.6 % lines, 99.1 % branches | `make regress` (`run.py --all --case ...`) |
-| Line and branch coverage of the RTL, both builds, each point once over instances and runs | 90 % | 99.5 % lines, 99.0 % branches over the 164 runs of `make test`, 18 waivers, every test-plan cover point hit, 5 checker cover properties not hit (listed below) | `make coverage` |
+| Line and branch coverage of the RTL, both builds, each point once over instances and runs | 90 % | 99.5 % lines, 99.0 % branches over the 172 runs of `make test`, 18 waivers, every test-plan cover point hit, 5 checker cover properties not hit (listed below) | `make coverage` |
 | Proofs: queue order (k-induction), deinterleaver index walk (bounded, depth 52 at N = 24, 48, 96), decoder completion bound (k-induction) | pass | pass (four jobs) | `make formal` |
 | Mutants, 30 rows | killed or proved equivalent, at most two waived | 26 killed, 3 proved equivalent (M02, M16, M32), 1 waived (M09) | `make mutants` |
 | `.ci/run` | within 60 min on two cores | this revision, on a clean clone with an empty HOME and a cold compiler cache: 51 min 10 s on 8 cores shared with four layout runs at a load average of about 14 (85 CPU minutes); lint, elab, test, coverage, formal and mutants passed. Restricted to two cores (`taskset -c 0,1`) it took 29 min 26 s on the previous revision and was not repeated | `.ci/run` |
