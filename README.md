@@ -150,7 +150,7 @@ produced it. Targets are the requirements' figures.
 | Line and branch coverage of the RTL, both builds, each point once over instances and runs | 90 % | 99.5 % lines, 99.0 % branches over the 172 runs of `make test`, 18 waivers, every test-plan cover point hit, 5 checker cover properties not hit (listed below) | `make coverage` |
 | Proofs: queue order (k-induction), deinterleaver index walk (bounded, depth 52 at N = 24, 48, 96), decoder completion bound (k-induction) | pass | pass (four jobs) | `make formal` |
 | Mutants, 30 rows | killed or proved equivalent, at most two waived | 26 killed, 3 proved equivalent (M02, M16, M32), 1 waived (M09) | `make mutants` |
-| `.ci/run` | within 60 min on two cores | this revision, on a clean clone with an empty HOME and a cold compiler cache: 51 min 10 s on 8 cores shared with four layout runs at a load average of about 14 (85 CPU minutes); lint, elab, test, coverage, formal and mutants passed. Restricted to two cores (`taskset -c 0,1`) it took 29 min 26 s on the previous revision and was not repeated | `.ci/run` |
+| `.ci/run` | within 60 min on two cores | this revision, on a clean clone with an empty HOME: 23 min 45 s on 8 cores (66 CPU minutes), partly shared with a second run's formal and mutant steps; lint, elab, test, coverage, formal and mutants passed. Restricted to two cores (`taskset -c 0,1`) it took 29 min 26 s on an earlier revision and was not repeated | `.ci/run` |
 | Hub build, slow corner, 12.5 ns, before placement | 480,000 cells or fewer, no negative slack | 503,595 cells (678,806 at the start, 552,218 and 497,948 after the two reworks, 502,846 after the block fit for hardening), 71,635 flops, 94 macros; +1.74 ns, 0 failing endpoints; 14.17 mm2 (macros 5.99 mm2) | `make synth` |
 | Cells per unit (ctl, rsmp, tim, acq, trk, dil, ldpc, out) | reported | 20,388; 36,798; 106,684; 169,736; 47,302; 5,971; 112,772; 3,944 | `make synth` |
 | Layout of `hhb_out`, slow and fast corners | no negative slack, no DRC violation | 6,215 cells; setup WNS +0.155 ns slow, +0.433 ns fast; hold WNS +0.271 ns slow, +0.103 ns fast; 0 router DRC, 0 unrouted nets, 3 KLayout violations (minimum global densities only, checked at chip level); netlist run passes; gate passes | `make pnr BLOCK=hhb_out`, `make gls BLOCK=hhb_out` |
