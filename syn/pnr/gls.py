@@ -247,8 +247,8 @@ def main():
         return 1
     text = netlist.read_text()
 
-    # a parent's netlist holds its children as black boxes, which the netlists
-    # of the children's own runs fill
+    # a parent's netlist instantiates its children, which Yosys writes as black
+    # boxes without a module, and the netlists of the children's own runs fill them
     child_modules = {}
     for child in tables.children(args.block):
         module = tables.top_module(child)
@@ -261,11 +261,7 @@ def main():
             print(f"gls: expected the one module {module} in {child_netlist}", file=sys.stderr)
             return 1
         child_modules[module] = child_netlist
-    text = re.sub(r"^\(\*[^\n]*blackbox[^\n]*\*\)\s*\nmodule\s+(%s)\b.*?^endmodule\s*$"
-                  % "|".join(map(re.escape, child_modules)), "", text, flags=re.M | re.S) \
-        if child_modules else text
-    modules = [module for module in re.findall(r"^module\s+(\w+)", text, re.M)
-               if module not in child_modules]
+    modules = re.findall(r"^module\s+(\w+)", text, re.M)
     if len(modules) != 1:
         print(f"gls: expected one flat module in {netlist}, found {modules}", file=sys.stderr)
         return 1
