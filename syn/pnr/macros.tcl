@@ -2,6 +2,22 @@
 # blocked over a macro, so every pin edge faces a channel of standard cells; a
 # block with one macro is left to rtl_macro_placer
 
+# name, width and height of the SRAM macros of the block, or of its other
+# block instances (hardened children), sorted by instance name
+proc block_instances {block srams} {
+  set dbu [$block getDbUnitsPerMicron]
+  set found {}
+  foreach inst [$block getInsts] {
+    set master [$inst getMaster]
+    if {[$master isBlock] && [string match RM_IHPSG13_* [$master getName]] == $srams} {
+      lappend found [list [$inst getName] \
+        [expr {double([$master getWidth]) / $dbu}] \
+        [expr {double([$master getHeight]) / $dbu}]]
+    }
+  }
+  return [lsort -index 0 $found]
+}
+
 # columns at the left and right core edges, paired back to back, nothing
 # routing over a macro
 proc place_columns {block macros core halo_x halo_y grid min_channel} {
@@ -267,18 +283,7 @@ proc place_bands {block macros core halo_x halo_y grid min_channel} {
 # children are too large to stand between macro columns
 proc place_row {block macros core halo_x halo_y grid min_channel} {
   lassign $core core_lx core_ly core_ux core_uy
-  set dbu [$block getDbUnitsPerMicron]
-
-  set children {}
-  foreach inst [$block getInsts] {
-    set master [$inst getMaster]
-    if {[$master isBlock] && ![string match RM_IHPSG13_* [$master getName]]} {
-      lappend children [list [$inst getName] \
-        [expr {double([$master getWidth]) / $dbu}] \
-        [expr {double([$master getHeight]) / $dbu}]]
-    }
-  }
-  set children [lsort -index 0 $children]
+  set children [block_instances $block 0]
 
   # equal gaps between the macros, and between the children
   set row_top $core_ly
@@ -329,19 +334,10 @@ proc place_sram_macros {} {
   lassign $::env(MACRO_PLACE_HALO) halo_x halo_y
   set min_channel 200.0
 
-  set macros {}
-  foreach inst [$block getInsts] {
-    set master [$inst getMaster]
-    if {[$master isBlock] && [string match RM_IHPSG13_* [$master getName]]} {
-      lappend macros [list [$inst getName] \
-        [expr {double([$master getWidth]) / $dbu}] \
-        [expr {double([$master getHeight]) / $dbu}]]
-    }
-  }
+  set macros [block_instances $block 1]
   if {[llength $macros] < 2} {
     return
   }
-  set macros [lsort -index 0 $macros]
 
   set core [$block getCoreArea]
   set core_lx [expr {double([$core xMin]) / $dbu}]
